@@ -1,0 +1,49 @@
+# Chenzhou-ACL build and test targets
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+RTL_FILES := $(shell cat rtl/cz_acl.f)
+
+# Shipped builds: name, then TREES LEAVES SLOTS OVERFLOW
+BUILD_default := 4 512 16 128
+BUILD_min := 2 64 8 32
+BUILD_max := 8 4096 32 256
+BUILDS := default min max
+
+build_params = -GTREES=$(word 1,$(BUILD_$(1))) -GLEAVES=$(word 2,$(BUILD_$(1))) \
+  -GSLOTS=$(word 3,$(BUILD_$(1))) -GOVERFLOW=$(word 4,$(BUILD_$(1)))
+
+VERILATOR_FLAGS := -Wall --assert -Wno-fatal --timing -j $(JOBS) lint/verilator.vlt
+VERILATOR_BUILD_FLAGS := -O2 --x-assign unique --x-initial unique -CFLAGS -O1
+
+.PHONY: all lint elab test model synth pnr clean
+
+all: lint elab test
+
+clean:
+	rm -rf $(BUILD)
+
+-include dv/dv.mk
+-include syn/syn.mk
+-include model/model.mk
+
+# Lint every shipped build with Verilator and slang
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	@echo "lint: verilator -Wall, build $*"
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt $(call build_params,$*) --top-module cz_acl_top $(RTL_FILES)
+
+lint-slang-%:
+	@echo "lint: slang, build $*"
+	slang --top cz_acl_top $(subst -G,-G ,$(call build_params,$*)) $(RTL_FILES)
+
+# Elaborate with Yosys and check for latches, loops and bad drivers
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "elab: yosys read_slang, build $*"
+	@mkdir -p $(BUILD)/elab-$*
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl -- $* $(BUILD_$*) $(RTL_FILES)

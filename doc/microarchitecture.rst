@@ -1,0 +1,151 @@
+Microarchitecture
+=================
+
+This guide describes how the units of Chenzhou-ACL divide the work and what
+each one promises at its ports. You need it when you change a unit or add a
+checker. What is seen at the block's own ports and registers is specified in
+``interface.rst``. Shared types, widths and stage numbers live in
+``rtl/cz_acl_pkg.sv``, and ``rtl/cz_acl_top.sv`` shows every connection.
+
+Clock, reset and naming
+-----------------------
+
+Every unit runs on ``clk`` and takes the synchronized reset ``rst_n`` of the
+top level, which asserts asynchronously and releases two cycles after the
+port reset. Control state is reset. Data registers that are only read under
+a valid bit carry no reset. A signal that crosses units is named
+``source_destination_meaning``. A suffix ``_sK`` marks a value that belongs to
+the lookup at stage K.
+
+Lookup pipeline
+---------------
+
+A lookup presented at the lane port in cycle t is at stage K in cycle t + K.
+The stage constants in the package name the stage whose logic does the work,
+and a register written at the end of stage K feeds stage K + 1.
+
+=====  ===================  =============================================
+stage  unit                 work
+=====  ===================  =============================================
+0      top                  register the lane inputs, epoch parity, and the
+                            bypass flag (set while the initialization sweep
+                            runs)
+1      key intake           zero the bits outside the profile
+2      tree index           gather the cut bits of each tree into a leaf
+                            address
+3      bucket match         present the leaf address to every slot bank and
+                            the visibility RAM (the RAM read stage)
+3      overflow array       compare every entry with the key
+4      bucket match         register the raw code words
+5      bucket match         SECDED correction
+6      bucket match         field compare, pair combine, visibility
+7-12   bucket match         priority tree, padded to reach stage 13
+4-12   overflow array       priority tree, padded to reach stage 13
+13-16  result resolver      best of trees and overflow, error merge
+17     result resolver      action table read stage
+18-19  result resolver      register, then SECDED correction
+20     hit counters         winner's counter index and length arrive
+20-23  result resolver      miss and fail substitution, delay line
+24     top                  result registers drive the port
+=====  ===================  =============================================
+
+Unit outputs that the table places at stage 13 are registered at the end of
+stage 12, so the resolver sees every tree and the overflow in the same cycle
+for every legal build. ``cz_priority_tree`` takes a ``LATENCY`` parameter that
+pads its output with delay registers for this purpose.
+
+A lane RAM is written only in a cycle in which that lane has no valid lookup
+at the RAM's read stage (stage 3 for bucket RAMs, stage 17 for the action
+table). A lookup with the bypass flag reads no RAM and yields a miss with no
+error.
+
+Lane write queues
+-----------------
+
+Each ``cz_bucket_match`` holds two ``cz_write_queue`` instances of
+``tree_write_t``, one per lane, and each ``cz_result_resolver`` holds one of
+``action_write_t``. A push goes to both lanes' queues in the same cycle, so a
+pusher checks ``push_full`` (either lane full) first. A lane retires its head
+in the first cycle with no lookup at its read stage. ``queues_empty`` is set
+when both lanes have retired every entry, which is how the epoch controller
+knows that a batch has landed.
+
+A ``tree_write_t`` always writes the visibility word of its leaf. When
+``slot_write`` is set it also writes ``word_low`` to ``slot`` and, with
+``pair`` set, ``word_high`` to ``slot + 1``. ``slot`` is even for a pair.
+The update engine and the epoch controller's cleanup are the two pushers.
+The cleanup pushes only while the engine is held off, and the top level
+gives it the queues whenever it pushes.
+
+Slot words and matching
+-----------------------
+
+A rule is held as value and mask over the key (``rule_t``). At port
+positions the value holds the low bound and the mask the high bound. A slot
+word holds one 160-bit key half: an IPv4 rule uses half 0 in one slot, an
+IPv6 rule keeps half 0 in slot 2k and half 1 in slot 2k + 1. A slot compares
+its half of the key (half 0 for IPv4, half 0 or 1 for IPv6 by slot parity) as
+masked equality on the profile's masked fields and as low <= key <= high on
+the two port fields of that half. A candidate exists at slot s when the slot
+is visible in the lookup's parity, its profile equals the lookup's, and it
+matches; for IPv6 both halves of the aligned pair must match and the
+candidate is formed at the even slot only. The overflow array applies the
+same rules to its entries.
+
+The bucket match error flag is set when the lookup reads a visibility word
+with an uncorrectable error, or when a slot that is visible in the lookup's
+parity has one. Errors in invisible slots are counted but not flagged.
+
+Update path
+-----------
+
+``cz_ring_fetch`` delivers parsed ``command_t`` values to
+``cz_update_engine`` on a valid/ready handshake and takes ``completion_t``
+values back in order. The engine instantiates ``cz_placement`` and
+``cz_rule_directory``, keeps the tree cut configuration in flops (output
+``cut``), and starts a command at most every second cycle.
+
+The epoch controller owns the shadow visibility RAMs, one per tree, each
+``LEAVES`` words of ``2 * SLOTS`` bits with parity 0 in the low half. The
+engine reads and writes them through per-tree ports with a read latency of
+two cycles (``shadow_read_data`` is valid two cycles after ``shadow_read``).
+The engine uses these ports only while ``epoch_busy`` is low. The epoch
+controller also owns the action free list (a prefetched head in
+``free_index`` while ``free_available`` is set, taken by ``free_pop``) and the
+batch log (one ``batch_record_t`` per ``log_push``).
+
+A commit is a barrier. When the engine pipeline is empty and every earlier
+command has pushed its writes, the engine raises ``commit_request`` and holds
+it. The epoch controller accepts when it is idle and ``queues_empty`` is set
+and the overflow writes are done, increments the epoch, and pulses
+``commit_done`` in the cycle the new epoch appears. ``busy`` stays set from
+the flip until the cleanup has pushed its last lane write and returned its
+last action entry. ``idle`` is set when no drain or cleanup is in progress
+and every cleanup write has landed. The engine starts no state-changing
+command while ``busy`` is set, and a tree-cut waits for ``idle``.
+
+The drain lasts ``DRAIN_CYCLES`` after the flip. The cleanup walks the batch
+log. For each logged location it reads the shadow word, sets the old
+parity's plane equal to the new one, writes the shadow word back, pushes a
+visibility-only lane write for that leaf, and reports the number of slots
+that became free on ``release_*`` so the placement counters decrement. For
+overflow locations it writes the visibility bits through
+``overflow_write``. Logged action entries return to the free list.
+
+Memories and protection
+-----------------------
+
+``cz_ecc_ram`` (one port) and ``cz_ecc_ram_1r1w`` wrap ``cz_ram_1p`` and
+``cz_ram_1r1w`` with SECDED. Read data is valid two cycles after the
+address, already corrected, with ``read_corrected`` and
+``read_uncorrectable`` flags. Each instance has a ``MEMORY`` identifier built
+with ``memory_id()``. The register block broadcasts ``ecc_inject_t``. The
+instance whose identifier matches flips the chosen code-word bits on its next
+write and raises ``inject_taken`` for that cycle, which disarms the
+injection. Each unit reports at most one ``ecc_event_t`` per cycle.
+
+After reset every unit sweeps its own RAMs with zero payload and raises
+``init_done`` when finished. The top level ANDs them into the status bit.
+A unit scrubs its RAMs only while ``scrub_enable`` is set, in cycles the
+lookups and writes leave free, and drops a write-back if a write to that word
+was queued after the scrub read.

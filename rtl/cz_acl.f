@@ -1,0 +1,23 @@
+rtl/cz_acl_pkg.sv
+rtl/cz_ram_1p.sv
+rtl/cz_ram_1r1w.sv
+rtl/cz_secded_encode.sv
+rtl/cz_secded_decode.sv
+rtl/cz_ecc_ram.sv
+rtl/cz_ecc_ram_1r1w.sv
+rtl/cz_reset_sync.sv
+rtl/cz_write_queue.sv
+rtl/cz_priority_tree.sv
+rtl/cz_key_intake.sv
+rtl/cz_tree_index.sv
+rtl/cz_bucket_match.sv
+rtl/cz_overflow_array.sv
+rtl/cz_result_resolver.sv
+rtl/cz_hit_counters.sv
+rtl/cz_rule_directory.sv
+rtl/cz_placement.sv
+rtl/cz_update_engine.sv
+rtl/cz_epoch_ctrl.sv
+rtl/cz_ring_fetch.sv
+rtl/cz_regs.sv
+rtl/cz_acl_top.sv

@@ -1,0 +1,527 @@
+// Chenzhou-ACL shared definitions
+
+package cz_acl_pkg;
+
+  // Default build
+  localparam int unsigned TREES_DEFAULT = 4;
+  localparam int unsigned LEAVES_DEFAULT = 512;
+  localparam int unsigned SLOTS_DEFAULT = 16;
+  localparam int unsigned OVERFLOW_DEFAULT = 128;
+
+  // Parameter ranges
+  localparam int unsigned TREES_MIN = 2;
+  localparam int unsigned TREES_MAX = 8;
+  localparam int unsigned LEAVES_MIN = 64;
+  localparam int unsigned LEAVES_MAX = 4096;
+  localparam int unsigned SLOTS_MIN = 8;
+  localparam int unsigned SLOTS_MAX = 32;
+  localparam int unsigned OVERFLOW_MIN = 32;
+  localparam int unsigned OVERFLOW_MAX = 256;
+
+  // Fixed sizes
+  localparam int unsigned LANES = 2;
+  localparam int unsigned RULES = 16384;
+  localparam int unsigned RULE_IDS = 32768;
+  localparam int unsigned BATCH_MAX = 256;
+  localparam int unsigned ACTION_ENTRIES = RULES + BATCH_MAX;
+  localparam int unsigned COUNTERS = 16384;
+
+  // Field widths
+  localparam int unsigned KEY_W = 320;
+  localparam int unsigned HALF_W = 160;
+  localparam int unsigned LENGTH_W = 14;
+  localparam int unsigned TAG_W = 16;
+  localparam int unsigned RULE_ID_W = 15;
+  localparam int unsigned PRIORITY_W = 16;
+  localparam int unsigned ACTION_W = 64;
+  localparam int unsigned ACTION_INDEX_W = 15;
+  localparam int unsigned COUNTER_INDEX_W = 14;
+  localparam int unsigned EPOCH_W = 16;
+  localparam int unsigned PACKET_COUNT_W = 40;
+  localparam int unsigned BYTE_COUNT_W = 48;
+
+  // Location widths, sized for the largest build
+  localparam int unsigned TREE_W = 3;
+  localparam int unsigned LEAF_W = 12;
+  localparam int unsigned SLOT_W = 5;
+  localparam int unsigned ENTRY_W = 8;
+  localparam int unsigned CUT_BITS_MAX = 12;
+  localparam int unsigned CUT_POSITION_W = 9;
+  localparam int unsigned CUT_COUNT_W = 4;
+  localparam int unsigned VIS_W = 2 * SLOTS_MAX;
+
+  // Key profiles
+  typedef enum logic {
+    PROFILE_IPV4 = 1'b0,
+    PROFILE_IPV6 = 1'b1
+  } profile_e;
+
+  // IPv4 key fields, key bits 159:0
+  localparam int unsigned V4_SRC_ADDR_LSB = 0;
+  localparam int unsigned V4_SRC_ADDR_W = 32;
+  localparam int unsigned V4_DST_ADDR_LSB = 32;
+  localparam int unsigned V4_DST_ADDR_W = 32;
+  localparam int unsigned V4_SRC_PORT_LSB = 64;
+  localparam int unsigned V4_DST_PORT_LSB = 80;
+  localparam int unsigned V4_PROTOCOL_LSB = 96;
+  localparam int unsigned V4_PROTOCOL_W = 8;
+  localparam int unsigned V4_DSCP_LSB = 104;
+  localparam int unsigned V4_DSCP_W = 6;
+  localparam int unsigned V4_TCP_FLAGS_LSB = 110;
+  localparam int unsigned V4_TCP_FLAGS_W = 6;
+  localparam int unsigned V4_VLAN_LSB = 116;
+  localparam int unsigned V4_VLAN_W = 12;
+  localparam int unsigned V4_INGRESS_PORT_LSB = 128;
+  localparam int unsigned V4_INGRESS_PORT_W = 8;
+  localparam int unsigned V4_VRF_LSB = 136;
+  localparam int unsigned V4_VRF_W = 12;
+  localparam int unsigned V4_USED_W = 148;
+
+  // IPv6 key fields, all 320 bits
+  localparam int unsigned V6_SRC_ADDR_LSB = 0;
+  localparam int unsigned V6_SRC_ADDR_W = 128;
+  localparam int unsigned V6_DST_ADDR_LSB = 128;
+  localparam int unsigned V6_DST_ADDR_W = 128;
+  localparam int unsigned V6_SRC_PORT_LSB = 256;
+  localparam int unsigned V6_DST_PORT_LSB = 272;
+  localparam int unsigned V6_NEXT_HEADER_LSB = 288;
+  localparam int unsigned V6_NEXT_HEADER_W = 8;
+  localparam int unsigned V6_DSCP_LSB = 296;
+  localparam int unsigned V6_DSCP_W = 6;
+  localparam int unsigned V6_TCP_FLAGS_LSB = 302;
+  localparam int unsigned V6_TCP_FLAGS_W = 6;
+  localparam int unsigned V6_VRF_LSB = 308;
+  localparam int unsigned V6_VRF_W = 12;
+  localparam int unsigned V6_USED_W = 320;
+
+  localparam int unsigned PORT_W = 16;
+
+  // Port fields seen from inside one 160-bit key half. An IPv4 rule keeps its
+  // ports in half 0, an IPv6 rule in half 1 (its odd slot).
+  localparam int unsigned HALF_V4_SRC_PORT_LSB = V4_SRC_PORT_LSB;
+  localparam int unsigned HALF_V4_DST_PORT_LSB = V4_DST_PORT_LSB;
+  localparam int unsigned HALF_V6_SRC_PORT_LSB = V6_SRC_PORT_LSB - HALF_W;
+  localparam int unsigned HALF_V6_DST_PORT_LSB = V6_DST_PORT_LSB - HALF_W;
+
+  // Bit positions of the key that are port bits in a profile
+  function automatic logic key_bit_is_port(input logic profile, input int unsigned position);
+    if (profile == PROFILE_IPV4) begin
+      return position >= V4_SRC_PORT_LSB && position < V4_DST_PORT_LSB + PORT_W;
+    end
+    return position >= V6_SRC_PORT_LSB && position < V6_DST_PORT_LSB + PORT_W;
+  endfunction
+
+  // Mask of the key bits compared by value and mask in a profile
+  function automatic logic [KEY_W-1:0] masked_field_bits(input logic profile);
+    logic [KEY_W-1:0] bits;
+    for (int unsigned position = 0; position < KEY_W; position++) begin
+      if (profile == PROFILE_IPV4) begin
+        bits[position] = position < V4_USED_W && !key_bit_is_port(profile, position);
+      end else begin
+        bits[position] = !key_bit_is_port(profile, position);
+      end
+    end
+    return bits;
+  endfunction
+
+  // Rule as carried by a command. Value and mask are in key coordinates. At
+  // port positions, value holds the low bound and mask the high bound.
+  typedef struct packed {
+    logic                       profile;
+    logic [RULE_ID_W-1:0]       rule_id;
+    logic [PRIORITY_W-1:0]      priority_level;
+    logic [ACTION_W-1:0]        action;
+    logic [COUNTER_INDEX_W-1:0] counter_index;
+    logic [KEY_W-1:0]           value;
+    logic [KEY_W-1:0]           mask;
+  } rule_t;
+
+  // Slot word: one key half of a rule. IPv4 rules use half 0 in one slot.
+  // IPv6 rules keep half 0 in slot 2k and half 1 in slot 2k+1, and both words
+  // carry the same profile, priority, rule ID and action index.
+  typedef struct packed {
+    logic                      profile;
+    logic [PRIORITY_W-1:0]     priority_level;
+    logic [RULE_ID_W-1:0]      rule_id;
+    logic [ACTION_INDEX_W-1:0] action_index;
+    logic [HALF_W-1:0]         value;
+    logic [HALF_W-1:0]         mask;
+  } slot_word_t;
+
+  localparam int unsigned SLOT_WORD_W = $bits(slot_word_t);
+
+  // Action table entry
+  typedef struct packed {
+    logic [ACTION_W-1:0]        action;
+    logic [COUNTER_INDEX_W-1:0] counter_index;
+  } action_entry_t;
+
+  localparam int unsigned ACTION_ENTRY_W = $bits(action_entry_t);
+
+  // Match candidate passed through the priority trees
+  typedef struct packed {
+    logic                      valid;
+    logic [PRIORITY_W-1:0]     priority_level;
+    logic [RULE_ID_W-1:0]      rule_id;
+    logic [ACTION_INDEX_W-1:0] action_index;
+  } candidate_t;
+
+  // True when candidate a is ahead of b: higher priority, lower ID on a tie.
+  // The action index rides along and takes no part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic candidate_wins(input candidate_t a, input candidate_t b);
+    if (!a.valid) return 1'b0;
+    if (!b.valid) return 1'b1;
+    if (a.priority_level != b.priority_level) return a.priority_level > b.priority_level;
+    return a.rule_id < b.rule_id;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tree cut configuration for one tree and one profile
+  typedef struct packed {
+    logic [CUT_COUNT_W-1:0]                         count;
+    logic [CUT_BITS_MAX-1:0][CUT_POSITION_W-1:0]    position;
+  } cut_config_t;
+
+  // Rule location
+  typedef struct packed {
+    logic                overflow;
+    logic                pair;
+    logic [TREE_W-1:0]   tree;
+    logic [LEAF_W-1:0]   leaf;
+    logic [ENTRY_W-1:0]  slot;
+  } location_t;
+
+  // Rule directory entry
+  typedef struct packed {
+    logic                      present;
+    logic                      profile;
+    location_t                 location;
+    logic [ACTION_INDEX_W-1:0] action_index;
+  } directory_entry_t;
+
+  localparam int unsigned DIRECTORY_ENTRY_W = $bits(directory_entry_t);
+
+  // Batch log record, one per state-changing command
+  typedef struct packed {
+    logic                      clear_valid;
+    location_t                 clear_location;
+    logic                      fill_valid;
+    location_t                 fill_location;
+    logic                      free_valid;
+    logic [ACTION_INDEX_W-1:0] free_index;
+  } batch_record_t;
+
+  localparam int unsigned BATCH_RECORD_W = $bits(batch_record_t);
+
+  // Lane write queue entry for one tree. It writes the leaf's visibility word
+  // and, when slot_write is set, one slot word (pair clear) or the aligned pair
+  // slot and slot + 1 (pair set).
+  typedef struct packed {
+    logic [LEAF_W-1:0] leaf;
+    logic [SLOT_W-1:0] slot;
+    logic              slot_write;
+    logic              pair;
+    slot_word_t        word_low;
+    slot_word_t        word_high;
+    logic [VIS_W-1:0]  visibility;
+  } tree_write_t;
+
+  // Lane write queue entry for the action table
+  typedef struct packed {
+    logic [ACTION_INDEX_W-1:0] index;
+    action_entry_t             entry;
+  } action_write_t;
+
+  // Overflow array write. Entry payloads and visibility bits are written
+  // directly in the shared flops. A pair write covers entry and entry + 1.
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic               word_write;
+    logic               pair;
+    slot_word_t         word_low;
+    slot_word_t         word_high;
+    logic [1:0]         visibility_low;
+    logic [1:0]         visibility_high;
+  } overflow_write_t;
+
+  // Lookup request after the input register
+  typedef struct packed {
+    logic                profile;
+    logic                parity;
+    logic                bypass;
+    logic [LENGTH_W-1:0] length;
+    logic [TAG_W-1:0]    tag;
+    logic [KEY_W-1:0]    key;
+  } lookup_t;
+
+  // Lookup result at the port
+  typedef struct packed {
+    logic [TAG_W-1:0]     tag;
+    logic                 hit;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [ACTION_W-1:0]  action;
+    logic                 error;
+  } result_t;
+
+  // Pipeline stages. A lookup at the port in cycle t is at stage k in cycle
+  // t + k. Each constant names the stage whose logic does the work.
+  localparam int unsigned STAGE_INPUT = 0;
+  localparam int unsigned STAGE_KEY_INTAKE = 1;
+  localparam int unsigned STAGE_TREE_INDEX = 2;
+  localparam int unsigned STAGE_OVERFLOW_COMPARE = 2;
+  localparam int unsigned STAGE_BUCKET_READ = 3;
+  localparam int unsigned STAGE_BUCKET_DATA = 4;
+  localparam int unsigned STAGE_BUCKET_CORRECT = 5;
+  localparam int unsigned STAGE_BUCKET_COMPARE = 6;
+  localparam int unsigned STAGE_BUCKET_REDUCE = 7;
+  localparam int unsigned STAGE_RESOLVE = 13;
+  localparam int unsigned STAGE_ACTION_READ = 17;
+  localparam int unsigned STAGE_ACTION_DATA = 18;
+  localparam int unsigned STAGE_ACTION_CORRECT = 19;
+  localparam int unsigned STAGE_COUNTER = 20;
+  localparam int unsigned STAGE_RESULT = 24;
+  localparam int unsigned LOOKUP_LATENCY = STAGE_RESULT - STAGE_INPUT;
+
+  // Candidates from bucket match and overflow reach the resolver at
+  // STAGE_RESOLVE for every legal build.
+  localparam int unsigned RESOLVE_LEVELS_MAX = 4;
+
+  // Cycles after a flip until no lookup of the old parity can read a RAM
+  // or an overflow bit. The flip is seen by lookups presented in its cycle.
+  localparam int unsigned DRAIN_CYCLES = STAGE_ACTION_READ + 2;
+
+  // Status codes
+  typedef enum logic [7:0] {
+    STATUS_OK             = 8'd0,
+    STATUS_DUPLICATE_ID   = 8'd1,
+    STATUS_NOT_FOUND      = 8'd2,
+    STATUS_FULL           = 8'd3,
+    STATUS_BATCH_FULL     = 8'd4,
+    STATUS_TREE_NOT_EMPTY = 8'd5,
+    STATUS_BAD_COMMAND    = 8'd6,
+    STATUS_FATAL          = 8'd7
+  } status_e;
+
+  // Command opcodes
+  typedef enum logic [7:0] {
+    OPCODE_INSERT   = 8'h01,
+    OPCODE_DELETE   = 8'h02,
+    OPCODE_MODIFY   = 8'h03,
+    OPCODE_COMMIT   = 8'h04,
+    OPCODE_TREE_CUT = 8'h05
+  } opcode_e;
+
+  // Descriptor: 128 bytes, little-endian 32-bit words
+  //   word 0   bits 7:0 opcode, bit 8 profile, bits 31:16 priority
+  //   word 1   bits 14:0 rule ID, bits 29:16 counter index
+  //   word 2-3 action
+  //   word 4-13  value, key bits 319:0
+  //   word 14-23 mask, key bits 319:0
+  // Tree-cut descriptor
+  //   word 1   bits 2:0 tree, bit 8 profile, bits 19:16 cut count
+  //   word 4-9 cut positions, 16 bits each, position i in bits 15:0 of
+  //            halfword i counted from word 4
+  // Other bits are reserved and must be zero.
+  localparam int unsigned DESCRIPTOR_BYTES = 128;
+  localparam int unsigned DESCRIPTOR_W = 8 * DESCRIPTOR_BYTES;
+  localparam int unsigned DESCRIPTOR_BEATS = DESCRIPTOR_BYTES / 16;
+
+  typedef struct packed {
+    logic [7:0]                                   opcode;
+    logic [15:0]                                  ring_index;
+    rule_t                                        rule;
+    logic [TREE_W-1:0]                            cut_tree;
+    logic                                         cut_profile;
+    logic [CUT_COUNT_W-1:0]                       cut_count;
+    logic [CUT_BITS_MAX-1:0][CUT_POSITION_W-1:0]  cut_position;
+    logic                                         reserved_nonzero;
+  } command_t;
+
+  // Completion record: 16 bytes, little-endian 32-bit words
+  //   word 0 bits 15:0 ring index, bits 23:16 opcode, bits 31:24 status
+  //   word 1 bits 14:0 rule ID, bits 31:16 epoch after the command
+  //   word 2 placement: bit 31 placed, bit 30 overflow, bit 29 pair,
+  //          bits 26:24 tree, bits 19:8 leaf, bits 7:0 slot or entry
+  //   word 3 bits 8:0 commands in the batch so far (commit: batch size)
+  localparam int unsigned COMPLETION_BYTES = 16;
+
+  typedef struct packed {
+    logic [15:0]          ring_index;
+    logic [7:0]           opcode;
+    status_e              status;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [EPOCH_W-1:0]   epoch;
+    logic                 placed;
+    location_t            location;
+    logic [8:0]           batch_count;
+  } completion_t;
+
+  function automatic logic [127:0] completion_pack(input completion_t completion);
+    logic [127:0] record;
+    record = '0;
+    record[15:0] = completion.ring_index;
+    record[23:16] = completion.opcode;
+    record[31:24] = completion.status;
+    record[32+:RULE_ID_W] = completion.rule_id;
+    record[48+:EPOCH_W] = completion.epoch;
+    record[64+31] = completion.placed;
+    record[64+30] = completion.location.overflow;
+    record[64+29] = completion.location.pair;
+    record[64+24+:TREE_W] = completion.location.tree;
+    record[64+8+:LEAF_W] = completion.location.leaf;
+    record[64+:ENTRY_W] = completion.location.slot;
+    record[96+:9] = completion.batch_count;
+    return record;
+  endfunction
+
+  // Register map, byte offsets on the AXI4-Lite port
+  localparam logic [15:0] REG_ID               = 16'h0000;
+  localparam logic [15:0] REG_BUILD            = 16'h0004;
+  localparam logic [15:0] REG_CONTROL          = 16'h0008;
+  localparam logic [15:0] REG_STATUS           = 16'h000C;
+  localparam logic [15:0] REG_EPOCH            = 16'h0010;
+  localparam logic [15:0] REG_LIVE_RULES       = 16'h0014;
+  localparam logic [15:0] REG_CMD_BASE_LO      = 16'h0020;
+  localparam logic [15:0] REG_CMD_BASE_HI      = 16'h0024;
+  localparam logic [15:0] REG_CMD_SIZE         = 16'h0028;
+  localparam logic [15:0] REG_CMD_TAIL         = 16'h002C;
+  localparam logic [15:0] REG_CMD_HEAD         = 16'h0030;
+  localparam logic [15:0] REG_CPL_BASE_LO      = 16'h0040;
+  localparam logic [15:0] REG_CPL_BASE_HI      = 16'h0044;
+  localparam logic [15:0] REG_CPL_SIZE         = 16'h0048;
+  localparam logic [15:0] REG_CPL_HEAD         = 16'h004C;
+  localparam logic [15:0] REG_CPL_TAIL         = 16'h0050;
+  localparam logic [15:0] REG_BUS_ERROR        = 16'h0058;
+  localparam logic [15:0] REG_BUS_ERROR_ADDR_LO = 16'h005C;
+  localparam logic [15:0] REG_BUS_ERROR_ADDR_HI = 16'h0060;
+  localparam logic [15:0] REG_MISS_ACTION_LO   = 16'h0070;
+  localparam logic [15:0] REG_MISS_ACTION_HI   = 16'h0074;
+  localparam logic [15:0] REG_FAIL_ACTION_LO   = 16'h0078;
+  localparam logic [15:0] REG_FAIL_ACTION_HI   = 16'h007C;
+  localparam logic [15:0] REG_COUNTER_INDEX    = 16'h0080;
+  localparam logic [15:0] REG_COUNTER_STATUS   = 16'h0084;
+  localparam logic [15:0] REG_COUNTER_PACKETS_LO = 16'h0088;
+  localparam logic [15:0] REG_COUNTER_PACKETS_HI = 16'h008C;
+  localparam logic [15:0] REG_COUNTER_BYTES_LO = 16'h0090;
+  localparam logic [15:0] REG_COUNTER_BYTES_HI = 16'h0094;
+  localparam logic [15:0] REG_ECC_CORRECTED    = 16'h00A0;
+  localparam logic [15:0] REG_ECC_UNCORRECTABLE = 16'h00A4;
+  localparam logic [15:0] REG_ECC_LAST_MEMORY  = 16'h00A8;
+  localparam logic [15:0] REG_ECC_LAST_ADDRESS = 16'h00AC;
+  localparam logic [15:0] REG_ECC_INJECT       = 16'h00B0;
+  localparam logic [15:0] REG_ECC_INJECT_BITS  = 16'h00B4;
+  localparam logic [15:0] REG_SCRUB_CONTROL    = 16'h00B8;
+  localparam logic [15:0] REG_CUT_SELECT       = 16'h00C0;
+  localparam logic [15:0] REG_CUT_COUNT        = 16'h00C4;
+  localparam logic [15:0] REG_IRQ_STATUS       = 16'h00E0;
+  localparam logic [15:0] REG_IRQ_ENABLE       = 16'h00E4;
+  localparam logic [15:0] REG_IDLE_VIOLATIONS  = 16'h00E8;
+  localparam logic [15:0] REG_CUT_POSITION_BASE = 16'h0100;
+
+  localparam logic [31:0] BLOCK_ID = 32'h435A_4143;
+
+  // Control register bits
+  localparam int unsigned CONTROL_RING_ENABLE = 0;
+  localparam int unsigned CONTROL_SCRUB_ENABLE = 1;
+
+  // Status register bits
+  localparam int unsigned STATUS_INIT_DONE = 0;
+  localparam int unsigned STATUS_RING_RUNNING = 1;
+  localparam int unsigned STATUS_RING_STOPPED = 2;
+  localparam int unsigned STATUS_ENGINE_FATAL = 3;
+  localparam int unsigned STATUS_ENGINE_IDLE = 4;
+  localparam int unsigned STATUS_EPOCH_IDLE = 5;
+  localparam int unsigned STATUS_BATCH_OPEN = 6;
+
+  // Interrupt causes
+  localparam int unsigned IRQ_COMPLETION = 0;
+  localparam int unsigned IRQ_BUS_ERROR = 1;
+  localparam int unsigned IRQ_ECC_CORRECTED = 2;
+  localparam int unsigned IRQ_ECC_UNCORRECTABLE = 3;
+  localparam int unsigned IRQ_ENGINE_FATAL = 4;
+  localparam int unsigned IRQ_IDLE_VIOLATION = 5;
+  localparam int unsigned IRQ_CAUSES = 6;
+
+  // Protected memory classes, the top four bits of a memory ID
+  typedef enum logic [3:0] {
+    MEMORY_SLOT       = 4'd0,
+    MEMORY_VISIBILITY = 4'd1,
+    MEMORY_ACTION     = 4'd2,
+    MEMORY_COUNTER    = 4'd3,
+    MEMORY_DIRECTORY  = 4'd4,
+    MEMORY_SHADOW     = 4'd5,
+    MEMORY_FREE_LIST  = 4'd6,
+    MEMORY_BATCH_LOG  = 4'd7
+  } memory_class_e;
+
+  // Memory ID: class, lane, tree, bank. Callers pass loop indices, whose
+  // upper bits are zero by the parameter ranges.
+  localparam int unsigned MEMORY_ID_W = 13;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [MEMORY_ID_W-1:0] memory_id(input memory_class_e memory_class,
+                                                       input int unsigned lane,
+                                                       input int unsigned tree,
+                                                       input int unsigned bank);
+    logic [MEMORY_ID_W-1:0] id;
+    id[12:9] = memory_class;
+    id[8] = lane[0];
+    id[7:5] = tree[2:0];
+    id[4:0] = bank[4:0];
+    return id;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned CODE_BIT_W = 10;
+
+  // Error injection request, broadcast to every protected RAM
+  typedef struct packed {
+    logic                   armed;
+    logic                   double_bit;
+    logic [MEMORY_ID_W-1:0] memory;
+    logic [CODE_BIT_W-1:0]  bit_first;
+    logic [CODE_BIT_W-1:0]  bit_second;
+  } ecc_inject_t;
+
+  // Error report of one unit in one cycle
+  typedef struct packed {
+    logic                   corrected;
+    logic                   uncorrectable;
+    logic [MEMORY_ID_W-1:0] memory;
+    logic [15:0]            address;
+  } ecc_event_t;
+
+  // Host counter access
+  typedef struct packed {
+    logic [COUNTER_INDEX_W-1:0] index;
+    logic                       clear;
+  } counter_request_t;
+
+  typedef struct packed {
+    logic [PACKET_COUNT_W-1:0] packets;
+    logic [BYTE_COUNT_W-1:0]   bytes;
+  } counter_value_t;
+
+  // Number of check bits for a SECDED code over a payload
+  function automatic int unsigned secded_check_bits(input int unsigned data_width);
+    int unsigned parity_bits;
+    parity_bits = 1;
+    while ((1 << parity_bits) < data_width + parity_bits + 1) parity_bits++;
+    return parity_bits + 1;
+  endfunction
+
+  // Hamming position of a SECDED data bit: the positions that are not powers of two
+  function automatic int unsigned secded_data_position(input int unsigned index);
+    int unsigned position;
+    int unsigned seen;
+    position = 3;
+    seen = 0;
+    while (seen < index || (position & (position - 1)) == 0) begin
+      if ((position & (position - 1)) != 0) seen++;
+      position++;
+    end
+    return position;
+  endfunction
+
+endpackage
