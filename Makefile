@@ -25,25 +25,25 @@ all: lint elab test
 clean:
 	rm -rf $(BUILD)
 
--include dv/dv.mk
+include dv/dv.mk
 -include syn/syn.mk
 -include model/model.mk
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
-lint-verilator-%:
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 	@echo "lint: verilator -Wall, build $*"
 	$(VERILATOR) --lint-only -Wall lint/verilator.vlt $(call build_params,$*) --top-module cz_acl_top $(RTL_FILES)
 
-lint-slang-%:
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 	@echo "lint: slang, build $*"
 	slang --top cz_acl_top $(subst -G,-G ,$(call build_params,$*)) $(RTL_FILES)
 
 # Elaborate with Yosys and check for latches, loops and bad drivers
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: yosys read_slang, build $*"
 	@mkdir -p $(BUILD)/elab-$*
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl -- $* $(BUILD_$*) $(RTL_FILES)

@@ -1,0 +1,14 @@
+# Testbench targets
+
+UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/files.f)))
+UNITS := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
+
+.PHONY: test test-units test-top $(addprefix unit-,$(UNITS))
+
+test: test-units test-top
+
+test-units: $(addprefix unit-,$(UNITS))
+
+$(addprefix unit-,$(UNITS)): unit-%:
+	@echo "test: unit $*"
+	dv/run_list.sh $* tb_$* dv/unit/$*/files.f dv/unit/$*/runs.list $(BUILD)/unit-$*
