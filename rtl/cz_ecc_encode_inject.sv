@@ -1,0 +1,41 @@
+// SECDED encoder with error injection
+
+module cz_ecc_encode_inject
+  import cz_acl_pkg::*;
+#(
+  parameter int unsigned DATA_W = 64,
+  parameter logic [MEMORY_ID_W-1:0] MEMORY = '0,
+  localparam int unsigned CODE_W = DATA_W + secded_check_bits(DATA_W)
+) (
+  input  logic              write,
+  input  logic [DATA_W-1:0] write_data,
+  input  ecc_inject_t       inject,
+  output logic              inject_taken,
+  output logic [CODE_W-1:0] write_code
+);
+
+  localparam int unsigned CHECK_W = secded_check_bits(DATA_W);
+
+  logic [CHECK_W-1:0] write_check;
+  logic [CODE_W-1:0]  inject_mask;
+
+  cz_secded_encode #(
+    .DATA_W(DATA_W)
+  ) u_encode (
+    .data (write_data),
+    .check(write_check)
+  );
+
+  // Flip the chosen bits on the next write to this memory
+  assign inject_taken = write && inject.armed && inject.memory == MEMORY;
+
+  always_comb begin
+    for (int unsigned index = 0; index < CODE_W; index++) begin
+      inject_mask[index] = inject_taken && (inject.bit_first == CODE_BIT_W'(index) ||
+                                            (inject.double_bit && inject.bit_second == CODE_BIT_W'(index)));
+    end
+  end
+
+  assign write_code = {write_check, write_data} ^ inject_mask;
+
+endmodule
