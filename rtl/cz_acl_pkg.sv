@@ -411,7 +411,6 @@ package cz_acl_pkg;
   localparam logic [15:0] REG_ECC_LAST_ADDRESS = 16'h00AC;
   localparam logic [15:0] REG_ECC_INJECT       = 16'h00B0;
   localparam logic [15:0] REG_ECC_INJECT_BITS  = 16'h00B4;
-  localparam logic [15:0] REG_SCRUB_CONTROL    = 16'h00B8;
   localparam logic [15:0] REG_CUT_SELECT       = 16'h00C0;
   localparam logic [15:0] REG_CUT_COUNT        = 16'h00C4;
   localparam logic [15:0] REG_IRQ_STATUS       = 16'h00E0;

@@ -155,8 +155,8 @@ module cz_acl_top
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_input
-    always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (parser_acl_valid[lane] && acl_parser_ready) begin
         lookup_s1[lane].profile <= parser_acl_profile[lane];
         lookup_s1[lane].parity <= epoch_active[0];
