@@ -1,0 +1,434 @@
+// Result resolver and action fetch
+
+module cz_result_resolver
+  import cz_acl_pkg::*;
+#(
+  parameter int unsigned TREES = TREES_DEFAULT,
+  parameter int unsigned LANE = 0
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+
+  // Lookup context from the tree index stage
+  input  logic                       in_valid_s3,
+  input  lookup_t                    in_lookup_s3,
+
+  // Candidates at the resolve stage
+  input  logic [TREES-1:0]           bucket_valid,
+  input  candidate_t [TREES-1:0]     bucket_candidate,
+  input  logic [TREES-1:0]           bucket_error,
+  input  logic                       overflow_valid,
+  input  candidate_t                 overflow_candidate,
+
+  // Substituted actions
+  input  logic [ACTION_W-1:0]        miss_action,
+  input  logic [ACTION_W-1:0]        fail_action,
+
+  // Action table writes
+  input  logic                       push,
+  input  action_write_t              push_write,
+  output logic                       push_full,
+  output logic                       queue_empty,
+
+  input  logic                       scrub_enable,
+  output logic                       init_done,
+
+  // Hit to the counters at stage 20
+  output logic                       counter_valid,
+  output logic [COUNTER_INDEX_W-1:0] counter_index,
+  output logic [LENGTH_W-1:0]        counter_length,
+
+  // Result port registers
+  output logic                       out_valid,
+  output result_t                    out_result,
+
+  input  ecc_inject_t                inject,
+  output logic                       inject_taken,
+  output ecc_event_t                 ecc_event
+);
+
+  localparam int unsigned STAGE_FIRST = STAGE_BUCKET_READ + 1;
+  localparam int unsigned RESOLVE_INPUTS = TREES + 1;
+  localparam int unsigned ACTION_ADDRESS_W = $clog2(ACTION_ENTRIES);
+  localparam logic [ACTION_ADDRESS_W-1:0] ACTION_LAST = ACTION_ADDRESS_W'(ACTION_ENTRIES - 1);
+  localparam logic [MEMORY_ID_W-1:0] ACTION_MEMORY = memory_id(MEMORY_ACTION, LANE, 0, 0);
+
+  typedef struct packed {
+    logic                bypass;
+    logic [LENGTH_W-1:0] length;
+    logic [TAG_W-1:0]    tag;
+  } context_t;
+
+  typedef enum logic [1:0] {
+    SCRUB_IDLE,
+    SCRUB_READ,
+    SCRUB_WRITE
+  } scrub_state_e;
+
+  // Carry the lookup context from stage 4 to stage 20
+  logic [STAGE_COUNTER:STAGE_FIRST]     context_valid_q;
+  context_t [STAGE_COUNTER:STAGE_FIRST] context_q;
+  context_t                             context_s3;
+
+  assign context_s3.bypass = in_lookup_s3.bypass;
+  assign context_s3.length = in_lookup_s3.length;
+  assign context_s3.tag = in_lookup_s3.tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_valid_q <= '0;
+    end else begin
+      context_valid_q <= {context_valid_q[STAGE_COUNTER-1:STAGE_FIRST], in_valid_s3};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_s3) begin
+      context_q[STAGE_FIRST] <= context_s3;
+    end
+    for (int unsigned stage = STAGE_FIRST + 1; stage <= STAGE_COUNTER; stage++) begin
+      if (context_valid_q[stage-1]) begin
+        context_q[stage] <= context_q[stage-1];
+      end
+    end
+  end
+
+  // Best of the trees and the overflow, stages 13 to 16
+  candidate_t [RESOLVE_INPUTS-1:0] resolve_candidate_s13;
+  logic [RESOLVE_INPUTS-1:0]       resolve_error_s13;
+  logic                            winner_valid_s17;
+  candidate_t                      winner_s17;
+  logic                            winner_error_s17;
+
+  assign resolve_candidate_s13 = {overflow_candidate, bucket_candidate};
+  assign resolve_error_s13 = {1'b0, bucket_error};
+
+  cz_priority_tree #(
+    .INPUTS (RESOLVE_INPUTS),
+    .LATENCY(RESOLVE_LEVELS_MAX)
+  ) u_priority_tree (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (context_valid_q[STAGE_RESOLVE]),
+    .in_candidate (resolve_candidate_s13),
+    .in_error     (resolve_error_s13),
+    .out_valid    (winner_valid_s17),
+    .out_candidate(winner_s17),
+    .out_error    (winner_error_s17)
+  );
+
+  // The carried valid times every stage, so the unit valids are left to the
+  // checkers. The key and the winner's priority are not needed past here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_inputs = ^{bucket_valid, overflow_valid, winner_valid_s17, winner_s17.priority_level,
+                           in_lookup_s3.key, in_lookup_s3.profile, in_lookup_s3.parity};
+
+  // Action read decision at stage 17
+  logic                       valid_s17;
+  logic                       bypass_s17;
+  logic                       lookup_read_s17;
+
+  assign valid_s17 = context_valid_q[STAGE_ACTION_READ];
+  assign bypass_s17 = context_q[STAGE_ACTION_READ].bypass;
+  assign lookup_read_s17 = valid_s17 && !bypass_s17 && winner_s17.valid && !winner_error_s17;
+
+  // Winner held to the correction stage
+  logic                       lookup_read_s18;
+  logic                       lookup_read_s19;
+  logic                       candidate_valid_s18;
+  logic                       candidate_valid_s19;
+  logic                       bucket_error_s18;
+  logic                       bucket_error_s19;
+  logic [RULE_ID_W-1:0]       rule_id_s18;
+  logic [RULE_ID_W-1:0]       rule_id_s19;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_read_s18 <= 1'b0;
+      lookup_read_s19 <= 1'b0;
+    end else begin
+      lookup_read_s18 <= lookup_read_s17;
+      lookup_read_s19 <= lookup_read_s18;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s17) begin
+      candidate_valid_s18 <= winner_s17.valid;
+      bucket_error_s18 <= winner_error_s17;
+      rule_id_s18 <= winner_s17.rule_id;
+    end
+    if (context_valid_q[STAGE_ACTION_DATA]) begin
+      candidate_valid_s19 <= candidate_valid_s18;
+      bucket_error_s19 <= bucket_error_s18;
+      rule_id_s19 <= rule_id_s18;
+    end
+  end
+
+  // Action table port
+  logic                        queue_pop;
+  action_write_t               queue_head;
+  logic                        init_done_q;
+  logic [ACTION_ADDRESS_W-1:0] init_address_q;
+  scrub_state_e                scrub_state_q;
+  logic [ACTION_ADDRESS_W-1:0] scrub_address_q;
+  action_entry_t               scrub_entry_q;
+  logic                        scrub_pushed_q;
+  logic                        scrub_read_issue;
+  logic                        scrub_write_issue;
+  logic                        scrub_read_s1;
+  logic                        scrub_read_s2;
+  logic                        ram_enable;
+  logic                        ram_write;
+  logic [ACTION_ADDRESS_W-1:0] ram_address;
+  action_entry_t               ram_write_data;
+  logic                        ram_read_valid;
+  action_entry_t               ram_read_data;
+  logic                        ram_read_corrected;
+  logic                        ram_read_uncorrectable;
+  logic [ACTION_ADDRESS_W-1:0] read_address_s1;
+  logic [ACTION_ADDRESS_W-1:0] read_address_s2;
+
+  cz_write_queue #(
+    .WIDTH($bits(action_write_t))
+  ) u_write_queue (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .push_data(push_write),
+    .full     (push_full),
+    .empty    (queue_empty),
+    .pop      (queue_pop),
+    .head_data(queue_head)
+  );
+
+  // Grant the port: sweep, lookup read, queued write, scrub
+  assign queue_pop = init_done_q && !lookup_read_s17 && !queue_empty;
+  assign scrub_write_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_WRITE &&
+                             !scrub_pushed_q && queue_empty;
+  assign scrub_read_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_IDLE &&
+                            scrub_enable && queue_empty;
+
+  always_comb begin
+    ram_enable = 1'b1;
+    ram_write = 1'b0;
+    ram_address = scrub_address_q;
+    ram_write_data = '0;
+    if (!init_done_q) begin
+      ram_write = 1'b1;
+      ram_address = init_address_q;
+    end else if (lookup_read_s17) begin
+      ram_address = winner_s17.action_index;
+    end else if (queue_pop) begin
+      ram_write = 1'b1;
+      ram_address = queue_head.index;
+      ram_write_data = queue_head.entry;
+    end else if (scrub_write_issue) begin
+      ram_write = 1'b1;
+      ram_write_data = scrub_entry_q;
+    end else if (!scrub_read_issue) begin
+      ram_enable = 1'b0;
+    end
+  end
+
+  cz_ecc_ram #(
+    .DATA_W(ACTION_ENTRY_W),
+    .DEPTH (ACTION_ENTRIES),
+    .MEMORY(ACTION_MEMORY)
+  ) u_action_ram (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .enable            (ram_enable),
+    .write             (ram_write),
+    .address           (ram_address),
+    .write_data        (ram_write_data),
+    .read_valid        (ram_read_valid),
+    .read_data         (ram_read_data),
+    .read_corrected    (ram_read_corrected),
+    .read_uncorrectable(ram_read_uncorrectable),
+    .inject            (inject),
+    .inject_taken      (inject_taken)
+  );
+
+  // Initialization sweep
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      init_address_q <= '0;
+    end else if (!init_done_q) begin
+      init_address_q <= init_address_q + 1'b1;
+      if (init_address_q == ACTION_LAST) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_q;
+
+  // Track read addresses for the error report
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_read_s1 <= 1'b0;
+      scrub_read_s2 <= 1'b0;
+    end else begin
+      scrub_read_s1 <= scrub_read_issue;
+      scrub_read_s2 <= scrub_read_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_enable && !ram_write) begin
+      read_address_s1 <= ram_address;
+    end
+    if (scrub_read_s1 || lookup_read_s18) begin
+      read_address_s2 <= read_address_s1;
+    end
+  end
+
+  // Scrubber: read in a free cycle, write back a corrected word later unless
+  // a write was pushed since the read. An uncorrectable word is left alone so
+  // that lookups keep reporting it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_state_q <= SCRUB_IDLE;
+      scrub_address_q <= '0;
+      scrub_pushed_q <= 1'b0;
+    end else begin
+      if (scrub_read_issue) begin
+        scrub_pushed_q <= push;
+      end else if (push) begin
+        scrub_pushed_q <= 1'b1;
+      end
+
+      unique case (scrub_state_q)
+        SCRUB_IDLE: begin
+          if (scrub_read_issue) begin
+            scrub_state_q <= SCRUB_READ;
+          end
+        end
+        SCRUB_READ: begin
+          if (scrub_read_s2) begin
+            if (ram_read_corrected && !scrub_pushed_q && !push) begin
+              scrub_state_q <= SCRUB_WRITE;
+            end else begin
+              scrub_state_q <= SCRUB_IDLE;
+              scrub_address_q <= scrub_address_q == ACTION_LAST ? '0 : scrub_address_q + 1'b1;
+            end
+          end
+        end
+        SCRUB_WRITE: begin
+          if (scrub_write_issue || scrub_pushed_q) begin
+            scrub_state_q <= SCRUB_IDLE;
+            scrub_address_q <= scrub_address_q == ACTION_LAST ? '0 : scrub_address_q + 1'b1;
+          end
+        end
+        default: begin
+          scrub_state_q <= SCRUB_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_read_s2) begin
+      scrub_entry_q <= ram_read_data;
+    end
+  end
+
+  // Report one read error per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_event <= '0;
+    end else begin
+      ecc_event.corrected <= ram_read_valid && ram_read_corrected;
+      ecc_event.uncorrectable <= ram_read_valid && ram_read_uncorrectable;
+      ecc_event.memory <= ACTION_MEMORY;
+      ecc_event.address <= 16'(read_address_s2);
+    end
+  end
+
+  // Outcome of the lookup at stage 19
+  logic                       valid_s19;
+  logic                       bypass_s19;
+  logic                       fail_s19;
+  logic                       hit_s19;
+  logic                       hit_s20;
+  logic                       error_s20;
+  logic [RULE_ID_W-1:0]       rule_id_s20;
+  action_entry_t              entry_s20;
+
+  assign valid_s19 = context_valid_q[STAGE_ACTION_CORRECT];
+  assign bypass_s19 = context_q[STAGE_ACTION_CORRECT].bypass;
+  assign fail_s19 = !bypass_s19 &&
+                    (bucket_error_s19 || (lookup_read_s19 && ram_read_uncorrectable));
+  assign hit_s19 = !bypass_s19 && candidate_valid_s19 && !fail_s19;
+
+  always_ff @(posedge clk) begin
+    if (valid_s19) begin
+      hit_s20 <= hit_s19;
+      error_s20 <= fail_s19;
+      rule_id_s20 <= hit_s19 ? rule_id_s19 : '0;
+    end
+    if (lookup_read_s19) begin
+      entry_s20 <= ram_read_data;
+    end
+  end
+
+  // Counter update and action substitution at stage 20
+  logic                       valid_s20;
+  logic [TAG_W-1:0]           tag_s20;
+  result_t                    result_s20;
+
+  assign valid_s20 = context_valid_q[STAGE_COUNTER];
+  assign tag_s20 = context_q[STAGE_COUNTER].tag;
+
+  assign counter_valid = valid_s20 && hit_s20;
+  assign counter_index = entry_s20.counter_index;
+  assign counter_length = context_q[STAGE_COUNTER].length;
+
+  always_comb begin
+    result_s20.tag = tag_s20;
+    result_s20.hit = hit_s20;
+    result_s20.rule_id = rule_id_s20;
+    result_s20.error = error_s20;
+    if (error_s20) begin
+      result_s20.action = fail_action;
+    end else if (hit_s20) begin
+      result_s20.action = entry_s20.action;
+    end else begin
+      result_s20.action = miss_action;
+    end
+  end
+
+  // Delay line to the port registers
+  localparam int unsigned RESULT_FIRST = STAGE_COUNTER + 1;
+
+  logic [STAGE_RESULT:RESULT_FIRST]    result_valid_q;
+  result_t [STAGE_RESULT:RESULT_FIRST] result_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= '0;
+    end else begin
+      result_valid_q <= {result_valid_q[STAGE_RESULT-1:RESULT_FIRST], valid_s20};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s20) begin
+      result_q[RESULT_FIRST] <= result_s20;
+    end
+    for (int unsigned stage = RESULT_FIRST + 1; stage <= STAGE_RESULT; stage++) begin
+      if (result_valid_q[stage-1]) begin
+        result_q[stage] <= result_q[stage-1];
+      end
+    end
+  end
+
+  assign out_valid = result_valid_q[STAGE_RESULT];
+  assign out_result = result_q[STAGE_RESULT];
+
+endmodule
