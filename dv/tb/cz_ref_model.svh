@@ -1,0 +1,807 @@
+// Transaction-level reference model
+
+`ifndef CZ_REF_MODEL_SVH
+`define CZ_REF_MODEL_SVH
+
+// One stored copy of a rule, visible in epochs first_epoch <= e < end_epoch.
+// Epochs here are the model's own commit serials, which never wrap.
+class cz_ref_version;
+  rule_t           rule;
+  location_t       location;
+  int unsigned     first_epoch;
+  int unsigned     end_epoch;
+  longint unsigned serial;
+  longint unsigned bucket;
+
+  function new(rule_t rule, location_t location, int unsigned first_epoch,
+               longint unsigned serial, longint unsigned bucket);
+    this.rule = rule;
+    this.location = location;
+    this.first_epoch = first_epoch;
+    this.end_epoch = '1;
+    this.serial = serial;
+    this.bucket = bucket;
+  endfunction
+
+  function bit visible(int unsigned epoch);
+    return first_epoch <= epoch && epoch < end_epoch;
+  endfunction
+endclass
+
+class cz_ref_bucket;
+  cz_ref_version versions[$];
+endclass
+
+class cz_ref_model;
+
+  localparam int unsigned NEVER = 32'hFFFF_FFFF;
+  localparam int unsigned BATCH_COUNT_MAX = 511;
+
+  // Index keys: groups of key bits a rule is fully specified on, tried in
+  // order. A rule specified on none of them goes to the linear bucket.
+  localparam int unsigned INDEX_KEYS = 7;
+  localparam int unsigned INDEX_BITS_MAX = 16;
+  localparam int unsigned LINEAR_BUCKET = INDEX_KEYS;
+
+  int unsigned trees;
+  int unsigned leaves;
+  int unsigned slots;
+  int unsigned overflow;
+
+  // Epochs kept for lookups, counting the active one
+  int unsigned history;
+
+  // Every Nth lookup also runs the brute-force matcher and stops on a
+  // difference; 0 turns it off
+  int unsigned cross_check_period;
+
+  // Epoch state
+  protected int unsigned   active_serial;
+  protected bit            fatal;
+  protected int unsigned   batch_commands;
+  protected location_t     batch_touched[$];
+
+  // Rules of the epoch being built, by rule ID
+  protected cz_ref_version current[int unsigned];
+
+  // Visibility planes of every slot and overflow entry
+  protected bit            slot_active[];
+  protected bit            slot_building[];
+  protected bit            entry_active[];
+  protected bit            entry_building[];
+  protected int unsigned   leaf_occupied[];
+  protected int unsigned   tree_occupied[];
+  protected int unsigned   overflow_occupied;
+
+  // Cut sets by tree and profile
+  protected cut_config_t   cuts[TREES_MAX][2];
+
+  // Stored versions, their index and the ones waiting to be dropped
+  protected cz_ref_version versions_all[longint unsigned];
+  protected cz_ref_bucket  buckets[longint unsigned];
+  protected cz_ref_version retired[$];
+  protected longint unsigned next_serial;
+  protected longint unsigned lookup_count;
+
+  protected int unsigned   index_width[2][INDEX_KEYS];
+  protected int unsigned   index_position[2][INDEX_KEYS][INDEX_BITS_MAX];
+  protected logic [KEY_W-1:0] compared_bits[2];
+
+  function new(int unsigned trees, int unsigned leaves, int unsigned slots,
+               int unsigned overflow);
+    this.trees = trees;
+    this.leaves = leaves;
+    this.slots = slots;
+    this.overflow = overflow;
+    history = 8;
+    cross_check_period = 0;
+    compared_bits[PROFILE_IPV4] = masked_field_bits(PROFILE_IPV4);
+    compared_bits[PROFILE_IPV6] = masked_field_bits(PROFILE_IPV6);
+    build_index_keys();
+    reset();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+
+  function void reset();
+    active_serial = 0;
+    fatal = 1'b0;
+    batch_commands = 0;
+    batch_touched.delete();
+    current.delete();
+    slot_active = new[trees * leaves * slots];
+    slot_building = new[trees * leaves * slots];
+    entry_active = new[overflow];
+    entry_building = new[overflow];
+    leaf_occupied = new[trees * leaves];
+    tree_occupied = new[trees];
+    overflow_occupied = 0;
+    for (int unsigned tree = 0; tree < TREES_MAX; tree++) begin
+      cuts[tree][0] = '0;
+      cuts[tree][1] = '0;
+    end
+    versions_all.delete();
+    buckets.delete();
+    retired.delete();
+    next_serial = 0;
+    lookup_count = 0;
+  endfunction
+
+  // Active epoch as shown on acl_action_epoch
+  function int unsigned epoch();
+    return active_serial % (1 << EPOCH_W);
+  endfunction
+
+  function int unsigned live_rules();
+    return current.size();
+  endfunction
+
+  function int unsigned leaf_count(int unsigned tree, int unsigned leaf);
+    return leaf_occupied[tree*leaves+leaf];
+  endfunction
+
+  function int unsigned tree_count(int unsigned tree);
+    return tree_occupied[tree];
+  endfunction
+
+  function int unsigned overflow_used();
+    return overflow_occupied;
+  endfunction
+
+  function int unsigned batch_count();
+    return batch_commands;
+  endfunction
+
+  function cut_config_t cut(int unsigned tree, logic profile);
+    return cuts[tree][profile];
+  endfunction
+
+  function bit engine_fatal();
+    return fatal;
+  endfunction
+
+  // Stop the engine as an uncorrectable control RAM error does. Every command
+  // executed from now on completes with FATAL and has no effect.
+  function void set_fatal();
+    fatal = 1'b1;
+  endfunction
+
+  // Location and rule of an ID in the epoch being built
+  function bit location_of(int unsigned rule_id, output location_t location);
+    location = '0;
+    if (!current.exists(rule_id)) return 1'b0;
+    location = current[rule_id].location;
+    return 1'b1;
+  endfunction
+
+  function bit rule_of(int unsigned rule_id, output rule_t rule);
+    rule = '0;
+    if (!current.exists(rule_id)) return 1'b0;
+    rule = current[rule_id].rule;
+    return 1'b1;
+  endfunction
+
+  function void live_rule_ids(output int unsigned rule_ids[$]);
+    rule_ids.delete();
+    foreach (current[rule_id]) rule_ids.push_back(rule_id);
+  endfunction
+
+  // Rules visible in an epoch, in rule ID order
+  function void visible_rules(int unsigned epoch, output rule_t rules[$]);
+    int unsigned serial;
+    rules.delete();
+    serial = epoch_serial(epoch);
+    foreach (versions_all[key]) begin
+      if (versions_all[key].visible(serial)) rules.push_back(versions_all[key].rule);
+    end
+    rules.sort() with (item.rule_id);
+  endfunction
+
+  // Occupancy of one slot or overflow entry: either plane set
+  function bit slot_occupied(int unsigned tree, int unsigned leaf, int unsigned slot);
+    int unsigned flat;
+    flat = (tree * leaves + leaf) * slots + slot;
+    return slot_active[flat] || slot_building[flat];
+  endfunction
+
+  function bit entry_occupied(int unsigned entry);
+    return entry_active[entry] || entry_building[entry];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Matching
+
+  // Value bits outside the mask are dropped, so stored rules compare as the
+  // block stores them. Port bounds are kept as given.
+  function rule_t normalize(rule_t rule);
+    logic [KEY_W-1:0] compared;
+    compared = compared_bits[rule.profile];
+    rule.value = (rule.value & rule.mask & compared) | (rule.value & ~compared);
+    return rule;
+  endfunction
+
+  function bit rule_matches(rule_t rule, logic [KEY_W-1:0] key, logic profile);
+    int unsigned lsb;
+    if (rule.profile != profile) return 1'b0;
+    if (((key ^ rule.value) & rule.mask & compared_bits[profile]) != '0) return 1'b0;
+    for (int destination = 0; destination < 2; destination++) begin
+      lsb = port_lsb(profile, destination == 1);
+      if (key[lsb+:PORT_W] < rule.value[lsb+:PORT_W]) return 1'b0;
+      if (key[lsb+:PORT_W] > rule.mask[lsb+:PORT_W]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  static function int unsigned port_lsb(logic profile, bit destination);
+    if (profile == PROFILE_IPV4) return destination ? V4_DST_PORT_LSB : V4_SRC_PORT_LSB;
+    return destination ? V6_DST_PORT_LSB : V6_SRC_PORT_LSB;
+  endfunction
+
+  // Higher priority wins, then the lower rule ID
+  static function bit ahead_of(rule_t candidate, rule_t best);
+    if (candidate.priority_level != best.priority_level) begin
+      return candidate.priority_level > best.priority_level;
+    end
+    return candidate.rule_id < best.rule_id;
+  endfunction
+
+  protected function int unsigned epoch_serial(int unsigned epoch);
+    int unsigned serial;
+    for (int unsigned behind = 0; behind < history && behind <= active_serial; behind++) begin
+      serial = active_serial - behind;
+      if (serial % (1 << EPOCH_W) == epoch % (1 << EPOCH_W)) return serial;
+    end
+    $fatal(1, "cz_ref_model: epoch %0d is not among the last %0d (active %0d)", epoch, history,
+           this.epoch());
+    return 0;
+  endfunction
+
+  protected function void scan(cz_ref_version versions[$], int unsigned serial,
+                               logic [KEY_W-1:0] key, logic profile, inout bit found,
+                               inout rule_t best);
+    foreach (versions[index]) begin
+      if (versions[index].visible(serial) && rule_matches(versions[index].rule, key, profile)) begin
+        if (!found || ahead_of(versions[index].rule, best)) begin
+          best = versions[index].rule;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  protected function void result(bit found, rule_t best, output logic hit,
+                                 output logic [RULE_ID_W-1:0] rule_id,
+                                 output logic [ACTION_W-1:0] action,
+                                 output logic [COUNTER_INDEX_W-1:0] counter_index);
+    hit = found;
+    rule_id = found ? best.rule_id : '0;
+    action = found ? best.action : '0;
+    counter_index = found ? best.counter_index : '0;
+  endfunction
+
+  // Best rule of an epoch for a key, through the index
+  function void lookup(int unsigned epoch, logic [KEY_W-1:0] key, logic profile,
+                       output logic hit, output logic [RULE_ID_W-1:0] rule_id,
+                       output logic [ACTION_W-1:0] action,
+                       output logic [COUNTER_INDEX_W-1:0] counter_index);
+    int unsigned serial;
+    bit found;
+    rule_t best;
+    longint unsigned bucket;
+    logic brute_hit;
+    logic [RULE_ID_W-1:0] brute_rule_id;
+    logic [ACTION_W-1:0] brute_action;
+    logic [COUNTER_INDEX_W-1:0] brute_counter_index;
+
+    serial = epoch_serial(epoch);
+    found = 1'b0;
+    best = '0;
+    for (int unsigned index_key = 0; index_key <= INDEX_KEYS; index_key++) begin
+      bucket = key_bucket(index_key, key, profile);
+      if (buckets.exists(bucket)) scan(buckets[bucket].versions, serial, key, profile, found, best);
+    end
+    result(found, best, hit, rule_id, action, counter_index);
+
+    // Compare with the plain search now and then
+    lookup_count++;
+    if (cross_check_period != 0 && lookup_count % cross_check_period == 0) begin
+      lookup_brute(epoch, key, profile, brute_hit, brute_rule_id, brute_action,
+                   brute_counter_index);
+      if (brute_hit !== hit || brute_rule_id !== rule_id || brute_action !== action ||
+          brute_counter_index !== counter_index) begin
+        $fatal(1, "cz_ref_model: indexed lookup %0d/%0h differs from the plain search %0d/%0h",
+               hit, rule_id, brute_hit, brute_rule_id);
+      end
+    end
+  endfunction
+
+  // Best rule of an epoch for a key, by searching every stored version
+  function void lookup_brute(int unsigned epoch, logic [KEY_W-1:0] key, logic profile,
+                             output logic hit, output logic [RULE_ID_W-1:0] rule_id,
+                             output logic [ACTION_W-1:0] action,
+                             output logic [COUNTER_INDEX_W-1:0] counter_index);
+    int unsigned serial;
+    bit found;
+    rule_t best;
+    serial = epoch_serial(epoch);
+    found = 1'b0;
+    best = '0;
+    foreach (versions_all[key_serial]) begin
+      if (versions_all[key_serial].visible(serial) &&
+          rule_matches(versions_all[key_serial].rule, key, profile)) begin
+        if (!found || ahead_of(versions_all[key_serial].rule, best)) begin
+          best = versions_all[key_serial].rule;
+          found = 1'b1;
+        end
+      end
+    end
+    result(found, best, hit, rule_id, action, counter_index);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lookup index
+
+  protected function void add_index_key(logic profile, int unsigned index_key,
+                                        int unsigned lsb, int unsigned width,
+                                        int unsigned bits);
+    index_width[profile][index_key] = bits;
+    for (int unsigned bit_index = 0; bit_index < bits; bit_index++) begin
+      index_position[profile][index_key][bit_index] = lsb + width - 1 - bit_index;
+    end
+  endfunction
+
+  // Top bits of the addresses, the protocol and the ports, most selective first
+  protected function void build_index_keys();
+    add_index_key(PROFILE_IPV4, 0, V4_DST_ADDR_LSB, V4_DST_ADDR_W, 16);
+    add_index_key(PROFILE_IPV4, 1, V4_SRC_ADDR_LSB, V4_SRC_ADDR_W, 16);
+    add_index_key(PROFILE_IPV4, 2, V4_DST_ADDR_LSB, V4_DST_ADDR_W, 8);
+    add_index_key(PROFILE_IPV4, 3, V4_SRC_ADDR_LSB, V4_SRC_ADDR_W, 8);
+    add_index_key(PROFILE_IPV4, 4, V4_PROTOCOL_LSB, V4_PROTOCOL_W, 8);
+    add_index_key(PROFILE_IPV4, 5, V4_DST_PORT_LSB, PORT_W, 8);
+    add_index_key(PROFILE_IPV4, 6, V4_SRC_PORT_LSB, PORT_W, 8);
+    add_index_key(PROFILE_IPV6, 0, V6_DST_ADDR_LSB, V6_DST_ADDR_W, 16);
+    add_index_key(PROFILE_IPV6, 1, V6_SRC_ADDR_LSB, V6_SRC_ADDR_W, 16);
+    add_index_key(PROFILE_IPV6, 2, V6_DST_ADDR_LSB, V6_DST_ADDR_W, 8);
+    add_index_key(PROFILE_IPV6, 3, V6_SRC_ADDR_LSB, V6_SRC_ADDR_W, 8);
+    add_index_key(PROFILE_IPV6, 4, V6_NEXT_HEADER_LSB, V6_NEXT_HEADER_W, 8);
+    add_index_key(PROFILE_IPV6, 5, V6_DST_PORT_LSB, PORT_W, 8);
+    add_index_key(PROFILE_IPV6, 6, V6_SRC_PORT_LSB, PORT_W, 8);
+  endfunction
+
+  protected static function longint unsigned bucket_id(int unsigned index_key, logic profile,
+                                                       int unsigned value);
+    return (longint'(index_key) << 40) | (longint'(profile) << 32) | longint'(value);
+  endfunction
+
+  // Whether a rule fixes one key bit for every key it matches, and that bit.
+  // A port bit j is fixed when the range keeps (port >> j) constant.
+  function bit rule_bit(rule_t rule, int unsigned position, output logic value);
+    int unsigned lsb;
+    int unsigned bit_index;
+    logic [PORT_W-1:0] low;
+    logic [PORT_W-1:0] high;
+    value = 1'b0;
+    if (key_bit_is_port(rule.profile, position)) begin
+      lsb = position < port_lsb(rule.profile, 1'b1) ? port_lsb(rule.profile, 1'b0)
+                                                    : port_lsb(rule.profile, 1'b1);
+      bit_index = position - lsb;
+      low = rule.value[lsb+:PORT_W];
+      high = rule.mask[lsb+:PORT_W];
+      if ((low >> bit_index) != (high >> bit_index)) return 1'b0;
+      value = low[bit_index];
+      return 1'b1;
+    end
+    if (!rule.mask[position]) return 1'b0;
+    value = rule.value[position];
+    return 1'b1;
+  endfunction
+
+  protected function longint unsigned rule_bucket(rule_t rule);
+    int unsigned value;
+    logic bit_value;
+    bit specified;
+    for (int unsigned index_key = 0; index_key < INDEX_KEYS; index_key++) begin
+      value = 0;
+      specified = 1'b1;
+      for (int unsigned bit_index = 0; bit_index < index_width[rule.profile][index_key];
+           bit_index++) begin
+        if (!rule_bit(rule, index_position[rule.profile][index_key][bit_index], bit_value)) begin
+          specified = 1'b0;
+          break;
+        end
+        value = (value << 1) | int'(bit_value);
+      end
+      if (specified) return bucket_id(index_key, rule.profile, value);
+    end
+    return bucket_id(LINEAR_BUCKET, rule.profile, 0);
+  endfunction
+
+  protected function longint unsigned key_bucket(int unsigned index_key, logic [KEY_W-1:0] key,
+                                                 logic profile);
+    int unsigned value;
+    if (index_key == LINEAR_BUCKET) return bucket_id(LINEAR_BUCKET, profile, 0);
+    value = 0;
+    for (int unsigned bit_index = 0; bit_index < index_width[profile][index_key]; bit_index++) begin
+      value = (value << 1) | int'(key[index_position[profile][index_key][bit_index]]);
+    end
+    return bucket_id(index_key, profile, value);
+  endfunction
+
+  protected function cz_ref_version add_version(rule_t rule, location_t location);
+    cz_ref_version version;
+    longint unsigned bucket;
+    bucket = rule_bucket(rule);
+    version = new(rule, location, active_serial + 1, next_serial, bucket);
+    next_serial++;
+    versions_all[version.serial] = version;
+    if (!buckets.exists(bucket)) buckets[bucket] = new();
+    buckets[bucket].versions.push_back(version);
+    return version;
+  endfunction
+
+  // Drop versions that no kept epoch can see
+  protected function void purge_retired();
+    int unsigned oldest;
+    int found[$];
+    cz_ref_version version;
+    oldest = active_serial + 1 >= history ? active_serial + 1 - history : 0;
+    while (retired.size() > 0 && retired[0].end_epoch <= oldest) begin
+      version = retired.pop_front();
+      found = buckets[version.bucket].versions.find_first_index(item) with (item == version);
+      if (found.size() > 0) buckets[version.bucket].versions.delete(found[0]);
+      if (buckets[version.bucket].versions.size() == 0) buckets.delete(version.bucket);
+      versions_all.delete(version.serial);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slot planes and counters
+
+  protected function void set_slot(int unsigned tree, int unsigned leaf, int unsigned slot,
+                                   bit active, bit building);
+    int unsigned flat;
+    bit was;
+    bit now;
+    flat = (tree * leaves + leaf) * slots + slot;
+    was = slot_active[flat] || slot_building[flat];
+    now = active || building;
+    slot_active[flat] = active;
+    slot_building[flat] = building;
+    if (now && !was) begin
+      leaf_occupied[tree*leaves+leaf]++;
+      tree_occupied[tree]++;
+    end else if (was && !now) begin
+      leaf_occupied[tree*leaves+leaf]--;
+      tree_occupied[tree]--;
+    end
+  endfunction
+
+  protected function void set_entry(int unsigned entry, bit active, bit building);
+    bit was;
+    bit now;
+    was = entry_active[entry] || entry_building[entry];
+    now = active || building;
+    entry_active[entry] = active;
+    entry_building[entry] = building;
+    if (now && !was) overflow_occupied++;
+    else if (was && !now) overflow_occupied--;
+  endfunction
+
+  protected function int unsigned words(location_t location);
+    return location.pair ? 2 : 1;
+  endfunction
+
+  // Set or clear the being-built plane of a location
+  protected function void set_building(location_t location, bit building);
+    int unsigned index;
+    int unsigned flat;
+    for (int unsigned word = 0; word < words(location); word++) begin
+      index = int'(location.slot) + word;
+      if (location.overflow) begin
+        set_entry(index, entry_active[index], building);
+      end else begin
+        flat = (int'(location.tree) * leaves + int'(location.leaf)) * slots + index;
+        set_slot(location.tree, location.leaf, index, slot_active[flat], building);
+      end
+    end
+  endfunction
+
+  // Cleanup: copy the being-built plane of a location into the active one
+  protected function void settle(location_t location);
+    int unsigned index;
+    int unsigned flat;
+    bit building;
+    for (int unsigned word = 0; word < words(location); word++) begin
+      index = int'(location.slot) + word;
+      if (location.overflow) begin
+        building = entry_building[index];
+        set_entry(index, building, building);
+      end else begin
+        flat = (int'(location.tree) * leaves + int'(location.leaf)) * slots + index;
+        building = slot_building[flat];
+        set_slot(location.tree, location.leaf, index, building, building);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Placement
+
+  // Leaf address of a rule in a tree, or 0 when the rule is not fully
+  // specified on every cut bit
+  function bit leaf_of(rule_t rule, cut_config_t cut, output int unsigned leaf);
+    logic bit_value;
+    leaf = 0;
+    for (int unsigned index = 0; index < cut.count; index++) begin
+      if (!rule_bit(rule, cut.position[index], bit_value)) return 1'b0;
+      leaf = leaf | (int'(bit_value) << index);
+    end
+    return 1'b1;
+  endfunction
+
+  // Lowest free slot, or aligned free pair, of a leaf
+  protected function bit free_slot(int unsigned tree, int unsigned leaf, bit pair,
+                                   output int unsigned slot);
+    int unsigned step;
+    step = pair ? 2 : 1;
+    for (slot = 0; slot < slots; slot += step) begin
+      if (!slot_occupied(tree, leaf, slot) && (!pair || !slot_occupied(tree, leaf, slot + 1))) begin
+        return 1'b1;
+      end
+    end
+    slot = 0;
+    return 1'b0;
+  endfunction
+
+  protected function bit free_entry(bit pair, output int unsigned entry);
+    int unsigned step;
+    step = pair ? 2 : 1;
+    for (entry = 0; entry < overflow; entry += step) begin
+      if (!entry_occupied(entry) && (!pair || !entry_occupied(entry + 1))) return 1'b1;
+    end
+    entry = 0;
+    return 1'b0;
+  endfunction
+
+  // Least-filled eligible leaf with room, lowest tree on a tie, then the
+  // lowest free overflow entry
+  function bit place(rule_t rule, output location_t location);
+    bit pair;
+    bit found;
+    int unsigned leaf;
+    int unsigned slot;
+    int unsigned best_tree;
+    int unsigned best_leaf;
+    int unsigned best_slot;
+    int unsigned best_count;
+
+    pair = rule.profile == PROFILE_IPV6;
+    location = '0;
+    location.pair = pair;
+    found = 1'b0;
+    best_tree = 0;
+    best_leaf = 0;
+    best_slot = 0;
+    best_count = 0;
+    for (int unsigned tree = 0; tree < trees; tree++) begin
+      if (leaf_of(rule, cuts[tree][rule.profile], leaf) && free_slot(tree, leaf, pair, slot)) begin
+        if (!found || leaf_occupied[tree*leaves+leaf] < best_count) begin
+          found = 1'b1;
+          best_tree = tree;
+          best_leaf = leaf;
+          best_slot = slot;
+          best_count = leaf_occupied[tree*leaves+leaf];
+        end
+      end
+    end
+    if (found) begin
+      location.tree = TREE_W'(best_tree);
+      location.leaf = LEAF_W'(best_leaf);
+      location.slot = ENTRY_W'(best_slot);
+      return 1'b1;
+    end
+    if (free_entry(pair, slot)) begin
+      location.overflow = 1'b1;
+      location.slot = ENTRY_W'(slot);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands
+
+  // Rule fields that make an insert or modify a bad command
+  function bit rule_malformed(rule_t rule);
+    int unsigned lsb;
+    if (rule.profile == PROFILE_IPV4 &&
+        (rule.value[KEY_W-1:V4_USED_W] != '0 || rule.mask[KEY_W-1:V4_USED_W] != '0)) begin
+      return 1'b1;
+    end
+    for (int destination = 0; destination < 2; destination++) begin
+      lsb = port_lsb(rule.profile, destination == 1);
+      if (rule.value[lsb+:PORT_W] > rule.mask[lsb+:PORT_W]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit cut_malformed(command_t command);
+    int unsigned used;
+    if (command.cut_tree >= trees) return 1'b1;
+    if (command.cut_count > $clog2(leaves)) return 1'b1;
+    used = command.cut_profile == PROFILE_IPV4 ? V4_USED_W : V6_USED_W;
+    for (int unsigned index = 0; index < command.cut_count; index++) begin
+      if (command.cut_position[index] >= used) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  protected function status_e insert(rule_t rule, inout completion_t completion);
+    location_t location;
+    cz_ref_version version;
+    if (current.exists(rule.rule_id)) return STATUS_DUPLICATE_ID;
+    if (current.size() >= RULES) return STATUS_FULL;
+    if (!place(rule, location)) return STATUS_FULL;
+    version = add_version(rule, location);
+    current[rule.rule_id] = version;
+    set_building(location, 1'b1);
+    batch_touched.push_back(location);
+    completion.placed = 1'b1;
+    completion.location = location;
+    return STATUS_OK;
+  endfunction
+
+  protected function void remove(cz_ref_version version);
+    set_building(version.location, 1'b0);
+    batch_touched.push_back(version.location);
+    version.end_epoch = active_serial + 1;
+    retired.push_back(version);
+  endfunction
+
+  protected function status_e delete_rule(int unsigned rule_id, inout completion_t completion);
+    if (!current.exists(rule_id)) return STATUS_NOT_FOUND;
+    completion.placed = 1'b1;
+    completion.location = current[rule_id].location;
+    remove(current[rule_id]);
+    current.delete(rule_id);
+    return STATUS_OK;
+  endfunction
+
+  // The new copy is placed while the old one still holds its slot
+  protected function status_e modify(rule_t rule, inout completion_t completion);
+    location_t location;
+    cz_ref_version version;
+    if (!current.exists(rule.rule_id)) return STATUS_NOT_FOUND;
+    if (!place(rule, location)) return STATUS_FULL;
+    version = add_version(rule, location);
+    set_building(location, 1'b1);
+    batch_touched.push_back(location);
+    remove(current[rule.rule_id]);
+    current[rule.rule_id] = version;
+    completion.placed = 1'b1;
+    completion.location = location;
+    return STATUS_OK;
+  endfunction
+
+  protected function void commit();
+    foreach (batch_touched[index]) settle(batch_touched[index]);
+    batch_touched.delete();
+    batch_commands = 0;
+    active_serial++;
+    purge_retired();
+  endfunction
+
+  protected function status_e tree_cut(command_t command);
+    if (tree_occupied[command.cut_tree] != 0) return STATUS_TREE_NOT_EMPTY;
+    cuts[command.cut_tree][command.cut_profile].count = command.cut_count;
+    cuts[command.cut_tree][command.cut_profile].position = command.cut_position;
+    return STATUS_OK;
+  endfunction
+
+  // Expected completion of the next command in ring order
+  function completion_t execute(command_t command);
+    completion_t completion;
+    rule_t rule;
+    bit counted;
+
+    completion = '0;
+    completion.ring_index = command.ring_index;
+    completion.opcode = command.opcode;
+    counted = command.opcode inside {OPCODE_INSERT, OPCODE_DELETE, OPCODE_MODIFY};
+    if (counted) completion.rule_id = command.rule.rule_id;
+
+    // A stopped engine changes nothing
+    if (fatal) begin
+      completion.status = STATUS_FATAL;
+      completion.epoch = EPOCH_W'(epoch());
+      completion.batch_count = 9'(batch_commands > BATCH_COUNT_MAX ? BATCH_COUNT_MAX : batch_commands);
+      return completion;
+    end
+
+    if (counted) batch_commands++;
+    completion.batch_count = 9'(batch_commands > BATCH_COUNT_MAX ? BATCH_COUNT_MAX : batch_commands);
+    rule = normalize(command.rule);
+
+    if (counted && batch_commands > BATCH_MAX) begin
+      completion.status = STATUS_BATCH_FULL;
+    end else if (command.reserved_nonzero) begin
+      completion.status = STATUS_BAD_COMMAND;
+    end else begin
+      case (command.opcode)
+        OPCODE_INSERT: begin
+          if (rule_malformed(command.rule)) completion.status = STATUS_BAD_COMMAND;
+          else completion.status = insert(rule, completion);
+        end
+        OPCODE_DELETE: completion.status = delete_rule(command.rule.rule_id, completion);
+        OPCODE_MODIFY: begin
+          if (rule_malformed(command.rule)) completion.status = STATUS_BAD_COMMAND;
+          else completion.status = modify(rule, completion);
+        end
+        OPCODE_COMMIT: begin
+          commit();
+          completion.status = STATUS_OK;
+        end
+        OPCODE_TREE_CUT: begin
+          if (cut_malformed(command)) completion.status = STATUS_BAD_COMMAND;
+          else completion.status = tree_cut(command);
+        end
+        default: completion.status = STATUS_BAD_COMMAND;
+      endcase
+    end
+    completion.epoch = EPOCH_W'(epoch());
+    return completion;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command builders for tests
+
+  static function command_t insert_command(rule_t rule, int unsigned ring_index = 0);
+    command_t command;
+    command = '0;
+    command.opcode = OPCODE_INSERT;
+    command.ring_index = 16'(ring_index);
+    command.rule = rule;
+    return command;
+  endfunction
+
+  static function command_t modify_command(rule_t rule, int unsigned ring_index = 0);
+    command_t command;
+    command = insert_command(rule, ring_index);
+    command.opcode = OPCODE_MODIFY;
+    return command;
+  endfunction
+
+  static function command_t delete_command(int unsigned rule_id, int unsigned ring_index = 0);
+    command_t command;
+    command = '0;
+    command.opcode = OPCODE_DELETE;
+    command.ring_index = 16'(ring_index);
+    command.rule.rule_id = RULE_ID_W'(rule_id);
+    return command;
+  endfunction
+
+  static function command_t commit_command(int unsigned ring_index = 0);
+    command_t command;
+    command = '0;
+    command.opcode = OPCODE_COMMIT;
+    command.ring_index = 16'(ring_index);
+    return command;
+  endfunction
+
+  static function command_t tree_cut_command(int unsigned tree, logic profile, cut_config_t cut,
+                                             int unsigned ring_index = 0);
+    command_t command;
+    command = '0;
+    command.opcode = OPCODE_TREE_CUT;
+    command.ring_index = 16'(ring_index);
+    command.cut_tree = TREE_W'(tree);
+    command.cut_profile = profile;
+    command.cut_count = cut.count;
+    command.cut_position = cut.position;
+    return command;
+  endfunction
+
+endclass
+
+`endif
