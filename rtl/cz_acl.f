@@ -12,6 +12,8 @@ rtl/cz_write_queue.sv
 rtl/cz_priority_tree.sv
 rtl/cz_key_intake.sv
 rtl/cz_tree_index.sv
+rtl/cz_bucket_compare.sv
+rtl/cz_bucket_lane.sv
 rtl/cz_bucket_match.sv
 rtl/cz_overflow_array.sv
 rtl/cz_result_resolver.sv

@@ -1,0 +1,104 @@
+// Bucket match checker
+
+module cz_bucket_match_checker
+  import cz_acl_pkg::*;
+(
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic [LANES-1:0]       in_valid_s3,
+  input lookup_t [LANES-1:0]    in_lookup_s3,
+  input logic [LANES-1:0]       out_valid,
+  input candidate_t [LANES-1:0] out_candidate,
+  input logic [LANES-1:0]       out_error,
+  input logic                   push,
+  input logic                   push_full,
+  input logic                   queues_empty,
+  input logic                   init_done,
+  input logic                   inject_taken,
+  input ecc_event_t             ecc_event,
+  input logic [LANES-1:0]       lane_ram_write
+);
+
+  localparam int unsigned MATCH_LATENCY = STAGE_RESOLVE - STAGE_BUCKET_READ;
+
+  default clocking @(posedge clk); endclocking
+
+  // Sampling the asynchronous reset in the properties is intended
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Pushes respect the queue depth
+  assert_push_not_full: assert property (push |-> !push_full)
+    else $error("push while push_full");
+
+  assert_full_not_empty: assert property (push_full |-> !queues_empty)
+    else $error("push_full with queues_empty");
+
+  // Initialization finishes once and stays finished
+  assert_init_stays: assert property (init_done |=> init_done)
+    else $error("init_done fell");
+
+  // One error class per event
+  assert_event_one_class: assert property (!(ecc_event.corrected && ecc_event.uncorrectable))
+    else $error("ECC event both corrected and uncorrectable");
+
+  // Known outputs
+  assert_outputs_known: assert property (
+    !$isunknown({out_valid, push_full, queues_empty, init_done, inject_taken,
+                 ecc_event.corrected, ecc_event.uncorrectable}))
+    else $error("unknown bucket match output");
+
+  assert_event_known: assert property (
+    ecc_event.corrected || ecc_event.uncorrectable |-> !$isunknown(ecc_event))
+    else $error("unknown ECC event fields");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic reads_ram_s3;
+
+    assign reads_ram_s3 = in_valid_s3[lane] && !in_lookup_s3[lane].bypass;
+
+    // Table writes use only cycles the lookups leave free
+    assert_write_idle: assert property (lane_ram_write[lane] |-> !reads_ram_s3)
+      else $error("lane %0d RAM written under a lookup at stage 3", lane);
+
+    // A lookup reads the RAMs only after the sweep
+    assert_read_after_init: assert property (reads_ram_s3 |-> init_done)
+      else $error("lane %0d lookup reads RAM before init_done", lane);
+
+    // Every lookup leaves at the fixed latency, and nothing else does
+    assert_latency: assert property (in_valid_s3[lane] |-> ##MATCH_LATENCY out_valid[lane])
+      else $error("lane %0d result missing %0d cycles after stage 3", lane, MATCH_LATENCY);
+
+    assert_no_extra: assert property (out_valid[lane] |-> $past(in_valid_s3[lane], MATCH_LATENCY))
+      else $error("lane %0d result without a lookup", lane);
+
+    // A bypass lookup yields nothing
+    assert_bypass_empty: assert property (
+      in_valid_s3[lane] && in_lookup_s3[lane].bypass |-> ##MATCH_LATENCY
+        !out_candidate[lane].valid && !out_error[lane])
+      else $error("lane %0d bypass lookup produced a candidate or an error", lane);
+
+    assert_result_known: assert property (
+      out_valid[lane] |-> !$isunknown(out_candidate[lane]) && !$isunknown(out_error[lane]))
+      else $error("lane %0d unknown candidate", lane);
+  end
+
+endmodule
+
+bind cz_bucket_match cz_bucket_match_checker u_bucket_match_checker (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .in_valid_s3   (in_valid_s3),
+  .in_lookup_s3  (in_lookup_s3),
+  .out_valid     (out_valid),
+  .out_candidate (out_candidate),
+  .out_error     (out_error),
+  .push          (push),
+  .push_full     (push_full),
+  .queues_empty  (queues_empty),
+  .init_done     (init_done),
+  .inject_taken  (inject_taken),
+  .ecc_event     (ecc_event),
+  .lane_ram_write(lane_ram_write)
+);

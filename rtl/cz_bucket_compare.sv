@@ -1,0 +1,146 @@
+// Bucket slot compare, one lane
+
+module cz_bucket_compare
+  import cz_acl_pkg::*;
+#(
+  parameter int unsigned SLOTS = SLOTS_DEFAULT,
+  parameter int unsigned KEY_COPIES = 2,
+  localparam int unsigned VISIBILITY_W = 2 * SLOTS
+) (
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+
+  // Lookup and bucket contents after correction
+  input  logic                                 in_valid_s6,
+  input  logic                                 in_read_s6,
+  input  logic                                 in_parity_s6,
+  input  logic [KEY_COPIES-1:0]                in_profile_s6,
+  input  logic [KEY_COPIES-1:0][HALF_W-1:0]    in_even_half_s6,
+  input  logic [KEY_COPIES-1:0][HALF_W-1:0]    in_odd_half_s6,
+  input  slot_word_t [SLOTS-1:0]               in_word_s6,
+  input  logic [SLOTS-1:0]                     in_word_uncorrectable_s6,
+  input  logic [VISIBILITY_W-1:0]              in_visibility_s6,
+  input  logic                                 in_visibility_uncorrectable_s6,
+
+  // One candidate and error flag per slot
+  output logic                                 out_valid_s7,
+  output candidate_t [SLOTS-1:0]               out_candidate_s7,
+  output logic [SLOTS-1:0]                     out_error_s7
+);
+
+  localparam int unsigned SLOTS_PER_COPY = SLOTS / KEY_COPIES;
+  localparam logic [KEY_W-1:0] FIELD_V4 = masked_field_bits(PROFILE_IPV4);
+  localparam logic [KEY_W-1:0] FIELD_V6 = masked_field_bits(PROFILE_IPV6);
+  localparam logic [HALF_W-1:0] FIELD_V4_HALF0 = FIELD_V4[HALF_W-1:0];
+  localparam logic [HALF_W-1:0] FIELD_V6_HALF0 = FIELD_V6[HALF_W-1:0];
+  localparam logic [HALF_W-1:0] FIELD_V6_HALF1 = FIELD_V6[KEY_W-1:HALF_W];
+
+  logic [SLOTS-1:0]      slot_match;
+  logic [SLOTS-1:0]      slot_visible;
+  logic [SLOTS-1:0]      slot_v4_hit;
+  logic [SLOTS-1:0]      slot_v6_hit;
+  candidate_t [SLOTS-1:0] candidate;
+  logic [SLOTS-1:0]      error;
+
+  // Compare each slot with its half of the key
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    localparam int unsigned COPY = slot / SLOTS_PER_COPY;
+    localparam bit ODD = (slot % 2) == 1;
+
+    logic              profile;
+    logic [HALF_W-1:0] key_half;
+    logic [HALF_W-1:0] field_bits;
+    logic              fields_equal;
+    logic [PORT_W-1:0] source_key;
+    logic [PORT_W-1:0] source_low;
+    logic [PORT_W-1:0] source_high;
+    logic [PORT_W-1:0] destination_key;
+    logic [PORT_W-1:0] destination_low;
+    logic [PORT_W-1:0] destination_high;
+    logic              ports_present;
+    logic              ports_in_range;
+
+    assign profile = in_profile_s6[COPY];
+
+    // Pick the key half and the masked fields of the slot's half
+    if (ODD) begin : g_odd
+      assign key_half = in_odd_half_s6[COPY];
+      assign field_bits = profile == PROFILE_IPV6 ? FIELD_V6_HALF1 : FIELD_V4_HALF0;
+      assign ports_present = 1'b1;
+    end else begin : g_even
+      assign key_half = in_even_half_s6[COPY];
+      assign field_bits = profile == PROFILE_IPV6 ? FIELD_V6_HALF0 : FIELD_V4_HALF0;
+      assign ports_present = profile == PROFILE_IPV4;
+    end
+
+    assign fields_equal = ((key_half ^ in_word_s6[slot].value) & in_word_s6[slot].mask & field_bits) == '0;
+
+    // Select the port fields of the half. Value holds the low bound, mask the high.
+    always_comb begin
+      if (ODD && profile == PROFILE_IPV6) begin
+        source_key = key_half[HALF_V6_SRC_PORT_LSB+:PORT_W];
+        source_low = in_word_s6[slot].value[HALF_V6_SRC_PORT_LSB+:PORT_W];
+        source_high = in_word_s6[slot].mask[HALF_V6_SRC_PORT_LSB+:PORT_W];
+        destination_key = key_half[HALF_V6_DST_PORT_LSB+:PORT_W];
+        destination_low = in_word_s6[slot].value[HALF_V6_DST_PORT_LSB+:PORT_W];
+        destination_high = in_word_s6[slot].mask[HALF_V6_DST_PORT_LSB+:PORT_W];
+      end else begin
+        source_key = key_half[HALF_V4_SRC_PORT_LSB+:PORT_W];
+        source_low = in_word_s6[slot].value[HALF_V4_SRC_PORT_LSB+:PORT_W];
+        source_high = in_word_s6[slot].mask[HALF_V4_SRC_PORT_LSB+:PORT_W];
+        destination_key = key_half[HALF_V4_DST_PORT_LSB+:PORT_W];
+        destination_low = in_word_s6[slot].value[HALF_V4_DST_PORT_LSB+:PORT_W];
+        destination_high = in_word_s6[slot].mask[HALF_V4_DST_PORT_LSB+:PORT_W];
+      end
+    end
+
+    assign ports_in_range = !ports_present ||
+                            (source_low <= source_key && source_key <= source_high &&
+                             destination_low <= destination_key && destination_key <= destination_high);
+
+    assign slot_match[slot] = in_word_s6[slot].profile == profile && fields_equal && ports_in_range;
+    assign slot_visible[slot] = in_parity_s6 ? in_visibility_s6[SLOTS+slot] : in_visibility_s6[slot];
+    assign slot_v4_hit[slot] = profile == PROFILE_IPV4 && slot_match[slot] && slot_visible[slot];
+  end
+
+  // Combine aligned pairs at the even slot
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pair
+    localparam int unsigned COPY = slot / SLOTS_PER_COPY;
+
+    if ((slot % 2) == 0) begin : g_even
+      assign slot_v6_hit[slot] = in_profile_s6[COPY] == PROFILE_IPV6 &&
+                                 slot_match[slot] && slot_match[slot+1] &&
+                                 slot_visible[slot] && slot_visible[slot+1];
+    end else begin : g_odd
+      assign slot_v6_hit[slot] = 1'b0;
+    end
+  end
+
+  // Form candidates and error flags
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      candidate[slot].valid = in_read_s6 && (slot_v4_hit[slot] || slot_v6_hit[slot]);
+      candidate[slot].priority_level = in_word_s6[slot].priority_level;
+      candidate[slot].rule_id = in_word_s6[slot].rule_id;
+      candidate[slot].action_index = in_word_s6[slot].action_index;
+      error[slot] = in_read_s6 && slot_visible[slot] && in_word_uncorrectable_s6[slot];
+    end
+    error[0] = error[0] || (in_read_s6 && in_visibility_uncorrectable_s6);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_s7 <= 1'b0;
+    end else begin
+      out_valid_s7 <= in_valid_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_s6) begin
+      out_candidate_s7 <= candidate;
+      out_error_s7 <= error;
+    end
+  end
+
+endmodule
