@@ -1,0 +1,285 @@
+// AXI4 subordinate memory for the command and completion rings
+
+class cz_axi_memory;
+  typedef struct {
+    longint unsigned address;
+    int unsigned     beats;
+    int unsigned     beat;
+    longint unsigned ready_cycle;
+    logic [1:0]      response;
+  } burst_t;
+
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0]  strobe;
+    logic         last;
+  } write_beat_t;
+
+  virtual cz_axi_if vif;
+
+  // Host memory in 16-byte beats. A beat address is the byte address over 16.
+  logic [127:0] storage[longint unsigned];
+  bit           written[longint unsigned];
+
+  // Channel behaviour: ready and valid in percent of cycles, response latency
+  int unsigned ready_percent = 70;
+  int unsigned valid_percent = 80;
+  int unsigned latency_min = 2;
+  int unsigned latency_max = 24;
+
+  // Error injection: the next bursts that cover error_address get error_response
+  int unsigned     error_reads;
+  int unsigned     error_writes;
+  longint unsigned error_address;
+  logic [1:0]      error_response = 2'b10;
+
+  // Statistics
+  int unsigned     reads_accepted;
+  int unsigned     writes_accepted;
+  int unsigned     max_reads_outstanding;
+  int unsigned     errors_returned;
+  longint unsigned error_burst_address;
+  longint unsigned last_write_cycle;
+
+  burst_t          read_queue[$];
+  burst_t          write_queue[$];
+  write_beat_t     write_beats[$];
+  burst_t          response_queue[$];
+  bit              read_holding;
+  bit              response_holding;
+
+  // Previous handshake state for the stability checks
+  bit              ar_waiting;
+  logic [63:0]     ar_address_seen;
+  logic [7:0]      ar_length_seen;
+  bit              aw_waiting;
+  logic [63:0]     aw_address_seen;
+  bit              w_waiting;
+  logic [127:0]    w_data_seen;
+
+  function new(virtual cz_axi_if vif);
+    this.vif = vif;
+    clear_channels();
+  endfunction
+
+  // Drop everything in flight, as the fabric does when it is reset
+  function void clear_channels();
+    read_queue.delete();
+    write_queue.delete();
+    write_beats.delete();
+    response_queue.delete();
+    read_holding = 0;
+    response_holding = 0;
+    ar_waiting = 0;
+    aw_waiting = 0;
+    w_waiting = 0;
+    vif.arready = 1'b0;
+    vif.awready = 1'b0;
+    vif.wready = 1'b0;
+    vif.rvalid = 1'b0;
+    vif.rdata = '0;
+    vif.rresp = 2'b00;
+    vif.rlast = 1'b0;
+    vif.bvalid = 1'b0;
+    vif.bresp = 2'b00;
+  endfunction
+
+  function void write_beat(longint unsigned address, logic [127:0] data);
+    storage[address >> 4] = data;
+  endfunction
+
+  function logic [127:0] read_beat(longint unsigned address);
+    if (storage.exists(address >> 4)) return storage[address >> 4];
+    return '0;
+  endfunction
+
+  function int unsigned outstanding();
+    return read_queue.size() + write_queue.size() + response_queue.size() + write_beats.size();
+  endfunction
+
+  function bit covers(longint unsigned address, int unsigned beats);
+    return error_address >= address && error_address < address + 16 * beats;
+  endfunction
+
+  function int unsigned latency();
+    return cz_tb_log::range(latency_min, latency_max);
+  endfunction
+
+  // Drive the channel outputs for the coming clock edge
+  function void drive(longint unsigned cycle);
+    if (!vif.rst_n) begin
+      clear_channels();
+      return;
+    end
+
+    vif.arready = cz_tb_log::chance(ready_percent);
+    vif.awready = cz_tb_log::chance(ready_percent);
+    vif.wready = cz_tb_log::chance(ready_percent);
+
+    // Present a read beat, holding it until taken
+    if (!read_holding) begin
+      vif.rvalid = 1'b0;
+      if (read_queue.size() > 0 && read_queue[0].ready_cycle <= cycle &&
+          cz_tb_log::chance(valid_percent)) begin
+        burst_t burst;
+        burst = read_queue[0];
+        vif.rvalid = 1'b1;
+        vif.rdata = read_beat(burst.address + 16 * burst.beat);
+        vif.rresp = burst.response;
+        vif.rlast = burst.beat == burst.beats - 1;
+      end
+    end
+
+    // Present a write response, holding it until taken
+    if (!response_holding) begin
+      vif.bvalid = 1'b0;
+      if (response_queue.size() > 0 && response_queue[0].ready_cycle <= cycle &&
+          cz_tb_log::chance(valid_percent)) begin
+        vif.bvalid = 1'b1;
+        vif.bresp = response_queue[0].response;
+      end
+    end
+  endfunction
+
+  // Take the handshakes of the coming clock edge
+  function void sample(longint unsigned cycle);
+    if (!vif.rst_n) begin
+      if (vif.arvalid || vif.awvalid || vif.wvalid || vif.rready || vif.bready) begin
+        cz_tb_log::error("AXI manager drives valid or ready while the block is in reset");
+      end
+      return;
+    end
+
+    check_stability();
+
+    // Read address
+    if (vif.arvalid && vif.arready) begin
+      burst_t burst;
+      burst.address = vif.araddr;
+      burst.beats = int'(vif.arlen) + 1;
+      burst.beat = 0;
+      burst.ready_cycle = cycle + latency();
+      burst.response = 2'b00;
+      if (vif.arsize != 3'd4 || vif.arburst != 2'b01) begin
+        cz_tb_log::error($sformatf("read burst at 0x%0h with size %0d burst %0d",
+                                   vif.araddr, vif.arsize, vif.arburst));
+      end
+      if ((burst.address & 64'hF) != 0) begin
+        cz_tb_log::error($sformatf("unaligned read burst at 0x%0h", burst.address));
+      end
+      if ((burst.address >> 12) != ((burst.address + 16 * burst.beats - 1) >> 12)) begin
+        cz_tb_log::error($sformatf("read burst at 0x%0h of %0d beats crosses 4 KB",
+                                   burst.address, burst.beats));
+      end
+      if (error_reads > 0 && covers(burst.address, burst.beats)) begin
+        burst.response = error_response;
+        error_burst_address = burst.address;
+        error_reads--;
+        errors_returned++;
+      end
+      read_queue.push_back(burst);
+      reads_accepted++;
+      if (read_queue.size() > max_reads_outstanding) max_reads_outstanding = read_queue.size();
+    end
+
+    // Read data
+    if (vif.rvalid && vif.rready) begin
+      read_holding = 0;
+      read_queue[0].beat++;
+      if (read_queue[0].beat == read_queue[0].beats) void'(read_queue.pop_front());
+    end else begin
+      read_holding = vif.rvalid;
+    end
+
+    // Write address and data
+    if (vif.awvalid && vif.awready) begin
+      burst_t burst;
+      burst.address = vif.awaddr;
+      burst.beats = int'(vif.awlen) + 1;
+      burst.beat = 0;
+      burst.ready_cycle = 0;
+      burst.response = 2'b00;
+      if (vif.awsize != 3'd4 || vif.awburst != 2'b01) begin
+        cz_tb_log::error($sformatf("write burst at 0x%0h with size %0d burst %0d",
+                                   vif.awaddr, vif.awsize, vif.awburst));
+      end
+      if ((burst.address >> 12) != ((burst.address + 16 * burst.beats - 1) >> 12)) begin
+        cz_tb_log::error($sformatf("write burst at 0x%0h crosses 4 KB", burst.address));
+      end
+      if (error_writes > 0 && covers(burst.address, burst.beats)) begin
+        burst.response = error_response;
+        error_burst_address = burst.address;
+        error_writes--;
+        errors_returned++;
+      end
+      write_queue.push_back(burst);
+      writes_accepted++;
+    end
+    if (vif.wvalid && vif.wready) begin
+      write_beat_t beat;
+      beat.data = vif.wdata;
+      beat.strobe = vif.wstrb;
+      beat.last = vif.wlast;
+      write_beats.push_back(beat);
+    end
+    commit_writes(cycle);
+
+    // Write response
+    if (vif.bvalid && vif.bready) begin
+      response_holding = 0;
+      void'(response_queue.pop_front());
+    end else begin
+      response_holding = vif.bvalid;
+    end
+  endfunction
+
+  // Store every write burst whose address and data have both arrived
+  function void commit_writes(longint unsigned cycle);
+    while (write_queue.size() > 0 && write_beats.size() >= write_queue[0].beats) begin
+      burst_t burst;
+      burst = write_queue.pop_front();
+      for (int unsigned beat = 0; beat < burst.beats; beat++) begin
+        write_beat_t data;
+        longint unsigned word;
+        data = write_beats.pop_front();
+        word = (burst.address >> 4) + beat;
+        if (data.last != (beat == burst.beats - 1)) begin
+          cz_tb_log::error($sformatf("WLAST wrong on beat %0d of the write at 0x%0h",
+                                     beat, burst.address));
+        end
+        if (burst.response == 2'b00) begin
+          logic [127:0] value;
+          value = read_beat(word << 4);
+          for (int byte_index = 0; byte_index < 16; byte_index++) begin
+            if (data.strobe[byte_index]) value[8*byte_index+:8] = data.data[8*byte_index+:8];
+          end
+          storage[word] = value;
+          written[word] = 1'b1;
+          last_write_cycle = cycle;
+        end
+      end
+      burst.ready_cycle = cycle + latency();
+      response_queue.push_back(burst);
+    end
+  endfunction
+
+  // A valid that is not taken must stay, with its payload unchanged
+  function void check_stability();
+    if (ar_waiting && (!vif.arvalid || vif.araddr != ar_address_seen || vif.arlen != ar_length_seen)) begin
+      cz_tb_log::error("ARVALID or its payload changed before ARREADY");
+    end
+    if (aw_waiting && (!vif.awvalid || vif.awaddr != aw_address_seen)) begin
+      cz_tb_log::error("AWVALID or its payload changed before AWREADY");
+    end
+    if (w_waiting && (!vif.wvalid || vif.wdata != w_data_seen)) begin
+      cz_tb_log::error("WVALID or its payload changed before WREADY");
+    end
+    ar_waiting = vif.arvalid && !vif.arready;
+    ar_address_seen = vif.araddr;
+    ar_length_seen = vif.arlen;
+    aw_waiting = vif.awvalid && !vif.awready;
+    aw_address_seen = vif.awaddr;
+    w_waiting = vif.wvalid && !vif.wready;
+    w_data_seen = vif.wdata;
+  endfunction
+endclass

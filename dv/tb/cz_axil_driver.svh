@@ -1,0 +1,151 @@
+// AXI4-Lite register driver
+
+class cz_axil_request;
+  bit          write;
+  logic [15:0] address;
+  logic [31:0] data;
+  logic [3:0]  strobe = 4'hF;
+  logic [1:0]  response;
+  bit          done;
+  bit          aborted;
+  longint unsigned start_cycle;
+  longint unsigned end_cycle;
+endclass
+
+class cz_axil_driver;
+  virtual cz_axil_if vif;
+  int unsigned ready_percent = 80;
+
+  cz_axil_request queue[$];
+  cz_axil_request active;
+  bit address_done;
+  bit data_done;
+
+  function new(virtual cz_axil_if vif);
+    this.vif = vif;
+    idle_outputs();
+  endfunction
+
+  function void idle_outputs();
+    vif.awvalid = 1'b0;
+    vif.wvalid = 1'b0;
+    vif.arvalid = 1'b0;
+    vif.bready = 1'b0;
+    vif.rready = 1'b0;
+    vif.awprot = 3'b000;
+    vif.arprot = 3'b000;
+    vif.awaddr = '0;
+    vif.araddr = '0;
+    vif.wdata = '0;
+    vif.wstrb = '0;
+  endfunction
+
+  // A reset drops the transfer on the wire. Queued ones start afterwards.
+  function void abort();
+    if (active != null) begin
+      active.aborted = 1;
+      active.done = 1;
+      active = null;
+    end
+    idle_outputs();
+  endfunction
+
+  function void drive(longint unsigned cycle);
+    if (!vif.rst_n) begin
+      abort();
+      return;
+    end
+    if (active == null && queue.size() > 0) begin
+      active = queue.pop_front();
+      active.start_cycle = cycle;
+      address_done = 0;
+      data_done = active.write ? 1'b0 : 1'b1;
+    end
+    if (active == null) begin
+      idle_outputs();
+      return;
+    end
+    if (active.write) begin
+      vif.awvalid = !address_done;
+      vif.awaddr = active.address;
+      vif.wvalid = !data_done;
+      vif.wdata = active.data;
+      vif.wstrb = active.strobe;
+      vif.bready = address_done && data_done && cz_tb_log::chance(ready_percent);
+    end else begin
+      vif.arvalid = !address_done;
+      vif.araddr = active.address;
+      vif.rready = address_done && cz_tb_log::chance(ready_percent);
+    end
+  endfunction
+
+  function void sample(longint unsigned cycle);
+    if (!vif.rst_n) begin
+      if (vif.awready || vif.wready || vif.arready || vif.bvalid || vif.rvalid) begin
+        cz_tb_log::error("register port drives ready or valid while the block is in reset");
+      end
+      return;
+    end
+    if (active == null) return;
+    if (active.write) begin
+      if (vif.awvalid && vif.awready) address_done = 1;
+      if (vif.wvalid && vif.wready) data_done = 1;
+      if (vif.bvalid && vif.bready) begin
+        active.response = vif.bresp;
+        finish(cycle);
+      end
+    end else begin
+      if (vif.arvalid && vif.arready) address_done = 1;
+      if (vif.rvalid && vif.rready) begin
+        active.data = vif.rdata;
+        active.response = vif.rresp;
+        finish(cycle);
+      end
+    end
+  endfunction
+
+  function void finish(longint unsigned cycle);
+    active.end_cycle = cycle;
+    active.done = 1;
+    active = null;
+  endfunction
+
+  function cz_axil_request post(bit write, logic [15:0] address, logic [31:0] data);
+    cz_axil_request request;
+    request = new();
+    request.write = write;
+    request.address = address;
+    request.data = data;
+    queue.push_back(request);
+    return request;
+  endfunction
+
+  // Blocking accesses for test code. A reset in between returns aborted.
+  task write(logic [15:0] address, logic [31:0] data, output bit ok);
+    cz_axil_request request;
+    request = post(1'b1, address, data);
+    while (!request.done) @(negedge vif.clk);
+    ok = !request.aborted && request.response == 2'b00;
+  endtask
+
+  task read(logic [15:0] address, output logic [31:0] data, output bit ok);
+    cz_axil_request request;
+    request = post(1'b0, address, '0);
+    while (!request.done) @(negedge vif.clk);
+    data = request.data;
+    ok = !request.aborted && request.response == 2'b00;
+  endtask
+
+  // Accesses that must succeed
+  task write_checked(logic [15:0] address, logic [31:0] data);
+    bit ok;
+    write(address, data, ok);
+    if (!ok) cz_tb_log::error($sformatf("register write 0x%03h failed", address));
+  endtask
+
+  task read_checked(logic [15:0] address, output logic [31:0] data);
+    bit ok;
+    read(address, data, ok);
+    if (!ok) cz_tb_log::error($sformatf("register read 0x%03h failed", address));
+  endtask
+endclass

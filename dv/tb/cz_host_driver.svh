@@ -1,0 +1,219 @@
+// Host driver: command ring producer and completion ring consumer
+
+class cz_host_driver;
+  virtual cz_tb_if tb_vif;
+  cz_axi_memory    memory;
+  cz_axil_driver   registers;
+  cz_ref_model     model;
+  cz_scoreboard    scoreboard;
+
+  // Ring layout
+  longint unsigned command_base = 64'h0000_0001_0000_0000;
+  int unsigned     command_size = 8;
+  longint unsigned completion_base = 64'h0000_0002_0000_0F00;
+  int unsigned     completion_size = 8;
+
+  // Free-running counts: descriptors written, published and completions taken
+  int unsigned     tail;
+  int unsigned     published;
+  int unsigned     executed;
+  int unsigned     completion_head;
+  command_t        sent[int unsigned];
+  completion_t     received[int unsigned];
+  longint unsigned completion_cycle[int unsigned];
+
+  bit              consume_enable = 1;
+  bit              running;
+  int unsigned     poll_interval = 4;
+
+  // Completions of commands that ran while a completion write failed are
+  // lost. The recovery executes those commands in the model unchecked.
+  bit              allow_lost = 0;
+
+  // Statistics
+  int unsigned     status_count[8];
+  int unsigned     opcode_count[8];
+  longint unsigned last_store_cycle;
+
+  function new(virtual cz_tb_if tb_vif, cz_axi_memory memory, cz_axil_driver registers,
+               cz_ref_model model, cz_scoreboard scoreboard);
+    this.tb_vif = tb_vif;
+    this.memory = memory;
+    this.registers = registers;
+    this.model = model;
+    this.scoreboard = scoreboard;
+  endfunction
+
+  function void clear();
+    tail = 0;
+    published = 0;
+    executed = 0;
+    completion_head = 0;
+    sent.delete();
+    received.delete();
+    completion_cycle.delete();
+    memory.written.delete();
+  endfunction
+
+  function int unsigned command_entries();
+    return 1 << command_size;
+  endfunction
+
+  function int unsigned completion_entries();
+    return 1 << completion_size;
+  endfunction
+
+  function longint unsigned completion_address(int unsigned index);
+    return completion_base + 16 * (index % completion_entries());
+  endfunction
+
+  task program_rings(bit scrub);
+    registers.write_checked(REG_CONTROL, 32'(scrub) << CONTROL_SCRUB_ENABLE);
+    registers.write_checked(REG_CMD_BASE_LO, command_base[31:0]);
+    registers.write_checked(REG_CMD_BASE_HI, command_base[63:32]);
+    registers.write_checked(REG_CMD_SIZE, command_size);
+    registers.write_checked(REG_CPL_BASE_LO, completion_base[31:0]);
+    registers.write_checked(REG_CPL_BASE_HI, completion_base[63:32]);
+    registers.write_checked(REG_CPL_SIZE, completion_size);
+    registers.write_checked(REG_CONTROL, (32'(scrub) << CONTROL_SCRUB_ENABLE) | (1 << CONTROL_RING_ENABLE));
+  endtask
+
+  // Write descriptors into the ring and publish the tail. Blocks while the
+  // ring is full, counting a slot free once its completion is taken.
+  task submit(command_t commands[$]);
+    foreach (commands[index]) begin
+      command_t        command;
+      logic [DESCRIPTOR_W-1:0] descriptor;
+      longint unsigned address;
+      while (tail - executed >= command_entries()) begin
+        publish();
+        @(negedge tb_vif.clk);
+      end
+      command = commands[index];
+      command.ring_index = tail[15:0];
+      descriptor = cz_tb_stimulus::encode(command);
+      address = command_base + DESCRIPTOR_BYTES * (tail % command_entries());
+      for (int beat = 0; beat < DESCRIPTOR_BEATS; beat++) begin
+        memory.write_beat(address + 16 * beat, descriptor[128*beat+:128]);
+      end
+      sent[tail] = command;
+      opcode_count[command.opcode % 8]++;
+      tail++;
+      if (tail - published >= 32) publish();
+    end
+    publish();
+  endtask
+
+  task publish();
+    if (published != tail) begin
+      published = tail;
+      registers.write_checked(REG_CMD_TAIL, published & 16'hFFFF);
+    end
+  endtask
+
+  // Poll the completion tail and check every new record
+  task consume_loop();
+    running = 1;
+    forever begin
+      repeat (poll_interval) @(negedge tb_vif.clk);
+      if (!tb_vif.rst_n || !consume_enable || executed == tail) continue;
+      consume_available();
+    end
+  endtask
+
+  task consume_available();
+    logic [31:0] value;
+    bit          ok;
+    int unsigned hardware_tail;
+    registers.read(REG_CPL_TAIL, value, ok);
+    if (!ok) return;
+    hardware_tail = value[15:0];
+    if (((hardware_tail - completion_head) & 16'hFFFF) == 0) return;
+    while (((hardware_tail - completion_head) & 16'hFFFF) != 0) begin
+      take(completion_head);
+      completion_head++;
+    end
+    registers.write(REG_CPL_HEAD, completion_head & 16'hFFFF, ok);
+  endtask
+
+  // Check the record at one completion ring position against the model
+  function void take(int unsigned position);
+    longint unsigned address;
+    logic [127:0]    record;
+    logic [127:0]    expected_record;
+    completion_t     expected;
+    command_t        command;
+    int unsigned     index;
+
+    address = completion_address(position);
+    if (!memory.written.exists(address >> 4)) begin
+      if (!allow_lost) cz_tb_log::error($sformatf("completion position %0d counted by CPL_TAIL but never written", position));
+      return;
+    end
+    record = memory.read_beat(address);
+    memory.written.delete(address >> 4);
+
+    // A record further on than expected means completions were lost
+    if (allow_lost) begin
+      while (record[15:0] != executed[15:0] && executed < tail) begin
+        cz_tb_log::info($sformatf("command %0d ran without a completion record", executed));
+        void'(execute(sent[executed]));
+        executed++;
+      end
+    end
+    index = executed;
+    if (!sent.exists(index)) begin
+      cz_tb_log::error($sformatf("completion at position %0d for command %0d, never written", position, index));
+      return;
+    end
+    command = sent[index];
+    expected = execute(command);
+    executed++;
+    expected_record = completion_pack(expected);
+    received[index] = expected;
+    completion_cycle[index] = tb_vif.cycle;
+    status_count[expected.status % 8]++;
+    if (record !== expected_record) begin
+      cz_tb_log::error($sformatf(
+        "completion %0d opcode %0d rule %0d: expected status %0d epoch %0d placement 0x%08h count %0d, seen index %0d opcode %0d status %0d rule %0d epoch %0d placement 0x%08h count %0d",
+        index, command.opcode, command.rule.rule_id, expected.status, expected.epoch,
+        expected_record[95:64], expected.batch_count, record[15:0], record[23:16],
+        record[31:24], record[46:32], record[63:48], record[95:64], record[127:96]));
+    end
+  endfunction
+
+  // Step the model, resolving lookups of the epoch a commit leaves behind
+  function completion_t execute(command_t command);
+    completion_t completion;
+    if (command.opcode == OPCODE_COMMIT) scoreboard.catch_up();
+    completion = model.execute(command);
+    scoreboard.catch_up();
+    return completion;
+  endfunction
+
+  // Commands the block ran whose completions were lost with a write error
+  function void execute_unchecked(int unsigned limit);
+    while (executed < limit && executed < tail) begin
+      void'(execute(sent[executed]));
+      executed++;
+    end
+  endfunction
+
+  function bit all_complete();
+    return executed == tail;
+  endfunction
+
+  // Wait until every written command has completed
+  task wait_complete(longint unsigned limit, string what);
+    longint unsigned start;
+    start = tb_vif.cycle;
+    publish();
+    while (executed != tail) begin
+      @(negedge tb_vif.clk);
+      if (tb_vif.cycle - start > limit) begin
+        cz_tb_log::fatal($sformatf("%s: %0d of %0d commands complete after %0d cycles", what,
+                                   executed, tail, limit));
+      end
+    end
+  endtask
+endclass

@@ -1,0 +1,94 @@
+// Parser model driving both lookup lanes
+
+class cz_lookup_driver;
+  virtual cz_lookup_if vif;
+  cz_key_source        source;
+  cz_scoreboard        scoreboard;
+
+  // Load in percent of the 15 usable cycles of each window
+  int unsigned         load_percent = 100;
+  bit                  enabled;
+  bit                  adversarial;
+
+  int unsigned         idle_position[LANES];
+  bit                  window_known;
+  longint unsigned     window_start;
+  bit                  first_window;
+  logic [TAG_W-1:0]    next_tag[LANES];
+  longint unsigned     ready_cycles;
+  longint unsigned     first_ready_cycle;
+  longint unsigned     first_lookup_cycle;
+  bit                  first_lookup_seen;
+
+  function new(virtual cz_lookup_if vif, cz_key_source source, cz_scoreboard scoreboard);
+    this.vif = vif;
+    this.source = source;
+    this.scoreboard = scoreboard;
+    vif.valid = '0;
+    vif.key = '0;
+    vif.profile = '0;
+    vif.length = '0;
+    vif.tag = '0;
+  endfunction
+
+  // Pick where each lane's idle cycle falls in a window
+  function void choose_idle();
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (adversarial) begin
+        idle_position[lane] = lane == 0 ? 0 : 15;
+      end else if (first_window) begin
+        // Keep the first cycle of ready busy on both lanes
+        idle_position[lane] = 1 + $urandom % 15;
+      end else begin
+        idle_position[lane] = $urandom % 16;
+      end
+    end
+    first_window = 0;
+  endfunction
+
+  function void drive(longint unsigned cycle);
+    int unsigned position;
+    vif.valid = '0;
+    if (!vif.rst_n || !vif.ready) begin
+      window_known = 0;
+      first_lookup_seen = 0;
+      return;
+    end
+    if (!window_known) begin
+      window_known = 1;
+      window_start = cycle;
+      first_window = 1;
+      first_ready_cycle = cycle;
+    end
+    position = (cycle - window_start) % 16;
+    if (position == 0) choose_idle();
+    ready_cycles++;
+    if (!enabled) return;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [KEY_W-1:0] key;
+      logic             profile;
+      if (position == idle_position[lane]) continue;
+      if (!cz_tb_log::chance(load_percent)) continue;
+      source.make(lane, key, profile);
+      vif.valid[lane] = 1'b1;
+      vif.key[lane] = key;
+      vif.profile[lane] = profile;
+      vif.length[lane] = cz_tb_log::range(64, 9600);
+      vif.tag[lane] = next_tag[lane];
+      next_tag[lane]++;
+    end
+  endfunction
+
+  function void sample(longint unsigned cycle);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (vif.rst_n && vif.ready && vif.valid[lane]) begin
+        if (!first_lookup_seen) begin
+          first_lookup_seen = 1;
+          first_lookup_cycle = cycle;
+        end
+        scoreboard.present(lane, cycle, vif.tag[lane], vif.key[lane], vif.profile[lane],
+                           vif.length[lane], vif.epoch);
+      end
+    end
+  endfunction
+endclass

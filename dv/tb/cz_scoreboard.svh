@@ -1,0 +1,240 @@
+// Action-logic model and lookup scoreboard
+
+class cz_error_policy;
+  // Return 1 when the lookup must return the fail action with error set
+  virtual function bit expect_fail(int unsigned lane, int unsigned epoch, logic [KEY_W-1:0] key,
+                                   logic profile);
+    return 1'b0;
+  endfunction
+endclass
+
+class cz_lookup_record;
+  int unsigned          lane;
+  longint unsigned      cycle;
+  logic [TAG_W-1:0]     tag;
+  int unsigned          epoch;
+  logic [KEY_W-1:0]     key;
+  logic                 profile;
+  logic [LENGTH_W-1:0]  length;
+
+  bit                   resolved;
+  bit                   expect_hit;
+  logic [RULE_ID_W-1:0] expect_rule_id;
+  logic [ACTION_W-1:0]  expect_action;
+  logic [ACTION_W-1:0]  expect_action_other;
+  bit                   either_action;
+  bit                   expect_error;
+  logic [COUNTER_INDEX_W-1:0] counter_index;
+
+  bit                   returned;
+  logic                 seen_hit;
+  logic [RULE_ID_W-1:0] seen_rule_id;
+  logic [ACTION_W-1:0]  seen_action;
+  logic                 seen_error;
+endclass
+
+class cz_scoreboard;
+  virtual cz_lookup_if vif;
+  cz_ref_model         model;
+  cz_error_policy      policy;
+
+  cz_lookup_record     in_flight[LANES][$];
+  cz_lookup_record     waiting[$];
+
+  // Miss and fail action registers as written by the host
+  logic [ACTION_W-1:0] miss_action;
+  logic [ACTION_W-1:0] fail_action;
+  logic [ACTION_W-1:0] miss_action_before;
+  logic [ACTION_W-1:0] fail_action_before;
+  longint unsigned     action_change_cycle;
+  bit                  action_changed;
+
+  // Expected hit counters, sum of both lanes
+  longint unsigned     packets[int unsigned];
+  longint unsigned     bytes[int unsigned];
+
+  // Statistics
+  longint unsigned     presented[LANES];
+  longint unsigned     returned[LANES];
+  longint unsigned     checked;
+  longint unsigned     hits;
+  longint unsigned     misses;
+  longint unsigned     fails;
+  longint unsigned     latency_errors;
+  longint unsigned     field_errors;
+
+  function new(virtual cz_lookup_if vif, cz_ref_model model);
+    this.vif = vif;
+    this.model = model;
+    policy = new();
+    miss_action = '0;
+    fail_action = '0;
+  endfunction
+
+  // Lookups in flight are lost with a reset, and counters restart from zero
+  function void flush();
+    foreach (in_flight[lane]) in_flight[lane].delete();
+    waiting.delete();
+    packets.delete();
+    bytes.delete();
+    miss_action = '0;
+    fail_action = '0;
+    action_changed = 0;
+  endfunction
+
+  function void set_actions(logic [ACTION_W-1:0] miss, logic [ACTION_W-1:0] fail,
+                            longint unsigned cycle);
+    miss_action_before = miss_action;
+    fail_action_before = fail_action;
+    miss_action = miss;
+    fail_action = fail;
+    action_change_cycle = cycle;
+    action_changed = 1;
+  endfunction
+
+  function void present(int unsigned lane, longint unsigned cycle, logic [TAG_W-1:0] tag,
+                        logic [KEY_W-1:0] key, logic profile, logic [LENGTH_W-1:0] length,
+                        logic [EPOCH_W-1:0] epoch);
+    cz_lookup_record record;
+    record = new();
+    record.lane = lane;
+    record.cycle = cycle;
+    record.tag = tag;
+    record.epoch = epoch;
+    record.key = key;
+    record.profile = profile;
+    record.length = length;
+    in_flight[lane].push_back(record);
+    presented[lane]++;
+    if (model_epoch() >= epoch) resolve(record);
+    else waiting.push_back(record);
+  endfunction
+
+  function int unsigned model_epoch();
+    return model.epoch() & 16'hFFFF;
+  endfunction
+
+  // Compute the expected result from the reference model
+  function void resolve(cz_lookup_record record);
+    bit                   hit;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [ACTION_W-1:0]  action;
+    logic [COUNTER_INDEX_W-1:0] counter_index;
+    bit                   old_actions;
+
+    model.lookup(record.epoch, record.key, record.profile, hit, rule_id, action, counter_index);
+    old_actions = action_changed && record.cycle + LOOKUP_LATENCY >= action_change_cycle;
+    record.resolved = 1;
+    record.expect_error = policy.expect_fail(record.lane, record.epoch, record.key, record.profile);
+    record.either_action = 0;
+    if (record.expect_error) begin
+      record.expect_hit = 0;
+      record.expect_rule_id = '0;
+      record.expect_action = fail_action;
+      record.expect_action_other = fail_action_before;
+      record.either_action = old_actions;
+    end else if (hit) begin
+      record.expect_hit = 1;
+      record.expect_rule_id = rule_id;
+      record.expect_action = action;
+      record.counter_index = counter_index;
+      if (!packets.exists(counter_index)) begin
+        packets[counter_index] = 0;
+        bytes[counter_index] = 0;
+      end
+      packets[counter_index] += 1;
+      bytes[counter_index] += record.length;
+    end else begin
+      record.expect_hit = 0;
+      record.expect_rule_id = '0;
+      record.expect_action = miss_action;
+      record.expect_action_other = miss_action_before;
+      record.either_action = old_actions;
+    end
+    if (record.returned) compare(record);
+  endfunction
+
+  // Resolve every waiting lookup of the model's current epoch. The host
+  // calls this before a commit moves the model on and after each command.
+  function void catch_up();
+    int unsigned epoch;
+    epoch = model_epoch();
+    while (waiting.size() > 0 && waiting[0].epoch <= epoch) begin
+      cz_lookup_record record;
+      record = waiting.pop_front();
+      resolve(record);
+    end
+  endfunction
+
+  function void compare(cz_lookup_record record);
+    bit action_ok;
+    checked++;
+    action_ok = record.seen_action == record.expect_action ||
+                (record.either_action && record.seen_action == record.expect_action_other);
+    if (record.seen_hit !== record.expect_hit || record.seen_rule_id !== record.expect_rule_id ||
+        !action_ok || record.seen_error !== record.expect_error) begin
+      field_errors++;
+      cz_tb_log::error($sformatf(
+        "lane %0d lookup of cycle %0d tag 0x%0h epoch %0d profile %0d: expected hit %0d rule %0d action 0x%0h error %0d, seen hit %0d rule %0d action 0x%0h error %0d",
+        record.lane, record.cycle, record.tag, record.epoch, record.profile, record.expect_hit,
+        record.expect_rule_id, record.expect_action, record.expect_error, record.seen_hit,
+        record.seen_rule_id, record.seen_action, record.seen_error));
+    end
+    if (record.expect_error) fails++;
+    else if (record.expect_hit) hits++;
+    else misses++;
+  endfunction
+
+  // Take the results of this cycle and check order and latency
+  function void sample(longint unsigned cycle);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (!vif.rst_n) begin
+        if (vif.result_valid[lane]) cz_tb_log::error($sformatf("lane %0d result valid in reset", lane));
+        continue;
+      end
+      while (in_flight[lane].size() > 0 && in_flight[lane][0].cycle + LOOKUP_LATENCY < cycle) begin
+        cz_lookup_record lost;
+        lost = in_flight[lane].pop_front();
+        latency_errors++;
+        cz_tb_log::error($sformatf("lane %0d lookup of cycle %0d tag 0x%0h returned no result at cycle %0d",
+                                   lane, lost.cycle, lost.tag, lost.cycle + LOOKUP_LATENCY));
+      end
+      if (!vif.result_valid[lane]) continue;
+      if (in_flight[lane].size() == 0) begin
+        cz_tb_log::error($sformatf("lane %0d result tag 0x%0h with no lookup in flight", lane,
+                                   vif.result_tag[lane]));
+        continue;
+      end
+      begin
+        cz_lookup_record record;
+        record = in_flight[lane].pop_front();
+        if (record.cycle + LOOKUP_LATENCY != cycle) begin
+          latency_errors++;
+          cz_tb_log::error($sformatf("lane %0d lookup of cycle %0d returned after %0d cycles", lane,
+                                     record.cycle, cycle - record.cycle));
+        end
+        if (vif.result_tag[lane] !== record.tag) begin
+          cz_tb_log::error($sformatf("lane %0d result tag 0x%0h, expected 0x%0h (lookup of cycle %0d)",
+                                     lane, vif.result_tag[lane], record.tag, record.cycle));
+        end
+        record.returned = 1;
+        record.seen_hit = vif.result_hit[lane];
+        record.seen_rule_id = vif.result_rule_id[lane];
+        record.seen_action = vif.result_action[lane];
+        record.seen_error = vif.result_error[lane];
+        returned[lane]++;
+        if (record.resolved) compare(record);
+      end
+    end
+  endfunction
+
+  function bit drained();
+    return in_flight[0].size() == 0 && in_flight[1].size() == 0;
+  endfunction
+
+  function string summary();
+    return $sformatf("lookups %0d + %0d, checked %0d (hit %0d, miss %0d, fail %0d), latency errors %0d, field errors %0d, waiting %0d",
+                     presented[0], presented[1], checked, hits, misses, fails, latency_errors,
+                     field_errors, waiting.size());
+  endfunction
+endclass

@@ -1,0 +1,268 @@
+// Top-level test environment
+
+class cz_tb_env;
+  virtual cz_tb_if     tb_vif;
+  virtual cz_lookup_if lookup_vif;
+
+  int unsigned         trees;
+  int unsigned         leaves;
+  int unsigned         slots;
+  int unsigned         overflow;
+
+  cz_ref_model         model;
+  cz_tb_stimulus       stimulus;
+  cz_scoreboard        scoreboard;
+  cz_lookup_driver     lookups;
+  cz_axi_memory        memory;
+  cz_axil_driver       registers;
+  cz_host_driver       host;
+
+  int unsigned         reset_hold;
+  longint unsigned     reset_release_cycle;
+  longint unsigned     cycle;
+
+  // Visibility of each batch: from the engine's last lane push before a flip
+  // to the cycle the epoch changes
+  longint unsigned     last_push_cycle;
+  bit                  push_since_flip;
+  logic [EPOCH_W-1:0]  epoch_seen;
+  int unsigned         visibility_worst;
+  int unsigned         visibility_count;
+  longint unsigned     visibility_total;
+  int unsigned         visibility_over;
+  longint unsigned     flip_cycle[$];
+
+  function new(virtual cz_tb_if tb_vif, virtual cz_lookup_if lookup_vif, virtual cz_axil_if axil_vif,
+               virtual cz_axi_if axi_vif, int unsigned trees, int unsigned leaves,
+               int unsigned slots, int unsigned overflow);
+    this.tb_vif = tb_vif;
+    this.lookup_vif = lookup_vif;
+    this.trees = trees;
+    this.leaves = leaves;
+    this.slots = slots;
+    this.overflow = overflow;
+    model = new(trees, leaves, slots, overflow);
+    stimulus = new(trees, leaves);
+    scoreboard = new(lookup_vif, model);
+    lookups = new(lookup_vif, stimulus, scoreboard);
+    memory = new(axi_vif);
+    registers = new(axil_vif);
+    host = new(tb_vif, memory, registers, model, scoreboard);
+    tb_vif.rst_n = 1'b0;
+    reset_hold = 4;
+  endfunction
+
+  // One process steps every model: drive after the falling edge, let the
+  // block settle, then take the handshakes of the coming rising edge.
+  task tick_loop();
+    forever begin
+      @(negedge tb_vif.clk);
+      if (reset_hold > 0) begin
+        tb_vif.rst_n = 1'b0;
+        reset_hold--;
+      end else begin
+        if (!tb_vif.rst_n) reset_release_cycle = cycle;
+        tb_vif.rst_n = 1'b1;
+      end
+      memory.drive(cycle);
+      registers.drive(cycle);
+      lookups.drive(cycle);
+      #1;
+      memory.sample(cycle);
+      registers.sample(cycle);
+      lookups.sample(cycle);
+      scoreboard.sample(cycle);
+      probe(cycle);
+      cycle++;
+      tb_vif.cycle = cycle;
+      cz_tb_log::cycle = cycle;
+    end
+  endtask
+
+  function void probe(longint unsigned now);
+    if (!tb_vif.rst_n) begin
+      push_since_flip = 0;
+      epoch_seen = '0;
+      return;
+    end
+    if (lookup_vif.epoch != epoch_seen) begin
+      flip_cycle.push_back(now);
+      if (push_since_flip) begin
+        int unsigned visibility;
+        visibility = int'(now - last_push_cycle);
+        visibility_count++;
+        visibility_total += visibility;
+        if (visibility > visibility_worst) visibility_worst = visibility;
+        if (visibility > 64) visibility_over++;
+      end
+      push_since_flip = 0;
+      epoch_seen = lookup_vif.epoch;
+    end
+    if (tb_vif.engine_push) begin
+      last_push_cycle = now;
+      push_since_flip = 1;
+    end
+  endfunction
+
+  function void reset_visibility();
+    visibility_worst = 0;
+    visibility_count = 0;
+    visibility_total = 0;
+    visibility_over = 0;
+  endfunction
+
+  task start();
+    fork
+      tick_loop();
+      host.consume_loop();
+    join_none
+  endtask
+
+  task wait_cycles(int unsigned count);
+    repeat (count) @(negedge tb_vif.clk);
+  endtask
+
+  // Assert the port reset for some cycles. The memory fabric is reset with
+  // the block, the model and scoreboard start over.
+  task reset_block(int unsigned cycles);
+    reset_hold = cycles;
+    wait_cycles(1);
+    registers.abort();
+    model.reset();
+    scoreboard.flush();
+    host.clear();
+    stimulus.forget_all();
+    while (reset_hold > 0) wait_cycles(1);
+  endtask
+
+  task wait_init();
+    logic [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      registers.read_checked(REG_STATUS, status);
+      if (cycle - start > 200000) cz_tb_log::fatal("initialization sweep did not finish");
+    end while (!status[STATUS_INIT_DONE]);
+    cz_tb_log::info($sformatf("initialization done after %0d cycles", cycle - start));
+  endtask
+
+  // Reset, wait for the sweep, set the action registers and start the rings
+  task bring_up(bit scrub = 0);
+    reset_block(8);
+    wait_init();
+    set_actions(64'hDEAD_0000_0000_0001, 64'hFA11_0000_0000_0002);
+    host.program_rings(scrub);
+  endtask
+
+  task set_actions(logic [63:0] miss, logic [63:0] fail);
+    registers.write_checked(REG_MISS_ACTION_LO, miss[31:0]);
+    registers.write_checked(REG_MISS_ACTION_HI, miss[63:32]);
+    registers.write_checked(REG_FAIL_ACTION_LO, fail[31:0]);
+    registers.write_checked(REG_FAIL_ACTION_HI, fail[63:32]);
+    scoreboard.set_actions(miss, fail, cycle);
+  endtask
+
+  // Cut every tree of both profiles with the stimulus cut sets
+  task default_cuts();
+    command_t commands[$];
+    for (int unsigned tree = 0; tree < trees; tree++) begin
+      commands.push_back(stimulus.default_cut(tree, PROFILE_IPV4));
+      commands.push_back(stimulus.default_cut(tree, PROFILE_IPV6));
+    end
+    run(commands, "tree cuts");
+  endtask
+
+  // Submit commands and wait for their completions
+  task run(command_t commands[$], string what, longint unsigned limit = 400000);
+    host.submit(commands);
+    host.wait_complete(limit, what);
+  endtask
+
+  task commit();
+    command_t commands[$];
+    commands.push_back(cz_tb_stimulus::commit_command());
+    run(commands, "commit");
+  endtask
+
+  function command_t insert(rule_t rule);
+    stimulus.remember(rule);
+    return cz_tb_stimulus::insert_command(rule);
+  endfunction
+
+  function command_t modify(rule_t rule);
+    stimulus.remember(rule);
+    return cz_tb_stimulus::modify_command(rule);
+  endfunction
+
+  // Stop lookups and wait until every result is back and checked
+  task drain_lookups();
+    lookups.enabled = 0;
+    wait_cycles(LOOKUP_LATENCY + 4);
+    if (!scoreboard.drained()) cz_tb_log::error("lookups still in flight after the drain");
+  endtask
+
+  // Counter read through the register window, with optional clear
+  task read_counter(int unsigned index, bit clear, output longint unsigned packets,
+                    output longint unsigned bytes);
+    logic [31:0] value;
+    logic [31:0] high;
+    int unsigned polls;
+    registers.write_checked(REG_COUNTER_INDEX, (32'(clear) << 31) | index);
+    polls = 0;
+    do begin
+      registers.read_checked(REG_COUNTER_STATUS, value);
+      polls++;
+      if (polls > 200) cz_tb_log::fatal($sformatf("counter read of index %0d never done", index));
+    end while (!value[1]);
+    registers.read_checked(REG_COUNTER_PACKETS_LO, value);
+    registers.read_checked(REG_COUNTER_PACKETS_HI, high);
+    packets = {high[7:0], value};
+    registers.read_checked(REG_COUNTER_BYTES_LO, value);
+    registers.read_checked(REG_COUNTER_BYTES_HI, high);
+    bytes = {high[15:0], value};
+  endtask
+
+  // Compare some counters with the scoreboard's expected counts
+  task check_counters(int unsigned samples);
+    int unsigned indices[$];
+    foreach (scoreboard.packets[index]) indices.push_back(index);
+    indices.shuffle();
+    foreach (indices[position]) begin
+      longint unsigned packets;
+      longint unsigned bytes;
+      if (position >= samples) break;
+      read_counter(indices[position], 1'b0, packets, bytes);
+      if (packets != scoreboard.packets[indices[position]] || bytes != scoreboard.bytes[indices[position]]) begin
+        cz_tb_log::error($sformatf("counter %0d: expected %0d packets %0d bytes, read %0d packets %0d bytes",
+                                   indices[position], scoreboard.packets[indices[position]],
+                                   scoreboard.bytes[indices[position]], packets, bytes));
+      end
+    end
+    cz_tb_log::info($sformatf("checked %0d of %0d hit counters", indices.size() < samples ? indices.size() : samples,
+                              indices.size()));
+  endtask
+
+  // Leaf counters, live rules and overflow use against the model, read back
+  // through LIVE_RULES (the only occupancy the ports show)
+  task check_live_rules();
+    logic [31:0] value;
+    registers.read_checked(REG_LIVE_RULES, value);
+    if (value[15:0] != model.live_rules()) begin
+      cz_tb_log::error($sformatf("LIVE_RULES %0d, model %0d", value[15:0], model.live_rules()));
+    end
+  endtask
+
+  task report();
+    cz_tb_log::info(scoreboard.summary());
+    cz_tb_log::info($sformatf("commands %0d: ok %0d duplicate %0d not-found %0d full %0d batch-full %0d not-empty %0d bad %0d fatal %0d",
+                              host.executed, host.status_count[0], host.status_count[1],
+                              host.status_count[2], host.status_count[3], host.status_count[4],
+                              host.status_count[5], host.status_count[6], host.status_count[7]));
+    cz_tb_log::info($sformatf("AXI: %0d read bursts, %0d write bursts, at most %0d reads outstanding",
+                              memory.reads_accepted, memory.writes_accepted, memory.max_reads_outstanding));
+    if (scoreboard.waiting.size() > 0) begin
+      cz_tb_log::error($sformatf("%0d lookups never resolved against the model", scoreboard.waiting.size()));
+    end
+  endtask
+endclass

@@ -1,0 +1,49 @@
+// Test log and error count
+
+class cz_tb_log;
+  static int unsigned errors;
+  static int unsigned error_limit = 20;
+  static string test_name = "unnamed";
+  static longint unsigned cycle;
+
+  static function void info(string message);
+    $display("[%0d] %s: %s", cycle, test_name, message);
+  endfunction
+
+  // Count the error and end the run once the limit is reached. A failing
+  // test stops through $fatal so the runner sees a nonzero exit code.
+  static function void error(string message);
+    errors++;
+    $display("[%0d] %s: ERROR %s", cycle, test_name, message);
+    if (errors >= error_limit) begin
+      $display("FAIL %s: %0d errors, stopped at the error limit", test_name, errors);
+      $fatal(1, "%s failed", test_name);
+    end
+  endfunction
+
+  static function void fatal(string message);
+    errors++;
+    $display("[%0d] %s: ERROR %s", cycle, test_name, message);
+    $display("FAIL %s: %0d errors", test_name, errors);
+    $fatal(1, "%s failed", test_name);
+  endfunction
+
+  // Print the closing line and stop with a failure code on any error
+  static function void finish();
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, errors);
+      $fatal(1, "%s failed", test_name);
+    end
+  endfunction
+
+  static function bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  static function int unsigned range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+endclass

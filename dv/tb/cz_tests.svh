@@ -1,0 +1,1094 @@
+// Top-level tests
+
+class cz_test;
+  cz_tb_env    env;
+  string       name;
+
+  // Rule ID pool and population target of the random mix
+  int unsigned id_pool = 4096;
+  int unsigned population = 600;
+  int unsigned next_fresh_id;
+
+  function new(cz_tb_env env, string name);
+    this.env = env;
+    this.name = name;
+    if (env.leaves * env.slots * env.trees < 4096) population = 250;
+  endfunction
+
+  virtual task run();
+  endtask
+
+  function int unsigned plusarg(string option, int unsigned fallback);
+    int unsigned value;
+    if ($value$plusargs({option, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  function string target(string what);
+    return $sformatf("target %s (make test-top-%s)", what, name);
+  endfunction
+
+  // One random command of the mix. The stimulus's record of present rules
+  // steers the choice; the model decides every status.
+  function command_t random_command();
+    int unsigned choice;
+    int unsigned present;
+    rule_t       rule;
+    present = env.stimulus.known_ids.size();
+    choice = $urandom % 100;
+    if (present > population && choice < 45) choice = 50;
+    if (present == 0 && choice >= 45 && choice < 85) choice = 0;
+    if (choice < 45) begin
+      int unsigned rule_id;
+      rule_id = $urandom % id_pool;
+      rule = env.stimulus.random_rule(rule_id);
+      if (!env.stimulus.knows(rule_id)) env.stimulus.remember(rule);
+      return cz_tb_stimulus::insert_command(rule);
+    end else if (choice < 65) begin
+      int unsigned rule_id;
+      rule_id = env.stimulus.pick_known();
+      env.stimulus.forget(rule_id);
+      return cz_tb_stimulus::delete_command(rule_id);
+    end else if (choice < 85) begin
+      rule = env.stimulus.random_rule(env.stimulus.pick_known());
+      env.stimulus.remember(rule);
+      return cz_tb_stimulus::modify_command(rule);
+    end else if (choice < 89) begin
+      return cz_tb_stimulus::delete_command($urandom % 32768);
+    end else if (choice < 93) begin
+      return env.stimulus.default_cut($urandom % env.trees, $urandom % 2);
+    end else begin
+      command_t command;
+      rule = env.stimulus.random_rule(id_pool + $urandom % 1024);
+      command = cz_tb_stimulus::insert_command(rule);
+      case ($urandom % 4)
+        0: command.reserved_nonzero = 1'b1;
+        1: command.opcode = 8'h00 + 8'($urandom % 2) * 8'h06;
+        2: begin
+          command.rule.value[V4_SRC_PORT_LSB+:PORT_W] = 16'h8000;
+          command.rule.mask[V4_SRC_PORT_LSB+:PORT_W] = 16'h0100;
+          command.rule.profile = PROFILE_IPV4;
+        end
+        default: begin
+          command.rule.profile = PROFILE_IPV4;
+          command.rule.mask[KEY_W-1] = 1'b1;
+        end
+      endcase
+      return command;
+    end
+  endfunction
+
+  // A batch of random commands closed by a commit
+  function void random_batch(int unsigned size, ref command_t commands[$]);
+    repeat (size) commands.push_back(random_command());
+    commands.push_back(cz_tb_stimulus::commit_command());
+  endfunction
+
+  // Batches of random size until the command count is reached
+  task random_traffic(int unsigned commands_total, int unsigned batch_max);
+    int unsigned sent;
+    sent = 0;
+    while (sent < commands_total) begin
+      command_t    commands[$];
+      int unsigned size;
+      size = cz_tb_log::range(1, batch_max);
+      if (size > commands_total - sent) size = commands_total - sent;
+      random_batch(size, commands);
+      env.host.submit(commands);
+      sent += size;
+      if (sent % 512 < size) cz_tb_log::info($sformatf("%0d of %0d commands submitted, %0d complete", sent,
+                                                        commands_total, env.host.executed));
+    end
+    env.host.wait_complete(2000000, "random traffic");
+  endtask
+
+  // Closing checks shared by the tests
+  task finish_checks();
+    env.drain_lookups();
+    env.check_live_rules();
+    env.check_counters(24);
+  endtask
+
+  // Wait for an ECC injection to be taken by its memory
+  task wait_injection(int unsigned limit);
+    logic [31:0] value;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      env.wait_cycles(16);
+      env.registers.read_checked(REG_ECC_INJECT, value);
+      polls++;
+    end while (value[31] && polls < limit);
+  endtask
+
+  task arm_injection(memory_class_e memory_class, int unsigned lane, int unsigned tree,
+                     int unsigned bank, bit double_bit, int unsigned first, int unsigned second);
+    logic [MEMORY_ID_W-1:0] id;
+    id = memory_id(memory_class, lane, tree, bank);
+    env.registers.write_checked(REG_ECC_INJECT_BITS, (second << 16) | first);
+    env.registers.write_checked(REG_ECC_INJECT, (1 << 31) | (32'(double_bit) << 16) | id);
+  endtask
+
+  task read_register(logic [15:0] address, output logic [31:0] value);
+    env.registers.read_checked(address, value);
+  endtask
+endclass
+
+// Random insert, delete, modify, commit and tree-cut with full lookup load
+class cz_test_random_mix extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    int unsigned commands;
+    longint unsigned start;
+    commands = plusarg("CZ_COMMANDS", 1200);
+    env.bring_up(cz_tb_log::chance(50));
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    start = env.cycle;
+    random_traffic(commands, plusarg("CZ_BATCH_MAX", 64));
+    finish_checks();
+    cz_tb_log::info($sformatf("%s: %0d lookups on two lanes in %0d cycles while %0d commands ran, latency errors %0d",
+                              target("full lookup load"), env.scoreboard.presented[0] + env.scoreboard.presented[1],
+                              env.cycle - start, commands, env.scoreboard.latency_errors));
+  endtask
+endclass
+
+// Update rate and batch visibility over the 4,096-command mix
+class cz_test_update_rate extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    int unsigned     commands;
+    longint unsigned start;
+    longint unsigned finish;
+    real             rate;
+    commands = plusarg("CZ_COMMANDS", 4096);
+    env.memory.latency_min = 1;
+    env.memory.latency_max = 6;
+    env.host.command_size = 10;
+    env.host.completion_size = 10;
+    env.host.poll_interval = 2;
+    population = 2000;
+    env.bring_up(1'b1);
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    env.reset_visibility();
+    start = env.cycle;
+    random_traffic(commands, 256);
+    finish = env.memory.last_write_cycle;
+    finish_checks();
+    rate = real'(finish - start) / real'(commands);
+    cz_tb_log::info($sformatf("%s: %0d commands in batches of 1 to 256 in %0d cycles, %0.2f cycles per command, limit 40: %s",
+                              target("update rate"), commands, finish - start, rate, rate <= 40.0 ? "met" : "MISSED"));
+    cz_tb_log::info($sformatf("%s: worst %0d cycles, mean %0.1f over %0d batches with lane writes, %0d over 64, measured from the engine's last lane push of a batch to the cycle acl_action_epoch changes: %s",
+                              target("batch visibility"), env.visibility_worst,
+                              env.visibility_count == 0 ? 0.0 : real'(env.visibility_total) / env.visibility_count,
+                              env.visibility_count, env.visibility_over, env.visibility_over == 0 ? "met" : "MISSED"));
+    cz_tb_log::info($sformatf("%s: %0d lookups in %0d cycles on two lanes, %0d returned off 24 cycles: %s",
+                              target("two lookups per cycle"), env.scoreboard.presented[0] + env.scoreboard.presented[1],
+                              finish - start, env.scoreboard.latency_errors,
+                              env.scoreboard.latency_errors == 0 ? "met" : "MISSED"));
+    if (rate > 40.0) cz_tb_log::error("update rate target missed");
+    if (env.visibility_over != 0) cz_tb_log::error("batch visibility target missed");
+  endtask
+endclass
+
+// All 16,384 Table I rules placed with cuts from the Table III fields
+class cz_test_table1_placement extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    cz_rule_gen  generator;
+    command_t    commands[$];
+    int unsigned rules;
+    int unsigned rejected;
+    rules = plusarg("CZ_RULES", RULES);
+    generator = new(plusarg("CZ_SEED", 1));
+    env.host.command_size = 10;
+    env.host.completion_size = 10;
+    env.host.poll_interval = 2;
+    env.memory.latency_min = 1;
+    env.memory.latency_max = 6;
+    env.lookups.load_percent = plusarg("CZ_LOAD", 10);
+    env.stimulus.hit_percent = 90;
+    env.bring_up();
+
+    // Tree 2 takes its cut bits from the source address alone
+    for (int unsigned tree = 0; tree < env.trees; tree++) begin
+      for (int profile = 0; profile < 2; profile++) begin
+        cut_config_t cut;
+        int unsigned positions[$];
+        cut = generator.table_iii_cut(tree, profile, env.leaves, 1'b1);
+        for (int index = 0; index < cut.count; index++) positions.push_back(cut.position[index]);
+        commands.push_back(cz_tb_stimulus::cut_command(tree, profile, cut.count, positions));
+      end
+    end
+    env.run(commands, "Table III cuts");
+    env.lookups.enabled = 1;
+
+    for (int unsigned batch = 0; batch * BATCH_MAX < rules; batch++) begin
+      commands.delete();
+      for (int unsigned index = 0; index < BATCH_MAX && batch * BATCH_MAX + index < rules; index++) begin
+        rule_t rule;
+        rule = generator.table_i_rule(batch * BATCH_MAX + index);
+        if (index % 8 == 0) env.stimulus.remember(rule);
+        commands.push_back(cz_tb_stimulus::insert_command(rule));
+      end
+      commands.push_back(cz_tb_stimulus::commit_command());
+      env.host.submit(commands);
+      if (batch % 8 == 7) cz_tb_log::info($sformatf("%0d rules submitted, %0d commands complete",
+                                                   (batch + 1) * BATCH_MAX, env.host.executed));
+    end
+    env.host.wait_complete(2000000, "Table I inserts");
+    rejected = 0;
+    foreach (env.host.received[index]) begin
+      if (env.host.sent[index].opcode == OPCODE_INSERT && env.host.received[index].status != STATUS_OK) rejected++;
+    end
+    finish_checks();
+    cz_tb_log::info($sformatf("%s: %0d of %0d Table I rules placed, %0d rejected, %0d overflow entries used: %s",
+                              target("placement"), rules - rejected, rules, rejected,
+                              env.model.overflow_used(), rejected == 0 ? "met" : "MISSED"));
+    if (rejected != 0) cz_tb_log::error("placement target missed");
+  endtask
+endclass
+
+// Design review R1: a batch of 256 modifies
+class cz_test_r1_modify_batch extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t commands[$];
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    for (int unsigned id = 0; id < BATCH_MAX; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts");
+    repeat (2) begin
+      commands.delete();
+      for (int unsigned id = 0; id < BATCH_MAX; id++) commands.push_back(env.modify(env.stimulus.random_rule(id)));
+      commands.push_back(cz_tb_stimulus::commit_command());
+      env.run(commands, "modifies");
+    end
+    // New inserts land where the leaf counters say, so a leaked slot shows
+    commands.delete();
+    for (int unsigned id = BATCH_MAX; id < 2 * BATCH_MAX; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "second inserts");
+    finish_checks();
+  endtask
+endclass
+
+// Design review R2: back-to-back commits, empty and rejected batches
+class cz_test_r2_commits extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t commands[$];
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    for (int unsigned round = 0; round < 8; round++) begin
+      int unsigned id;
+      id = 100 + round;
+      commands.delete();
+      commands.push_back(env.insert(env.stimulus.random_rule(id)));
+      commands.push_back(cz_tb_stimulus::commit_command());
+      commands.push_back(cz_tb_stimulus::commit_command());
+      commands.push_back(cz_tb_stimulus::delete_command(id - 1));
+      commands.push_back(cz_tb_stimulus::commit_command());
+      commands.push_back(cz_tb_stimulus::delete_command(20000 + round));
+      commands.push_back(cz_tb_stimulus::commit_command());
+      commands.push_back(cz_tb_stimulus::commit_command());
+      commands.push_back(env.insert(env.stimulus.random_rule(id)));
+      commands.push_back(cz_tb_stimulus::delete_command(30000));
+      commands.push_back(cz_tb_stimulus::commit_command());
+      env.run(commands, "commit sequence");
+      env.wait_cycles($urandom % 40);
+    end
+    finish_checks();
+  endtask
+endclass
+
+// Design review R3: tree-cut and insert barriers, last overflow entry
+class cz_test_r3_barriers extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t commands[$];
+    env.bring_up();
+    env.lookups.enabled = 1;
+
+    // Cut then insert at once, and insert then cut its tree
+    for (int unsigned tree = 0; tree < env.trees; tree++) begin
+      commands.push_back(env.stimulus.default_cut(tree, PROFILE_IPV4));
+      commands.push_back(env.insert(env.stimulus.make_rule(tree, PROFILE_IPV4)));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    commands.push_back(env.insert(env.stimulus.make_rule(50, PROFILE_IPV6)));
+    commands.push_back(env.stimulus.default_cut(0, PROFILE_IPV6));
+    commands.push_back(env.stimulus.default_cut(1, PROFILE_IPV6));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "cut and insert");
+
+    // Fill the overflow but one entry, then two inserts that both want it
+    commands.delete();
+    for (int unsigned entry = 0; entry + 1 < env.overflow; entry++) begin
+      commands.push_back(env.insert(env.stimulus.overflow_rule(1000 + entry, $urandom)));
+      if (entry % 200 == 199) commands.push_back(cz_tb_stimulus::commit_command());
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    commands.push_back(env.insert(env.stimulus.overflow_rule(2000, 16'hFFFF)));
+    commands.push_back(env.insert(env.stimulus.overflow_rule(2001, 16'hFFFF)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "last overflow entry");
+    if (env.host.received[env.host.tail - 2].status != STATUS_FULL) begin
+      cz_tb_log::error("second insert for the last overflow entry did not return FULL");
+    end
+    finish_checks();
+  endtask
+endclass
+
+// Design review R4: modify and reinsert with every eligible location full
+class cz_test_r4_full_modify extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t commands[$];
+    rule_t    rule;
+    int unsigned modify_index;
+    int unsigned reinsert_index;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+
+    // One leaf of tree 0 full, then the overflow full
+    for (int unsigned slot = 0; slot < env.slots; slot++) begin
+      commands.push_back(env.insert(env.stimulus.tree0_rule(slot, 8'h5A, 16'h1000 + slot)));
+    end
+    for (int unsigned entry = 0; entry < env.overflow; entry++) begin
+      commands.push_back(env.insert(env.stimulus.overflow_rule(500 + entry, 16'h0100)));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "fill");
+
+    // The modify has no second location and keeps the old rule
+    commands.delete();
+    rule = env.stimulus.tree0_rule(3, 8'h5A, 16'hFFFF);
+    commands.push_back(cz_tb_stimulus::modify_command(rule));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    modify_index = env.host.tail;
+    env.run(commands, "modify at full");
+    if (env.host.received[modify_index].status != STATUS_FULL) cz_tb_log::error("modify at full did not return FULL");
+    env.wait_cycles(400);
+
+    // Delete then reinsert one ID: the reinsert finds no room
+    commands.delete();
+    commands.push_back(cz_tb_stimulus::delete_command(5));
+    commands.push_back(cz_tb_stimulus::insert_command(env.stimulus.tree0_rule(5, 8'h5A, 16'h2000)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    reinsert_index = env.host.tail + 1;
+    env.run(commands, "delete and reinsert at full");
+    if (env.host.received[reinsert_index].status != STATUS_FULL) cz_tb_log::error("reinsert at full did not return FULL");
+    env.stimulus.forget(5);
+    env.wait_cycles(400);
+    finish_checks();
+  endtask
+endclass
+
+// Design review R6: batches of one command, and R7: adversarial idle phases
+class cz_test_single_batches extends cz_test;
+  bit adversarial;
+
+  function new(cz_tb_env env, string name, bit adversarial);
+    super.new(env, name);
+    this.adversarial = adversarial;
+  endfunction
+
+  virtual task run();
+    int unsigned     batches;
+    longint unsigned start;
+    longint unsigned finish;
+    real             rate;
+    batches = plusarg("CZ_BATCHES", 200);
+    env.memory.latency_min = 1;
+    env.memory.latency_max = 6;
+    env.host.poll_interval = 2;
+    env.lookups.adversarial = adversarial;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    env.reset_visibility();
+    start = env.cycle;
+    if (adversarial) begin
+      random_traffic(plusarg("CZ_COMMANDS", 1000), 32);
+    end else begin
+      for (int unsigned batch = 0; batch < batches; batch++) begin
+        command_t commands[$];
+        if (env.stimulus.known_ids.size() < 20) begin
+          commands.push_back(env.insert(env.stimulus.random_rule(batch)));
+        end else begin
+          commands.push_back(random_command());
+        end
+        commands.push_back(cz_tb_stimulus::commit_command());
+        env.host.submit(commands);
+      end
+      env.host.wait_complete(1000000, "single-command batches");
+    end
+    finish = env.memory.last_write_cycle;
+    finish_checks();
+    if (adversarial) begin
+      cz_tb_log::info($sformatf("%s: worst %0d cycles over %0d batches with lane 0 idle at the start and lane 1 at the end of each window, measured from the engine's last lane push to the epoch change: %s",
+                                target("batch visibility at adversarial idle phases"), env.visibility_worst,
+                                env.visibility_count, env.visibility_over == 0 ? "met" : "MISSED"));
+      if (env.visibility_over != 0) cz_tb_log::error("batch visibility target missed at adversarial idle phases");
+    end else begin
+      rate = real'(finish - start) / real'(batches);
+      cz_tb_log::info($sformatf("single-command batches (make test-top-%s): %0d updates in %0d cycles, %0.1f cycles per update; worst visibility %0d cycles",
+                                name, batches, finish - start, rate, env.visibility_worst));
+    end
+  endtask
+endclass
+
+// Design review R10 and R11: single-bit errors during batches and cleanup
+class cz_test_ecc_scrub extends cz_test;
+  bit control;
+
+  function new(cz_tb_env env, string name, bit control);
+    super.new(env, name);
+    this.control = control;
+  endfunction
+
+  virtual task inject_some(int unsigned count);
+    repeat (count) begin
+      int unsigned bit_index;
+      bit_index = $urandom % 32;
+      if (control) begin
+        if (cz_tb_log::chance(50)) arm_injection(MEMORY_SHADOW, 0, $urandom % env.trees, 0, 0, bit_index, 0);
+        else arm_injection(MEMORY_FREE_LIST, 0, 0, 0, 0, bit_index % 15, 0);
+      end else begin
+        if (cz_tb_log::chance(70)) arm_injection(MEMORY_SLOT, $urandom % 2, 0, $urandom % 4, 0, bit_index, 0);
+        else arm_injection(MEMORY_VISIBILITY, $urandom % 2, 0, 0, 0, bit_index, 0);
+      end
+      wait_injection(20);
+    end
+  endtask
+
+  virtual task run();
+    command_t    commands[$];
+    logic [31:0] value;
+    env.bring_up(1'b1);
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    for (int unsigned id = 0; id < 300; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts");
+
+    for (int unsigned round = 0; round < 6; round++) begin
+      commands.delete();
+      if (control) begin
+        // Delete batch, with errors planted in the shadow and free-list words
+        for (int unsigned index = 0; index < 40; index++) begin
+          int unsigned id;
+          id = round * 40 + index;
+          env.stimulus.forget(id);
+          commands.push_back(cz_tb_stimulus::delete_command(id));
+          commands.push_back(env.insert(env.stimulus.random_rule(1000 + id)));
+        end
+      end else begin
+        // Inserts into leaves the scrubber walks, with errors planted in slot words
+        for (int unsigned index = 0; index < 40; index++) begin
+          commands.push_back(env.insert(env.stimulus.tree0_rule(2000 + round * 40 + index, 8'($urandom % 4), $urandom)));
+        end
+      end
+      commands.push_back(cz_tb_stimulus::commit_command());
+      fork
+        env.run(commands, "batch with injected errors");
+        inject_some(4);
+      join
+      env.wait_cycles(200);
+    end
+    finish_checks();
+    read_register(REG_ECC_UNCORRECTABLE, value);
+    if (value != 0) cz_tb_log::error($sformatf("%0d uncorrectable errors after single-bit injections", value));
+    read_register(REG_ECC_CORRECTED, value);
+    cz_tb_log::info($sformatf("ECC_CORRECTED reads %0d", value));
+    if (value == 0) cz_tb_log::error("no correctable error was counted");
+    read_register(REG_STATUS, value);
+    if (value[STATUS_ENGINE_FATAL]) cz_tb_log::error("engine stopped with FATAL after single-bit errors");
+  endtask
+endclass
+
+// Corner case: delete and reinsert under one ID while the old epoch drains
+class cz_test_delete_reinsert extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t commands[$];
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    env.stimulus.hit_percent = 95;
+    for (int unsigned id = 0; id < 16; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts");
+    for (int unsigned round = 0; round < 24; round++) begin
+      int unsigned id;
+      id = $urandom % 16;
+      commands.delete();
+      commands.push_back(cz_tb_stimulus::delete_command(id));
+      commands.push_back(env.insert(env.stimulus.random_rule(id)));
+      commands.push_back(cz_tb_stimulus::commit_command());
+      if (round % 3 == 0) begin
+        commands.push_back(cz_tb_stimulus::delete_command(id));
+        commands.push_back(env.insert(env.stimulus.random_rule(id)));
+        commands.push_back(cz_tb_stimulus::commit_command());
+      end
+      env.run(commands, "delete and reinsert");
+    end
+    finish_checks();
+  endtask
+endclass
+
+// Corner case: an insert spills to overflow, then a delete frees its leaf
+class cz_test_overflow_spill extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    int unsigned spill_index;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    for (int unsigned slot = 0; slot < env.slots; slot++) begin
+      commands.push_back(env.insert(env.stimulus.tree0_rule(slot, 8'hC3, $urandom)));
+    end
+    spill_index = env.host.tail + commands.size();
+    commands.push_back(env.insert(env.stimulus.tree0_rule(100, 8'hC3, 16'hFFF0)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "fill and spill");
+    if (!env.host.received[spill_index].location.overflow) cz_tb_log::error("the spilled insert did not go to overflow");
+
+    commands.delete();
+    env.stimulus.forget(2);
+    commands.push_back(cz_tb_stimulus::delete_command(2));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    commands.push_back(env.insert(env.stimulus.tree0_rule(101, 8'hC3, 16'hFFF1)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.stimulus.forget(100);
+    commands.push_back(cz_tb_stimulus::delete_command(100));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "free the leaf");
+    env.wait_cycles(300);
+    finish_checks();
+  endtask
+endclass
+
+// Keys at the edges of each rule's port ranges
+class cz_edge_key_source extends cz_key_source;
+  rule_t rules[$];
+
+  virtual function void make(int unsigned lane, output logic [KEY_W-1:0] key, output logic profile);
+    rule_t       rule;
+    int unsigned lsb;
+    int          value;
+    rule = rules[$urandom % rules.size()];
+    key = cz_tb_stimulus::key_for_rule(rule);
+    profile = rule.profile;
+    lsb = cz_tb_stimulus::destination_port_lsb(rule.profile);
+    if (cz_tb_log::chance(50)) lsb = cz_tb_stimulus::source_port_lsb(rule.profile);
+    case ($urandom % 4)
+      0: value = int'(rule.value[lsb+:PORT_W]);
+      1: value = int'(rule.mask[lsb+:PORT_W]);
+      2: value = int'(rule.value[lsb+:PORT_W]) - 1;
+      default: value = int'(rule.mask[lsb+:PORT_W]) + 1;
+    endcase
+    key[lsb+:PORT_W] = value[PORT_W-1:0];
+  endfunction
+endclass
+
+// Corner case: a range that straddles a cut bit by one value
+class cz_test_range_straddle extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    cz_rule_gen        generator;
+    cz_edge_key_source edges;
+    command_t          commands[$];
+    int unsigned       positions[$];
+    generator = new(plusarg("CZ_SEED", 1));
+    edges = new();
+    env.bring_up();
+
+    // Tree 0 cuts the destination port, other trees the usual fields
+    for (int unsigned bit_index = 0; bit_index < 6; bit_index++) positions.push_back(V4_DST_PORT_LSB + 4 + bit_index);
+    commands.push_back(cz_tb_stimulus::cut_command(0, PROFILE_IPV4, 6, positions));
+    for (int unsigned tree = 1; tree < env.trees; tree++) commands.push_back(env.stimulus.default_cut(tree, PROFILE_IPV4));
+    env.run(commands, "cuts");
+
+    commands.delete();
+    for (int unsigned index = 0; index < 48; index++) begin
+      rule_t rule;
+      int unsigned position;
+      position = V4_DST_PORT_LSB + 4 + $urandom % 6;
+      if (index % 2 == 0) rule = generator.straddle_rule(index, PROFILE_IPV4, position);
+      else rule = generator.adjacent_rule(index, PROFILE_IPV4, position);
+      edges.rules.push_back(rule);
+      commands.push_back(cz_tb_stimulus::insert_command(rule));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "straddling and adjacent ranges");
+    env.lookups.source = edges;
+    env.lookups.enabled = 1;
+    env.wait_cycles(2000);
+    finish_checks();
+  endtask
+endclass
+
+// Corner case: one counter hit on consecutive cycles during read-and-clear
+class cz_test_counter_clear extends cz_test;
+  bit planted_error;
+
+  function new(cz_tb_env env, string name, bit planted_error);
+    super.new(env, name);
+    this.planted_error = planted_error;
+  endfunction
+
+  virtual task run();
+    command_t        commands[$];
+    rule_t           rule;
+    longint unsigned packets_total;
+    longint unsigned bytes_total;
+    env.bring_up(planted_error);
+    rule = env.stimulus.overflow_rule(7, 16'h8000);
+    rule.mask[V4_VRF_LSB+:V4_VRF_W] = '0;
+    rule.value[V4_VRF_LSB+:V4_VRF_W] = '0;
+    rule.counter_index = 14'h1234;
+    commands.push_back(env.insert(rule));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "one wildcard rule");
+    env.stimulus.hit_percent = 100;
+    env.lookups.enabled = 1;
+    packets_total = 0;
+    bytes_total = 0;
+    for (int unsigned round = 0; round < 6; round++) begin
+      longint unsigned packets;
+      longint unsigned bytes;
+      if (planted_error) arm_injection(MEMORY_COUNTER, round % 2, 0, 0, 0, $urandom % 40, 0);
+      env.wait_cycles(cz_tb_log::range(50, 300));
+      env.read_counter(rule.counter_index, 1'b1, packets, bytes);
+      packets_total += packets;
+      bytes_total += bytes;
+      cz_tb_log::info($sformatf("read and clear returned %0d packets", packets));
+    end
+    env.drain_lookups();
+    begin
+      longint unsigned packets;
+      longint unsigned bytes;
+      env.read_counter(rule.counter_index, 1'b1, packets, bytes);
+      packets_total += packets;
+      bytes_total += bytes;
+    end
+    if (packets_total != env.scoreboard.packets[rule.counter_index] ||
+        bytes_total != env.scoreboard.bytes[rule.counter_index]) begin
+      cz_tb_log::error($sformatf("counter %0d: %0d packets %0d bytes counted, %0d packets %0d bytes expected",
+                                 rule.counter_index, packets_total, bytes_total,
+                                 env.scoreboard.packets[rule.counter_index], env.scoreboard.bytes[rule.counter_index]));
+    end else begin
+      cz_tb_log::info($sformatf("every one of %0d hits counted exactly once", packets_total));
+    end
+  endtask
+endclass
+
+// Lane 0 lookups fail from the epoch the poisoned slot is visible in
+class cz_poisoned_slot extends cz_error_policy;
+  int unsigned first_epoch = 32'hFFFF_FFFF;
+  int unsigned end_epoch = 32'hFFFF_FFFF;
+
+  virtual function bit expect_fail(int unsigned lane, int unsigned epoch, logic [KEY_W-1:0] key,
+                                   logic profile);
+    return lane == 0 && epoch >= first_epoch && epoch < end_epoch;
+  endfunction
+endclass
+
+// Corner case: an uncorrectable error in the slot that would have won
+class cz_test_uncorrectable_winner extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    cz_poisoned_slot poison;
+    command_t        commands[$];
+    rule_t           winner;
+    rule_t           runner_up;
+    logic [31:0]     value;
+    poison = new();
+    env.bring_up();
+    env.registers.write_checked(REG_IRQ_ENABLE, 1 << IRQ_ECC_UNCORRECTABLE);
+    env.scoreboard.policy = poison;
+
+    // With no cuts every tree takes leaf 0, so the first insert lands in tree 0 slot 0
+    arm_injection(MEMORY_SLOT, 0, 0, 0, 1, 3, 40);
+    winner = env.stimulus.overflow_rule(1, 16'h9000);
+    runner_up = winner;
+    runner_up.rule_id = 2;
+    runner_up.priority_level = 16'h1000;
+    commands.push_back(env.insert(winner));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    commands.push_back(env.insert(runner_up));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    poison.first_epoch = 1;
+    env.run(commands, "poisoned winner");
+    if (env.host.received[0].location.tree != 0 || env.host.received[0].location.slot != 0 ||
+        env.host.received[0].location.overflow) begin
+      cz_tb_log::error("the winner did not land in tree 0 slot 0");
+    end
+    env.stimulus.hit_percent = 100;
+    env.lookups.enabled = 1;
+    env.wait_cycles(1000);
+    if (env.scoreboard.fails == 0) cz_tb_log::error("no lookup saw the uncorrectable error");
+    if (!env.tb_vif.irq) cz_tb_log::error("irq not raised for the uncorrectable error");
+
+    // Once the winner is deleted the invisible slot no longer matters
+    commands.delete();
+    commands.push_back(cz_tb_stimulus::delete_command(1));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    poison.end_epoch = 3;
+    env.run(commands, "delete the winner");
+    env.wait_cycles(500);
+    finish_checks();
+    read_register(REG_ECC_UNCORRECTABLE, value);
+    if (value == 0) cz_tb_log::error("ECC_UNCORRECTABLE did not count the error");
+    read_register(REG_ECC_LAST_MEMORY, value);
+    if (value[12:0] != memory_id(MEMORY_SLOT, 0, 0, 0) || !value[16]) begin
+      cz_tb_log::error($sformatf("ECC_LAST_MEMORY 0x%0h", value));
+    end
+  endtask
+endclass
+
+// Second review: cleanup and next batch on one leaf with the queues full
+class cz_test_cleanup_overlap extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t commands[$];
+    int unsigned next_id;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.adversarial = 1;
+    env.lookups.enabled = 1;
+    next_id = 0;
+    for (int unsigned slot = 0; slot < env.slots / 2; slot++) begin
+      commands.push_back(env.insert(env.stimulus.tree0_rule(next_id, 8'h77, $urandom)));
+      next_id++;
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "first rules");
+    commands.delete();
+    for (int unsigned batch = 0; batch < 24; batch++) begin
+      repeat (3) begin
+        int unsigned id;
+        id = env.stimulus.pick_known();
+        env.stimulus.forget(id);
+        commands.push_back(cz_tb_stimulus::delete_command(id));
+        commands.push_back(env.insert(env.stimulus.tree0_rule(next_id, 8'h77, $urandom)));
+        next_id++;
+      end
+      commands.push_back(env.modify(env.stimulus.tree0_rule(env.stimulus.pick_known(), 8'h77, $urandom)));
+      commands.push_back(cz_tb_stimulus::commit_command());
+    end
+    env.run(commands, "back-to-back batches on one leaf");
+    finish_checks();
+  endtask
+endclass
+
+// Reset in mid-fetch, mid-batch or mid-traffic, then a full restart
+class cz_test_reset_mid extends cz_test;
+  string where;
+
+  function new(cz_tb_env env, string name, string where);
+    super.new(env, name);
+    this.where = where;
+  endfunction
+
+  virtual task run();
+    command_t commands[$];
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    for (int unsigned round = 0; round < 2; round++) begin
+      commands.delete();
+      random_batch(200, commands);
+      if (where == "batch") void'(commands.pop_back());
+      fork
+        env.host.submit(commands);
+      join_none
+      if (where == "fetch") begin
+        int unsigned waited;
+        waited = 0;
+        while (!(env.memory.read_queue.size() > 0 && env.memory.outstanding() > env.memory.read_queue.size()) &&
+               waited < 20000) begin
+          env.wait_cycles(1);
+          waited++;
+        end
+        cz_tb_log::info($sformatf("reset with %0d read bursts and %0d write transfers in flight",
+                                  env.memory.read_queue.size(), env.memory.outstanding() - env.memory.read_queue.size()));
+      end else begin
+        env.wait_cycles(cz_tb_log::range(300, 1500));
+      end
+      disable fork;
+      env.reset_block(cz_tb_log::range(1, 6));
+      env.wait_init();
+      env.set_actions(64'hDEAD_0000_0000_0001 + round, 64'hFA11_0000_0000_0002);
+      env.host.program_rings(1'b0);
+      env.default_cuts();
+    end
+    random_traffic(300, 64);
+    finish_checks();
+  endtask
+endclass
+
+// Second review: tree-cut right after a commit whose delete emptied the tree
+class cz_test_cut_after_empty extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    int unsigned cut_index;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    commands.push_back(env.insert(env.stimulus.tree0_rule(9, 8'h12, 16'h4000)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "one rule in tree 0");
+    commands.delete();
+    env.stimulus.forget(9);
+    commands.push_back(cz_tb_stimulus::delete_command(9));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    commands.push_back(env.stimulus.default_cut(1, PROFILE_IPV4));
+    commands[2].cut_tree = 0;
+    cut_index = env.host.tail + 2;
+    env.run(commands, "cut after emptying commit");
+    if (env.host.received[cut_index].status != STATUS_OK) cz_tb_log::error("tree-cut after the emptying commit was refused");
+    commands.delete();
+    commands.push_back(env.insert(env.stimulus.random_rule(10)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "insert after the cut");
+    finish_checks();
+  endtask
+endclass
+
+// Second review: a lookup in the first ready cycle and a register access in
+// the first cycle after reset
+class cz_test_first_cycle extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    cz_axil_request read;
+    cz_axil_request write;
+    logic [31:0]    value;
+    env.lookups.enabled = 1;
+    for (int unsigned round = 0; round < 3; round++) begin
+      env.reset_hold = 4;
+      env.wait_cycles(1);
+      env.registers.abort();
+      env.model.reset();
+      env.scoreboard.flush();
+      env.host.clear();
+      while (env.reset_hold > 1) env.wait_cycles(1);
+      // Queued now, driven from the first cycle the reset is released
+      if (round == 1) write = env.registers.post(1'b1, REG_MISS_ACTION_LO, 32'h1357_9BDF);
+      else read = env.registers.post(1'b0, REG_ID, '0);
+      while (env.registers.queue.size() != 0 || env.registers.active != null) env.wait_cycles(1);
+      if ((round == 1 ? write.start_cycle : read.start_cycle) != env.reset_release_cycle) begin
+        cz_tb_log::error("register access did not start in the first cycle after reset");
+      end
+      if (round == 1) begin
+        if (write.aborted || write.response != 2'b00) cz_tb_log::error("register write in the first cycle after reset failed");
+        env.scoreboard.set_actions(64'h0000_0000_1357_9BDF, 64'h0, env.cycle);
+        env.registers.read_checked(REG_MISS_ACTION_LO, value);
+        if (value != 32'h1357_9BDF) cz_tb_log::error($sformatf("MISS_ACTION_LO reads 0x%08h", value));
+      end else begin
+        if (read.aborted || read.response != 2'b00 || read.data != BLOCK_ID) begin
+          cz_tb_log::error($sformatf("ID read in the first cycle after reset: data 0x%08h response %0d",
+                                     read.data, read.response));
+        end
+      end
+      env.wait_cycles(100);
+      if (env.lookups.first_lookup_cycle != env.lookups.first_ready_cycle) begin
+        cz_tb_log::error("no lookup in the first cycle acl_parser_ready was high");
+      end
+      cz_tb_log::info($sformatf("reset %0d: first ready cycle %0d, register access started in cycle %0d", round,
+                                env.lookups.first_ready_cycle, round == 1 ? write.start_cycle : read.start_cycle));
+    end
+    env.wait_init();
+    env.host.program_rings(1'b0);
+    env.default_cuts();
+    random_traffic(100, 32);
+    finish_checks();
+  endtask
+endclass
+
+// Bus error on a descriptor fetch or a completion write, then restart
+class cz_test_bus_error extends cz_test;
+  bit on_write;
+
+  function new(cz_tb_env env, string name, bit on_write);
+    super.new(env, name);
+    this.on_write = on_write;
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    logic [31:0] value;
+    logic [31:0] high;
+    int unsigned waited;
+    env.bring_up();
+    env.registers.write_checked(REG_IRQ_ENABLE, 1 << IRQ_BUS_ERROR);
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    env.host.allow_lost = on_write;
+    if (on_write) begin
+      env.memory.error_address = env.host.completion_address(env.host.completion_head + 150);
+      env.memory.error_writes = 1;
+    end else begin
+      env.memory.error_address = env.host.command_base + DESCRIPTOR_BYTES * ((env.host.tail + 150) % env.host.command_entries());
+      env.memory.error_reads = 1;
+    end
+    env.memory.error_response = cz_tb_log::chance(50) ? 2'b10 : 2'b11;
+    random_batch(120, commands);
+    random_batch(120, commands);
+    fork
+      env.host.submit(commands);
+    join_none
+
+    // Wait for the ring to stop
+    waited = 0;
+    do begin
+      env.wait_cycles(32);
+      read_register(REG_STATUS, value);
+      waited += 32;
+    end while (!value[STATUS_RING_STOPPED] && waited < 100000);
+    if (!value[STATUS_RING_STOPPED]) cz_tb_log::fatal("ring did not stop after the bus error");
+    env.wait_cycles(200);
+    read_register(REG_BUS_ERROR, value);
+    if (value[0] != !on_write || value[1] != on_write || value[3:2] != env.memory.error_response) begin
+      cz_tb_log::error($sformatf("BUS_ERROR 0x%0h after a %s error with response %0d", value,
+                                 on_write ? "write" : "read", env.memory.error_response));
+    end
+    read_register(REG_BUS_ERROR_ADDR_LO, value);
+    read_register(REG_BUS_ERROR_ADDR_HI, high);
+    if ({high, value} != env.memory.error_burst_address) begin
+      cz_tb_log::error($sformatf("BUS_ERROR_ADDR 0x%0h, burst at 0x%0h", {high, value}, env.memory.error_burst_address));
+    end
+    if (!env.tb_vif.irq) cz_tb_log::error("irq not raised for the bus error");
+
+    // Restart: fetch resumes at CMD_HEAD, completions at CPL_TAIL
+    if (on_write) begin
+      env.host.consume_available();
+      read_register(REG_CMD_HEAD, value);
+      env.host.execute_unchecked(env.host.executed + ((value[15:0] - env.host.executed[15:0]) & 16'hFFFF));
+    end
+    env.registers.write_checked(REG_BUS_ERROR, 32'hF);
+    env.registers.write_checked(REG_IRQ_STATUS, 1 << IRQ_BUS_ERROR);
+    env.registers.write_checked(REG_CONTROL, 0);
+    env.registers.write_checked(REG_CONTROL, 1 << CONTROL_RING_ENABLE);
+    env.host.wait_complete(400000, "commands after the restart");
+    if (env.tb_vif.irq) cz_tb_log::error("irq still raised after the restart");
+    finish_checks();
+  endtask
+endclass
+
+// Completion ring full for a long time
+class cz_test_completion_full extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    logic [31:0] tail_value;
+    logic [31:0] head_value;
+    env.host.completion_size = 4;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    env.host.consume_enable = 0;
+    random_batch(60, commands);
+    fork
+      env.host.submit(commands);
+    join_none
+    env.wait_cycles(4000);
+    read_register(REG_CPL_TAIL, tail_value);
+    read_register(REG_CMD_HEAD, head_value);
+    if (tail_value[15:0] != 16) cz_tb_log::error($sformatf("CPL_TAIL %0d with the 16-entry ring full", tail_value[15:0]));
+    cz_tb_log::info($sformatf("ring full: CPL_TAIL %0d, CMD_HEAD %0d", tail_value[15:0], head_value[15:0]));
+    env.wait_cycles(2000);
+    read_register(REG_CPL_TAIL, head_value);
+    if (head_value != tail_value) cz_tb_log::error("a completion was written into a full ring");
+    env.host.consume_enable = 1;
+    env.host.wait_complete(200000, "after the ring drained");
+    finish_checks();
+  endtask
+endclass
+
+// Test selected by +CZ_TEST
+function automatic cz_test create_test(string name, cz_tb_env env);
+  case (name)
+    "random_mix": begin cz_test_random_mix test = new(env, name); return test; end
+    "update_rate_mix": begin cz_test_update_rate test = new(env, name); return test; end
+    "table1_placement": begin cz_test_table1_placement test = new(env, name); return test; end
+    "r1_modify_batch": begin cz_test_r1_modify_batch test = new(env, name); return test; end
+    "r2_commits": begin cz_test_r2_commits test = new(env, name); return test; end
+    "r3_barriers": begin cz_test_r3_barriers test = new(env, name); return test; end
+    "r4_full_modify": begin cz_test_r4_full_modify test = new(env, name); return test; end
+    "r6_single_batches": begin cz_test_single_batches test = new(env, name, 1'b0); return test; end
+    "r7_adversarial_idle": begin cz_test_single_batches test = new(env, name, 1'b1); return test; end
+    "r10_control_ecc": begin cz_test_ecc_scrub test = new(env, name, 1'b1); return test; end
+    "r11_lane_scrub_ecc": begin cz_test_ecc_scrub test = new(env, name, 1'b0); return test; end
+    "delete_reinsert": begin cz_test_delete_reinsert test = new(env, name); return test; end
+    "overflow_spill": begin cz_test_overflow_spill test = new(env, name); return test; end
+    "range_straddle": begin cz_test_range_straddle test = new(env, name); return test; end
+    "counter_clear": begin cz_test_counter_clear test = new(env, name, 1'b0); return test; end
+    "counter_ecc_scrub": begin cz_test_counter_clear test = new(env, name, 1'b1); return test; end
+    "uncorrectable_winner": begin cz_test_uncorrectable_winner test = new(env, name); return test; end
+    "cleanup_overlap": begin cz_test_cleanup_overlap test = new(env, name); return test; end
+    "reset_mid_fetch": begin cz_test_reset_mid test = new(env, name, "fetch"); return test; end
+    "reset_mid_batch": begin cz_test_reset_mid test = new(env, name, "batch"); return test; end
+    "reset_mid_traffic": begin cz_test_reset_mid test = new(env, name, "traffic"); return test; end
+    "cut_after_empty": begin cz_test_cut_after_empty test = new(env, name); return test; end
+    "first_cycle": begin cz_test_first_cycle test = new(env, name); return test; end
+    "bus_error_fetch": begin cz_test_bus_error test = new(env, name, 1'b0); return test; end
+    "bus_error_completion": begin cz_test_bus_error test = new(env, name, 1'b1); return test; end
+    "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
+    default: return null;
+  endcase
+endfunction
