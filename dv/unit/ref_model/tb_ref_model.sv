@@ -405,6 +405,268 @@ module tb_ref_model;
     check(got.epoch == epoch_before + 1, "no flip after fatal");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Random rule sets against the second matcher
+
+  // Batches of inserts, deletes, modifies and delete-reinserts, each followed
+  // by lookups in the new epoch and in epochs a few commits back
+  task automatic random_epochs(int unsigned rounds, int unsigned lookups);
+    cz_rule_gen gen;
+    cz_ref_model model;
+    completion_t got;
+    rule_t rule;
+    rule_set building;
+    rule_set snapshot[int unsigned];
+    int unsigned epochs[$];
+    int unsigned ids[$];
+    int unsigned rule_id;
+    int unsigned epoch;
+    int unsigned size;
+    int unsigned next_id;
+    logic [KEY_W-1:0] key;
+    logic profile;
+
+    gen = new(seed);
+    model = new(TREES_DEFAULT, LEAVES_DEFAULT, SLOTS_DEFAULT, OVERFLOW_DEFAULT);
+    building = new();
+    next_id = 0;
+
+    // Table III cut sets with tree 2 on the source address only
+    for (int unsigned tree = 0; tree < TREES_DEFAULT; tree++) begin
+      for (int profile_index = 0; profile_index < 2; profile_index++) begin
+        got = model.execute(cz_ref_model::tree_cut_command(
+            tree, profile_index[0], gen.table_iii_cut(tree, profile_index[0], LEAVES_DEFAULT,
+                                                      1'b1)));
+        expect_completion(got, STATUS_OK, "Table III cut");
+      end
+    end
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      size = round < 4 ? 250 : 1 + gen.below(BATCH_MAX - 1);
+      for (int unsigned command = 0; command < size; command++) begin
+        building.rules.first(rule_id);
+        case (round < 4 || building.rules.size() < 50 ? 0 : gen.below(4))
+          0: begin
+            rule = gen.chance(0.5) ? gen.table_i_rule(RULE_ID_W'(next_id)) :
+                                     gen.random_rule(RULE_ID_W'(next_id));
+            if (gen.chance(0.3)) rule.priority_level = PRIORITY_W'(gen.below(4));
+            next_id++;
+            got = model.execute(cz_ref_model::insert_command(rule));
+            check(got.status inside {STATUS_OK, STATUS_FULL},
+                  $sformatf("random insert status %s", got.status.name()));
+            if (got.status == STATUS_OK) building.rules[rule.rule_id] = rule;
+          end
+          1: begin
+            ids.delete();
+            foreach (building.rules[id]) ids.push_back(id);
+            rule_id = ids[gen.below(ids.size())];
+            got = model.execute(cz_ref_model::delete_command(rule_id));
+            expect_completion(got, STATUS_OK, "random delete", 1'b1, got.location);
+            building.rules.delete(rule_id);
+          end
+          2: begin
+            ids.delete();
+            foreach (building.rules[id]) ids.push_back(id);
+            rule_id = ids[gen.below(ids.size())];
+            rule = gen.random_rule(RULE_ID_W'(rule_id));
+            got = model.execute(cz_ref_model::modify_command(rule));
+            check(got.status inside {STATUS_OK, STATUS_FULL},
+                  $sformatf("random modify status %s", got.status.name()));
+            if (got.status == STATUS_OK) building.rules[rule_id] = rule;
+          end
+          default: begin
+            ids.delete();
+            foreach (building.rules[id]) ids.push_back(id);
+            rule_id = ids[gen.below(ids.size())];
+            got = model.execute(cz_ref_model::delete_command(rule_id));
+            building.rules.delete(rule_id);
+            rule = gen.table_i_rule(RULE_ID_W'(rule_id));
+            got = model.execute(cz_ref_model::insert_command(rule));
+            command++;
+            if (got.status == STATUS_OK) building.rules[rule_id] = rule;
+          end
+        endcase
+      end
+      got = model.execute(cz_ref_model::commit_command());
+      expect_completion(got, STATUS_OK, "random commit");
+      check(model.live_rules() == building.rules.size(),
+            $sformatf("live rules %0d, expected %0d", model.live_rules(), building.rules.size()));
+
+      // Keep a copy of the committed set under its epoch
+      snapshot[model.epoch()] = new();
+      snapshot[model.epoch()].rules = building.rules;
+      epochs.push_back(model.epoch());
+      if (epochs.size() > 4) begin
+        snapshot.delete(epochs[0]);
+        void'(epochs.pop_front());
+      end
+
+      // Lookups: hit keys, near misses and random keys
+      for (int unsigned lookup = 0; lookup < lookups; lookup++) begin
+        epoch = epochs[gen.below(epochs.size())];
+        ids.delete();
+        foreach (snapshot[epoch].rules[id]) ids.push_back(id);
+        case (gen.below(4))
+          0, 1: begin
+            rule = snapshot[epoch].rules[ids[gen.below(ids.size())]];
+            key = gen.key_for_rule(rule);
+            profile = rule.profile;
+          end
+          2: begin
+            rule = snapshot[epoch].rules[ids[gen.below(ids.size())]];
+            if (!gen.miss_key_for_rule(rule, key)) key = gen.key_for_rule(rule);
+            profile = rule.profile;
+          end
+          default: begin
+            profile = gen.chance(0.5);
+            key = gen.random_key(profile);
+          end
+        endcase
+        compare_lookup(model, snapshot[epoch], epoch, key, profile);
+      end
+      $display("ref_model: round %0d, %0d rules in epoch %0d, %0d in overflow, %0d checks so far",
+               round, model.live_rules(), model.epoch(), model.overflow_used(), checks);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table I workload at full size
+
+  task automatic table_i_full(bit single_field, output int unsigned rejected);
+    cz_rule_gen gen;
+    cz_ref_model model;
+    completion_t got;
+    rule_t rule;
+    int unsigned wildcards[cz_rule_gen::TABLE_FIELDS];
+    int unsigned lsb;
+    logic hit;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [ACTION_W-1:0] action;
+    logic [COUNTER_INDEX_W-1:0] counter_index;
+
+    gen = new(seed + 7);
+    model = new(TREES_DEFAULT, LEAVES_DEFAULT, SLOTS_DEFAULT, OVERFLOW_DEFAULT);
+    model.cross_check_period = 1;
+    for (int unsigned tree = 0; tree < TREES_DEFAULT; tree++) begin
+      got = model.execute(cz_ref_model::tree_cut_command(
+          tree, PROFILE_IPV4, gen.table_iii_cut(tree, PROFILE_IPV4, LEAVES_DEFAULT, single_field)));
+    end
+    rejected = 0;
+    foreach (wildcards[field]) wildcards[field] = 0;
+    for (int unsigned index = 0; index < RULES; index++) begin
+      rule = gen.table_i_rule(RULE_ID_W'(index));
+      if (rule.mask[V4_SRC_ADDR_LSB+:V4_SRC_ADDR_W] == 0) wildcards[0]++;
+      if (rule.mask[V4_DST_ADDR_LSB+:V4_DST_ADDR_W] == 0) wildcards[1]++;
+      lsb = V4_SRC_PORT_LSB;
+      if (rule.value[lsb+:PORT_W] == 0 && rule.mask[lsb+:PORT_W] == 16'hFFFF) wildcards[2]++;
+      lsb = V4_DST_PORT_LSB;
+      if (rule.value[lsb+:PORT_W] == 0 && rule.mask[lsb+:PORT_W] == 16'hFFFF) wildcards[3]++;
+      if (rule.mask[V4_PROTOCOL_LSB+:V4_PROTOCOL_W] == 0) wildcards[4]++;
+      got = model.execute(cz_ref_model::insert_command(rule));
+      if (got.status != STATUS_OK) rejected++;
+      if (index % BATCH_MAX == BATCH_MAX - 1) got = model.execute(cz_ref_model::commit_command());
+    end
+    got = model.execute(cz_ref_model::commit_command());
+
+    // Measured wildcard ratios against Table I
+    foreach (wildcards[field]) begin
+      check(real'(wildcards[field]) / real'(RULES) > gen.table_i_ratio[field] - 0.02 &&
+            real'(wildcards[field]) / real'(RULES) < gen.table_i_ratio[field] + 0.02,
+            $sformatf("field %0d wildcard ratio %f, Table I %f", field + 1,
+                      real'(wildcards[field]) / real'(RULES), gen.table_i_ratio[field]));
+    end
+
+    // One more insert than the rule limit
+    if (rejected == 0) begin
+      got = model.execute(cz_ref_model::insert_command(gen.table_i_rule(RULE_ID_W'(RULES))));
+      expect_completion(got, STATUS_FULL, "insert past 16,384 rules");
+    end
+
+    // Index against the plain search at full size
+    for (int unsigned lookup = 0; lookup < 300; lookup++) begin
+      rule = gen.table_i_rule(0);
+      model.lookup(model.epoch(), gen.key_for_rule(rule), PROFILE_IPV4, hit, rule_id, action,
+                   counter_index);
+    end
+    $display("ref_model: Table I, %s tree 2: %0d of %0d rules refused, %0d in overflow",
+             single_field ? "single-field" : "two-field", rejected, RULES, model.overflow_used());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Generator properties
+
+  task automatic generator_checks();
+    cz_rule_gen gen;
+    rule_t rule;
+    logic [KEY_W-1:0] key;
+    cz_rule_gen::wildcard_profile_t ratio;
+    real sum[cz_rule_gen::TABLE_FIELDS];
+    real square[cz_rule_gen::TABLE_FIELDS];
+    real mean;
+    real deviation;
+    int unsigned position;
+    int unsigned lsb;
+    int unsigned bit_index;
+    int unsigned low;
+    int unsigned high;
+    logic profile;
+
+    $display("ref_model: generator checks");
+    gen = new(seed + 3);
+
+    // Keys hit their rule and near misses miss it
+    for (int unsigned index = 0; index < 2000; index++) begin
+      rule = gen.chance(0.5) ? gen.random_rule(RULE_ID_W'(index)) : gen.table_i_rule(RULE_ID_W'(index));
+      key = gen.key_for_rule(rule);
+      check(independent_match(rule, key, rule.profile), "key_for_rule misses its rule");
+      if (gen.miss_key_for_rule(rule, key)) begin
+        check(!independent_match(rule, key, rule.profile), "miss_key_for_rule hits its rule");
+      end
+    end
+
+    // Ranges next to a cut bit
+    for (int unsigned index = 0; index < 1000; index++) begin
+      profile = gen.chance(0.5);
+      lsb = cz_rule_gen::port_lsb(profile, gen.chance(0.5));
+      bit_index = gen.below(PORT_W);
+      position = lsb + bit_index;
+      rule = gen.straddle_rule(RULE_ID_W'(index), profile, position);
+      low = int'(rule.value[lsb+:PORT_W]);
+      high = int'(rule.mask[lsb+:PORT_W]);
+      check(low <= high && (low >> bit_index) + 1 == (high >> bit_index) &&
+            ((low + 1) % (1 << bit_index) == 0 || high % (1 << bit_index) == 0),
+            $sformatf("straddle at bit %0d: %h to %h", bit_index, low, high));
+      rule = gen.adjacent_rule(RULE_ID_W'(index), profile, position);
+      low = int'(rule.value[lsb+:PORT_W]);
+      high = int'(rule.mask[lsb+:PORT_W]);
+      check(low <= high && (low >> bit_index) == (high >> bit_index) &&
+            (high + 1) % (1 << bit_index) == 0,
+            $sformatf("adjacent at bit %0d: %h to %h", bit_index, low, high));
+    end
+
+    // Profiles sampled at sigma 5%
+    foreach (sum[field]) begin
+      sum[field] = 0.0;
+      square[field] = 0.0;
+    end
+    for (int unsigned sample = 0; sample < 1000; sample++) begin
+      gen.sample_profile(0.05, ratio);
+      foreach (ratio[field]) begin
+        check(ratio[field] >= 0.0 && ratio[field] <= 1.0, "sampled ratio outside [0, 1]");
+        sum[field] += ratio[field];
+        square[field] += ratio[field] * ratio[field];
+      end
+    end
+    foreach (sum[field]) begin
+      mean = sum[field] / 1000.0;
+      deviation = $sqrt(square[field] / 1000.0 - mean * mean);
+      check(mean > gen.table_i_ratio[field] - 0.01 && mean < gen.table_i_ratio[field] + 0.01 &&
+            (field == cz_rule_gen::FIELD_DST_ADDR || (deviation > 0.045 && deviation < 0.055)),
+            $sformatf("field %0d sampled mean %f deviation %f", field + 1, mean, deviation));
+    end
+  endtask
+
   function automatic command_t unknown_command();
     command_t command;
     command = '0;
@@ -413,8 +675,18 @@ module tb_ref_model;
   endfunction
 
   initial begin
+    int unsigned rejected;
     if ($value$plusargs("seed=%d", seed)) $display("ref_model: seed %0d", seed);
+    generator_checks();
     placement_cases();
+    random_epochs(10, 1000);
+    table_i_full(1'b1, rejected);
+    check(rejected == 0, $sformatf("%0d Table I rules refused with tree 2 on one field", rejected));
+
+    // The two-field Table III assignment leaves more rules without a tree
+    // than the overflow holds, which is why the cut sets use one field for
+    // tree 2; only the count is reported
+    table_i_full(1'b0, rejected);
     if (failures != 0) $fatal(1, "ref_model: FAIL, %0d of %0d checks failed", failures, checks);
     $display("ref_model: PASS, %0d checks", checks);
     $finish;
