@@ -1,0 +1,822 @@
+// Register file on the AXI4-Lite port
+
+module cz_regs
+  import cz_acl_pkg::*;
+#(
+  parameter int unsigned TREES = TREES_DEFAULT,
+  parameter int unsigned LEAVES = LEAVES_DEFAULT,
+  parameter int unsigned SLOTS = SLOTS_DEFAULT,
+  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT,
+  parameter int unsigned ECC_SOURCES = TREES + LANES + 3
+) (
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+
+  // AXI4-Lite subordinate
+  input  logic [15:0]                          s_axil_awaddr,
+  input  logic [2:0]                           s_axil_awprot,
+  input  logic                                 s_axil_awvalid,
+  output logic                                 s_axil_awready,
+  input  logic [31:0]                          s_axil_wdata,
+  input  logic [3:0]                           s_axil_wstrb,
+  input  logic                                 s_axil_wvalid,
+  output logic                                 s_axil_wready,
+  output logic [1:0]                           s_axil_bresp,
+  output logic                                 s_axil_bvalid,
+  input  logic                                 s_axil_bready,
+  input  logic [15:0]                          s_axil_araddr,
+  input  logic [2:0]                           s_axil_arprot,
+  input  logic                                 s_axil_arvalid,
+  output logic                                 s_axil_arready,
+  output logic [31:0]                          s_axil_rdata,
+  output logic [1:0]                           s_axil_rresp,
+  output logic                                 s_axil_rvalid,
+  input  logic                                 s_axil_rready,
+
+  // Block status
+  input  logic                                 init_done,
+  input  logic [EPOCH_W-1:0]                   epoch,
+  input  logic [RULE_ID_W:0]                   live_rules,
+  input  logic                                 engine_idle,
+  input  logic                                 engine_fatal,
+  input  logic                                 batch_open,
+  input  logic                                 epoch_idle,
+  input  cut_config_t [TREES-1:0][1:0]         cut,
+  input  logic [LANES-1:0]                     idle_violation,
+
+  // Ring fetch
+  output logic                                 ring_enable,
+  output logic [63:0]                          command_base,
+  output logic [3:0]                           command_size,
+  output logic [15:0]                          command_tail,
+  output logic [63:0]                          completion_base,
+  output logic [3:0]                           completion_size,
+  output logic [15:0]                          completion_head,
+  output logic                                 error_clear,
+  input  logic [15:0]                          command_head,
+  input  logic [15:0]                          completion_tail,
+  input  logic                                 ring_running,
+  input  logic                                 ring_stopped,
+  input  logic [3:0]                           bus_error,
+  input  logic [63:0]                          bus_error_address,
+  input  logic                                 completion_written,
+
+  // Lookup configuration
+  output logic [ACTION_W-1:0]                  miss_action,
+  output logic [ACTION_W-1:0]                  fail_action,
+  output logic                                 scrub_enable,
+
+  // Hit counter window
+  output logic                                 counter_request_valid,
+  output counter_request_t                     counter_request,
+  input  logic                                 counter_request_ready,
+  input  logic                                 counter_response_valid,
+  input  counter_value_t                       counter_response,
+
+  // Memory protection
+  output ecc_inject_t                          inject,
+  input  logic                                 inject_taken,
+  input  ecc_event_t [ECC_SOURCES-1:0]         ecc_event,
+
+  output logic                                 irq
+);
+
+  localparam logic [1:0] RESPONSE_OKAY = 2'b00;
+  localparam logic [1:0] RESPONSE_SLVERR = 2'b10;
+
+  localparam int unsigned WORD_ADDRESS_W = 14;
+  localparam int unsigned CUT_POSITIONS = CUT_BITS_MAX;
+  localparam int unsigned ECC_COUNT_W = $clog2(ECC_SOURCES + 1);
+  localparam int unsigned SOURCE_W = ECC_SOURCES > 1 ? $clog2(ECC_SOURCES) : 1;
+  localparam int unsigned LEAVES_LOG2 = $clog2(LEAVES);
+
+  localparam int unsigned CMD_BASE_LSB = $clog2(DESCRIPTOR_BYTES);
+  localparam int unsigned CPL_BASE_LSB = $clog2(COMPLETION_BYTES);
+
+  // Register word index of an offset. The byte bits are dropped on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WORD_ADDRESS_W-1:0] word_of(input logic [15:0] offset);
+    return offset[15:2];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Merge the enabled bytes of a write into a register value
+  function automatic logic [31:0] byte_merge(input logic [31:0] old_value,
+                                            input logic [31:0] new_value,
+                                            input logic [3:0]  strobe);
+    logic [31:0] merged;
+    for (int unsigned byte_index = 0; byte_index < 4; byte_index++) begin
+      merged[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8] :
+                                                     old_value[8*byte_index+:8];
+    end
+    return merged;
+  endfunction
+
+  // Saturating 32-bit event count
+  function automatic logic [31:0] saturating_add(input logic [31:0] count,
+                                                input logic [ECC_COUNT_W-1:0] increment);
+    logic [32:0] sum;
+    sum = {1'b0, count} + 33'(increment);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  // Ports open one cycle after reset
+  logic port_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_open_q <= 1'b0;
+    end else begin
+      port_open_q <= 1'b1;
+    end
+  end
+
+  // Write channel capture
+  logic                      write_address_held_q;
+  logic                      write_data_held_q;
+  logic [WORD_ADDRESS_W-1:0] write_word_q;
+  logic [31:0]               write_data_q;
+  logic [3:0]                write_strobe_q;
+  logic                      write_go;
+  logic                      write_mapped;
+  logic                      write_any_byte;
+
+  assign s_axil_awready = port_open_q && !write_address_held_q;
+  assign s_axil_wready = port_open_q && !write_data_held_q;
+  assign write_go = write_address_held_q && write_data_held_q && !s_axil_bvalid;
+  assign write_any_byte = |write_strobe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_address_held_q <= 1'b0;
+      write_data_held_q <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        write_address_held_q <= 1'b1;
+      end else if (write_go) begin
+        write_address_held_q <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        write_data_held_q <= 1'b1;
+      end else if (write_go) begin
+        write_data_held_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      write_word_q <= word_of(s_axil_awaddr);
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      write_data_q <= s_axil_wdata;
+      write_strobe_q <= s_axil_wstrb;
+    end
+  end
+
+  // Write decode
+  logic                     write_control;
+  logic                     write_cmd_base_low;
+  logic                     write_cmd_base_high;
+  logic                     write_cmd_size;
+  logic                     write_cmd_tail;
+  logic                     write_cpl_base_low;
+  logic                     write_cpl_base_high;
+  logic                     write_cpl_size;
+  logic                     write_cpl_head;
+  logic                     write_bus_error;
+  logic                     write_miss_low;
+  logic                     write_miss_high;
+  logic                     write_fail_low;
+  logic                     write_fail_high;
+  logic                     write_counter_index;
+  logic                     write_ecc_corrected;
+  logic                     write_ecc_uncorrectable;
+  logic                     write_ecc_inject;
+  logic                     write_ecc_inject_bits;
+  logic                     write_cut_select;
+  logic                     write_irq_status;
+  logic                     write_irq_enable;
+  logic                     write_idle_violations;
+  logic                     write_read_only;
+
+  always_comb begin
+    write_control = 1'b0;
+    write_cmd_base_low = 1'b0;
+    write_cmd_base_high = 1'b0;
+    write_cmd_size = 1'b0;
+    write_cmd_tail = 1'b0;
+    write_cpl_base_low = 1'b0;
+    write_cpl_base_high = 1'b0;
+    write_cpl_size = 1'b0;
+    write_cpl_head = 1'b0;
+    write_bus_error = 1'b0;
+    write_miss_low = 1'b0;
+    write_miss_high = 1'b0;
+    write_fail_low = 1'b0;
+    write_fail_high = 1'b0;
+    write_counter_index = 1'b0;
+    write_ecc_corrected = 1'b0;
+    write_ecc_uncorrectable = 1'b0;
+    write_ecc_inject = 1'b0;
+    write_ecc_inject_bits = 1'b0;
+    write_cut_select = 1'b0;
+    write_irq_status = 1'b0;
+    write_irq_enable = 1'b0;
+    write_idle_violations = 1'b0;
+    write_read_only = 1'b0;
+    unique case (write_word_q)
+      word_of(REG_CONTROL):           write_control = write_go;
+      word_of(REG_CMD_BASE_LO):       write_cmd_base_low = write_go;
+      word_of(REG_CMD_BASE_HI):       write_cmd_base_high = write_go;
+      word_of(REG_CMD_SIZE):          write_cmd_size = write_go;
+      word_of(REG_CMD_TAIL):          write_cmd_tail = write_go;
+      word_of(REG_CPL_BASE_LO):       write_cpl_base_low = write_go;
+      word_of(REG_CPL_BASE_HI):       write_cpl_base_high = write_go;
+      word_of(REG_CPL_SIZE):          write_cpl_size = write_go;
+      word_of(REG_CPL_HEAD):          write_cpl_head = write_go;
+      word_of(REG_BUS_ERROR):         write_bus_error = write_go;
+      word_of(REG_MISS_ACTION_LO):    write_miss_low = write_go;
+      word_of(REG_MISS_ACTION_HI):    write_miss_high = write_go;
+      word_of(REG_FAIL_ACTION_LO):    write_fail_low = write_go;
+      word_of(REG_FAIL_ACTION_HI):    write_fail_high = write_go;
+      word_of(REG_COUNTER_INDEX):     write_counter_index = write_go;
+      word_of(REG_ECC_CORRECTED):     write_ecc_corrected = write_go;
+      word_of(REG_ECC_UNCORRECTABLE): write_ecc_uncorrectable = write_go;
+      word_of(REG_ECC_INJECT):        write_ecc_inject = write_go;
+      word_of(REG_ECC_INJECT_BITS):   write_ecc_inject_bits = write_go;
+      word_of(REG_CUT_SELECT):        write_cut_select = write_go;
+      word_of(REG_IRQ_STATUS):        write_irq_status = write_go;
+      word_of(REG_IRQ_ENABLE):        write_irq_enable = write_go;
+      word_of(REG_IDLE_VIOLATIONS):   write_idle_violations = write_go;
+      word_of(REG_ID),
+      word_of(REG_BUILD),
+      word_of(REG_STATUS),
+      word_of(REG_EPOCH),
+      word_of(REG_LIVE_RULES),
+      word_of(REG_CMD_HEAD),
+      word_of(REG_CPL_TAIL),
+      word_of(REG_BUS_ERROR_ADDR_LO),
+      word_of(REG_BUS_ERROR_ADDR_HI),
+      word_of(REG_COUNTER_STATUS),
+      word_of(REG_COUNTER_PACKETS_LO),
+      word_of(REG_COUNTER_PACKETS_HI),
+      word_of(REG_COUNTER_BYTES_LO),
+      word_of(REG_COUNTER_BYTES_HI),
+      word_of(REG_ECC_LAST_MEMORY),
+      word_of(REG_ECC_LAST_ADDRESS),
+      word_of(REG_CUT_COUNT):         write_read_only = write_go;
+      default: begin
+        if (write_word_q >= word_of(REG_CUT_POSITION_BASE) &&
+            write_word_q < word_of(REG_CUT_POSITION_BASE) + WORD_ADDRESS_W'(CUT_POSITIONS)) begin
+          write_read_only = write_go;
+        end
+      end
+    endcase
+  end
+
+  assign write_mapped = write_control || write_cmd_base_low || write_cmd_base_high ||
+                        write_cmd_size || write_cmd_tail || write_cpl_base_low ||
+                        write_cpl_base_high || write_cpl_size || write_cpl_head ||
+                        write_bus_error || write_miss_low || write_miss_high ||
+                        write_fail_low || write_fail_high || write_counter_index ||
+                        write_ecc_corrected || write_ecc_uncorrectable || write_ecc_inject ||
+                        write_ecc_inject_bits || write_cut_select || write_irq_status ||
+                        write_irq_enable || write_idle_violations || write_read_only;
+
+  // Write response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_bvalid <= 1'b0;
+      s_axil_bresp <= RESPONSE_OKAY;
+    end else begin
+      if (write_go) begin
+        s_axil_bvalid <= 1'b1;
+        s_axil_bresp <= write_mapped ? RESPONSE_OKAY : RESPONSE_SLVERR;
+      end else if (s_axil_bready) begin
+        s_axil_bvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Control and ring registers
+  logic [31:0] control_q;
+  logic [63:0] command_base_q;
+  logic [3:0]  command_size_q;
+  logic [15:0] command_tail_q;
+  logic [63:0] completion_base_q;
+  logic [3:0]  completion_size_q;
+  logic [15:0] completion_head_q;
+  logic        ring_configurable;
+
+  // Base and size writes land only while the ring is disabled
+  assign ring_configurable = !control_q[CONTROL_RING_ENABLE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_q <= '0;
+      command_base_q <= '0;
+      command_size_q <= '0;
+      command_tail_q <= '0;
+      completion_base_q <= '0;
+      completion_size_q <= '0;
+      completion_head_q <= '0;
+    end else begin
+      if (write_control) begin
+        control_q <= byte_merge(control_q, write_data_q, write_strobe_q) &
+                     32'((1 << CONTROL_RING_ENABLE) | (1 << CONTROL_SCRUB_ENABLE));
+      end
+      if (write_cmd_base_low && ring_configurable) begin
+        command_base_q[31:0] <= byte_merge(command_base_q[31:0], write_data_q, write_strobe_q) &
+                                ~32'((1 << CMD_BASE_LSB) - 1);
+      end
+      if (write_cmd_base_high && ring_configurable) begin
+        command_base_q[63:32] <= byte_merge(command_base_q[63:32], write_data_q, write_strobe_q);
+      end
+      if (write_cmd_size && ring_configurable && write_strobe_q[0]) begin
+        command_size_q <= write_data_q[3:0];
+      end
+      if (write_cmd_tail) begin
+        command_tail_q <= 16'(byte_merge({16'd0, command_tail_q}, write_data_q, write_strobe_q));
+      end
+      if (write_cpl_base_low && ring_configurable) begin
+        completion_base_q[31:0] <= byte_merge(completion_base_q[31:0], write_data_q, write_strobe_q) &
+                                   ~32'((1 << CPL_BASE_LSB) - 1);
+      end
+      if (write_cpl_base_high && ring_configurable) begin
+        completion_base_q[63:32] <= byte_merge(completion_base_q[63:32], write_data_q, write_strobe_q);
+      end
+      if (write_cpl_size && ring_configurable && write_strobe_q[0]) begin
+        completion_size_q <= write_data_q[3:0];
+      end
+      if (write_cpl_head) begin
+        completion_head_q <= 16'(byte_merge({16'd0, completion_head_q}, write_data_q, write_strobe_q));
+      end
+    end
+  end
+
+  assign ring_enable = control_q[CONTROL_RING_ENABLE];
+  assign scrub_enable = control_q[CONTROL_SCRUB_ENABLE];
+  assign command_base = command_base_q;
+  assign command_size = command_size_q;
+  assign command_tail = command_tail_q;
+  assign completion_base = completion_base_q;
+  assign completion_size = completion_size_q;
+  assign completion_head = completion_head_q;
+
+  // Bus error clear, one pulse per write of a one to any error bit
+  logic [31:0] bus_error_written;
+
+  assign bus_error_written = byte_merge('0, write_data_q, write_strobe_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_clear <= 1'b0;
+    end else begin
+      error_clear <= write_bus_error && (|bus_error_written[3:0]);
+    end
+  end
+
+  // Miss and fail actions
+  logic [ACTION_W-1:0] miss_action_q;
+  logic [ACTION_W-1:0] fail_action_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_action_q <= '0;
+      fail_action_q <= '0;
+    end else begin
+      if (write_miss_low) begin
+        miss_action_q[31:0] <= byte_merge(miss_action_q[31:0], write_data_q, write_strobe_q);
+      end
+      if (write_miss_high) begin
+        miss_action_q[63:32] <= byte_merge(miss_action_q[63:32], write_data_q, write_strobe_q);
+      end
+      if (write_fail_low) begin
+        fail_action_q[31:0] <= byte_merge(fail_action_q[31:0], write_data_q, write_strobe_q);
+      end
+      if (write_fail_high) begin
+        fail_action_q[63:32] <= byte_merge(fail_action_q[63:32], write_data_q, write_strobe_q);
+      end
+    end
+  end
+
+  assign miss_action = miss_action_q;
+  assign fail_action = fail_action_q;
+
+  // Counter window
+  logic                      counter_busy_q;
+  logic                      counter_done_q;
+  logic                      counter_request_valid_q;
+  counter_request_t          counter_request_q;
+  counter_value_t            counter_value_q;
+  logic [31:0]               counter_index_written;
+  logic                      counter_start;
+
+  assign counter_index_written = byte_merge({counter_request_q.clear, 17'd0, counter_request_q.index},
+                                            write_data_q, write_strobe_q);
+  assign counter_start = write_counter_index && write_any_byte && !counter_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_busy_q <= 1'b0;
+      counter_done_q <= 1'b0;
+      counter_request_valid_q <= 1'b0;
+      counter_request_q <= '0;
+    end else begin
+      if (counter_start) begin
+        counter_busy_q <= 1'b1;
+        counter_done_q <= 1'b0;
+        counter_request_valid_q <= 1'b1;
+        counter_request_q.index <= counter_index_written[COUNTER_INDEX_W-1:0];
+        counter_request_q.clear <= counter_index_written[31];
+      end else begin
+        if (counter_request_valid_q && counter_request_ready) begin
+          counter_request_valid_q <= 1'b0;
+        end
+        if (counter_busy_q && counter_response_valid) begin
+          counter_busy_q <= 1'b0;
+          counter_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (counter_busy_q && counter_response_valid) begin
+      counter_value_q <= counter_response;
+    end
+  end
+
+  assign counter_request_valid = counter_request_valid_q;
+  assign counter_request = counter_request_q;
+
+  // Injection request, disarmed when a memory takes it
+  logic                   inject_armed_q;
+  logic                   inject_double_q;
+  logic [MEMORY_ID_W-1:0] inject_memory_q;
+  logic [CODE_BIT_W-1:0]  inject_bit_first_q;
+  logic [CODE_BIT_W-1:0]  inject_bit_second_q;
+  logic [31:0]            inject_written;
+  logic [31:0]            inject_bits_written;
+
+  assign inject_written = byte_merge({inject_armed_q, 14'd0, inject_double_q, 3'd0, inject_memory_q},
+                                     write_data_q, write_strobe_q);
+  assign inject_bits_written = byte_merge({6'd0, inject_bit_second_q, 6'd0, inject_bit_first_q},
+                                          write_data_q, write_strobe_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_armed_q <= 1'b0;
+      inject_double_q <= 1'b0;
+      inject_memory_q <= '0;
+      inject_bit_first_q <= '0;
+      inject_bit_second_q <= '0;
+    end else begin
+      if (write_ecc_inject) begin
+        inject_armed_q <= inject_written[31];
+        inject_double_q <= inject_written[16];
+        inject_memory_q <= inject_written[MEMORY_ID_W-1:0];
+      end else if (inject_taken) begin
+        inject_armed_q <= 1'b0;
+      end
+      if (write_ecc_inject_bits) begin
+        inject_bit_first_q <= inject_bits_written[CODE_BIT_W-1:0];
+        inject_bit_second_q <= inject_bits_written[16+:CODE_BIT_W];
+      end
+    end
+  end
+
+  assign inject.armed = inject_armed_q;
+  assign inject.double_bit = inject_double_q;
+  assign inject.memory = inject_memory_q;
+  assign inject.bit_first = inject_bit_first_q;
+  assign inject.bit_second = inject_bit_second_q;
+
+  // Count and pick the reported ECC events
+  logic [ECC_COUNT_W-1:0] ecc_corrected_sum;
+  logic [ECC_COUNT_W-1:0] ecc_uncorrectable_sum;
+  logic                   ecc_any;
+  logic [SOURCE_W-1:0]    ecc_pick;
+  logic                   ecc_pick_uncorrectable;
+
+  always_comb begin
+    ecc_corrected_sum = '0;
+    ecc_uncorrectable_sum = '0;
+    for (int unsigned source = 0; source < ECC_SOURCES; source++) begin
+      ecc_corrected_sum = ecc_corrected_sum + ECC_COUNT_W'(ecc_event[source].corrected);
+      ecc_uncorrectable_sum = ecc_uncorrectable_sum + ECC_COUNT_W'(ecc_event[source].uncorrectable);
+    end
+  end
+
+  // An uncorrectable event is logged ahead of a corrected one in the same
+  // cycle; among equals the lowest source wins.
+  always_comb begin
+    ecc_any = 1'b0;
+    ecc_pick = '0;
+    ecc_pick_uncorrectable = 1'b0;
+    for (int source = ECC_SOURCES - 1; source >= 0; source--) begin
+      if (ecc_event[source].corrected) begin
+        ecc_any = 1'b1;
+        ecc_pick = SOURCE_W'(source);
+      end
+    end
+    for (int source = ECC_SOURCES - 1; source >= 0; source--) begin
+      if (ecc_event[source].uncorrectable) begin
+        ecc_any = 1'b1;
+        ecc_pick = SOURCE_W'(source);
+        ecc_pick_uncorrectable = 1'b1;
+      end
+    end
+  end
+
+  // Register the event summary
+  logic [ECC_COUNT_W-1:0] ecc_corrected_sum_q;
+  logic [ECC_COUNT_W-1:0] ecc_uncorrectable_sum_q;
+  logic                   ecc_any_q;
+  logic                   ecc_pick_uncorrectable_q;
+  logic [MEMORY_ID_W-1:0] ecc_pick_memory_q;
+  logic [15:0]            ecc_pick_address_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corrected_sum_q <= '0;
+      ecc_uncorrectable_sum_q <= '0;
+      ecc_any_q <= 1'b0;
+    end else begin
+      ecc_corrected_sum_q <= ecc_corrected_sum;
+      ecc_uncorrectable_sum_q <= ecc_uncorrectable_sum;
+      ecc_any_q <= ecc_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ecc_any) begin
+      ecc_pick_uncorrectable_q <= ecc_pick_uncorrectable;
+      ecc_pick_memory_q <= ecc_event[ecc_pick].memory;
+      ecc_pick_address_q <= ecc_event[ecc_pick].address;
+    end
+  end
+
+  // Event counters and last location. A clearing write keeps the events
+  // of its own cycle, so none is lost.
+  logic [31:0]            ecc_corrected_count_q;
+  logic [31:0]            ecc_uncorrectable_count_q;
+  logic                   ecc_last_uncorrectable_q;
+  logic [MEMORY_ID_W-1:0] ecc_last_memory_q;
+  logic [15:0]            ecc_last_address_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corrected_count_q <= '0;
+      ecc_uncorrectable_count_q <= '0;
+      ecc_last_uncorrectable_q <= 1'b0;
+      ecc_last_memory_q <= '0;
+      ecc_last_address_q <= '0;
+    end else begin
+      if (write_ecc_corrected && write_any_byte) begin
+        ecc_corrected_count_q <= 32'(ecc_corrected_sum_q);
+      end else if (ecc_corrected_sum_q != '0) begin
+        ecc_corrected_count_q <= saturating_add(ecc_corrected_count_q, ecc_corrected_sum_q);
+      end
+      if (write_ecc_uncorrectable && write_any_byte) begin
+        ecc_uncorrectable_count_q <= 32'(ecc_uncorrectable_sum_q);
+      end else if (ecc_uncorrectable_sum_q != '0) begin
+        ecc_uncorrectable_count_q <= saturating_add(ecc_uncorrectable_count_q, ecc_uncorrectable_sum_q);
+      end
+      if (ecc_any_q) begin
+        ecc_last_uncorrectable_q <= ecc_pick_uncorrectable_q;
+        ecc_last_memory_q <= ecc_pick_memory_q;
+        ecc_last_address_q <= ecc_pick_address_q;
+      end
+    end
+  end
+
+  // Idle window violations, both lanes summed
+  logic [1:0]  idle_violation_sum_q;
+  logic [31:0] idle_violation_count_q;
+  logic [32:0] idle_violation_next;
+
+  assign idle_violation_next = {1'b0, idle_violation_count_q} + 33'(idle_violation_sum_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_violation_sum_q <= '0;
+      idle_violation_count_q <= '0;
+    end else begin
+      idle_violation_sum_q <= 2'(idle_violation[0]) + 2'(idle_violation[1]);
+      if (write_idle_violations && write_any_byte) begin
+        idle_violation_count_q <= 32'(idle_violation_sum_q);
+      end else if (idle_violation_sum_q != '0) begin
+        idle_violation_count_q <= idle_violation_next[32] ? '1 : idle_violation_next[31:0];
+      end
+    end
+  end
+
+  // Interrupt causes
+  logic [1:0]            bus_error_seen_q;
+  logic                  engine_fatal_seen_q;
+  logic [IRQ_CAUSES-1:0] irq_raise;
+  logic [IRQ_CAUSES-1:0] irq_status_q;
+  logic [IRQ_CAUSES-1:0] irq_enable_q;
+  logic [IRQ_CAUSES-1:0] irq_status_cleared;
+  logic [31:0]           irq_status_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_error_seen_q <= '0;
+      engine_fatal_seen_q <= 1'b0;
+    end else begin
+      bus_error_seen_q <= bus_error[1:0];
+      engine_fatal_seen_q <= engine_fatal;
+    end
+  end
+
+  always_comb begin
+    irq_raise = '0;
+    irq_raise[IRQ_COMPLETION] = completion_written;
+    irq_raise[IRQ_BUS_ERROR] = |(bus_error[1:0] & ~bus_error_seen_q);
+    irq_raise[IRQ_ECC_CORRECTED] = ecc_corrected_sum_q != '0;
+    irq_raise[IRQ_ECC_UNCORRECTABLE] = ecc_uncorrectable_sum_q != '0;
+    irq_raise[IRQ_ENGINE_FATAL] = engine_fatal && !engine_fatal_seen_q;
+    irq_raise[IRQ_IDLE_VIOLATION] = idle_violation_sum_q != '0;
+  end
+
+  assign irq_status_written = byte_merge('0, write_data_q, write_strobe_q);
+  assign irq_status_cleared = write_irq_status ? irq_status_written[IRQ_CAUSES-1:0] : '0;
+
+  // A cause raised in the cycle of its clearing write stays set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_status_cleared) | irq_raise;
+      if (write_irq_enable) begin
+        irq_enable_q <= IRQ_CAUSES'(byte_merge(32'(irq_enable_q), write_data_q, write_strobe_q));
+      end
+      irq <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // Cut readback of the selected tree and profile
+  logic [TREE_W-1:0] cut_tree_q;
+  logic              cut_profile_q;
+  cut_config_t       cut_selected_q;
+  logic [31:0]       cut_select_written;
+
+  assign cut_select_written = byte_merge({23'd0, cut_profile_q, 5'd0, cut_tree_q}, write_data_q,
+                                         write_strobe_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_tree_q <= '0;
+      cut_profile_q <= 1'b0;
+      cut_selected_q <= '0;
+    end else begin
+      if (write_cut_select) begin
+        cut_tree_q <= cut_select_written[TREE_W-1:0];
+        cut_profile_q <= cut_select_written[8];
+      end
+      cut_selected_q <= '0;
+      for (int unsigned tree = 0; tree < TREES; tree++) begin
+        if (cut_tree_q == TREE_W'(tree)) begin
+          cut_selected_q <= cut[tree][cut_profile_q];
+        end
+      end
+    end
+  end
+
+  // Read channel
+  logic                      read_address_held_q;
+  logic [WORD_ADDRESS_W-1:0] read_word_q;
+  logic                      read_go;
+  logic [31:0]               read_value;
+  logic                      read_mapped;
+  logic [31:0]               status_value;
+  logic [31:0]               build_value;
+
+  assign s_axil_arready = port_open_q && !read_address_held_q;
+  assign read_go = read_address_held_q && !s_axil_rvalid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_address_held_q <= 1'b0;
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        read_address_held_q <= 1'b1;
+      end else if (read_go) begin
+        read_address_held_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) begin
+      read_word_q <= word_of(s_axil_araddr);
+    end
+  end
+
+  always_comb begin
+    status_value = '0;
+    status_value[STATUS_INIT_DONE] = init_done;
+    status_value[STATUS_RING_RUNNING] = ring_running;
+    status_value[STATUS_RING_STOPPED] = ring_stopped;
+    status_value[STATUS_ENGINE_FATAL] = engine_fatal;
+    status_value[STATUS_ENGINE_IDLE] = engine_idle;
+    status_value[STATUS_EPOCH_IDLE] = epoch_idle;
+    status_value[STATUS_BATCH_OPEN] = batch_open;
+
+    build_value = '0;
+    build_value[3:0] = 4'(TREES);
+    build_value[7:4] = 4'(LEAVES_LOG2);
+    build_value[15:8] = 8'(SLOTS);
+    build_value[24:16] = 9'(OVERFLOW);
+  end
+
+  // Read decode
+  always_comb begin
+    read_value = '0;
+    read_mapped = 1'b1;
+    unique case (read_word_q)
+      word_of(REG_ID):                 read_value = BLOCK_ID;
+      word_of(REG_BUILD):              read_value = build_value;
+      word_of(REG_CONTROL):            read_value = control_q;
+      word_of(REG_STATUS):             read_value = status_value;
+      word_of(REG_EPOCH):              read_value = 32'(epoch);
+      word_of(REG_LIVE_RULES):         read_value = 32'(live_rules);
+      word_of(REG_CMD_BASE_LO):        read_value = command_base_q[31:0];
+      word_of(REG_CMD_BASE_HI):        read_value = command_base_q[63:32];
+      word_of(REG_CMD_SIZE):           read_value = 32'(command_size_q);
+      word_of(REG_CMD_TAIL):           read_value = 32'(command_tail_q);
+      word_of(REG_CMD_HEAD):           read_value = 32'(command_head);
+      word_of(REG_CPL_BASE_LO):        read_value = completion_base_q[31:0];
+      word_of(REG_CPL_BASE_HI):        read_value = completion_base_q[63:32];
+      word_of(REG_CPL_SIZE):           read_value = 32'(completion_size_q);
+      word_of(REG_CPL_HEAD):           read_value = 32'(completion_head_q);
+      word_of(REG_CPL_TAIL):           read_value = 32'(completion_tail);
+      word_of(REG_BUS_ERROR):          read_value = 32'(bus_error);
+      word_of(REG_BUS_ERROR_ADDR_LO):  read_value = bus_error_address[31:0];
+      word_of(REG_BUS_ERROR_ADDR_HI):  read_value = bus_error_address[63:32];
+      word_of(REG_MISS_ACTION_LO):     read_value = miss_action_q[31:0];
+      word_of(REG_MISS_ACTION_HI):     read_value = miss_action_q[63:32];
+      word_of(REG_FAIL_ACTION_LO):     read_value = fail_action_q[31:0];
+      word_of(REG_FAIL_ACTION_HI):     read_value = fail_action_q[63:32];
+      word_of(REG_COUNTER_INDEX):      read_value = '0;
+      word_of(REG_COUNTER_STATUS):     read_value = {30'd0, counter_done_q, counter_busy_q};
+      word_of(REG_COUNTER_PACKETS_LO): read_value = counter_value_q.packets[31:0];
+      word_of(REG_COUNTER_PACKETS_HI): read_value = 32'(counter_value_q.packets[PACKET_COUNT_W-1:32]);
+      word_of(REG_COUNTER_BYTES_LO):   read_value = counter_value_q.bytes[31:0];
+      word_of(REG_COUNTER_BYTES_HI):   read_value = 32'(counter_value_q.bytes[BYTE_COUNT_W-1:32]);
+      word_of(REG_ECC_CORRECTED):      read_value = ecc_corrected_count_q;
+      word_of(REG_ECC_UNCORRECTABLE):  read_value = ecc_uncorrectable_count_q;
+      word_of(REG_ECC_LAST_MEMORY):    read_value = {15'd0, ecc_last_uncorrectable_q, 3'd0, ecc_last_memory_q};
+      word_of(REG_ECC_LAST_ADDRESS):   read_value = 32'(ecc_last_address_q);
+      word_of(REG_ECC_INJECT):         read_value = {inject_armed_q, 14'd0, inject_double_q, 3'd0, inject_memory_q};
+      word_of(REG_ECC_INJECT_BITS):    read_value = {6'd0, inject_bit_second_q, 6'd0, inject_bit_first_q};
+      word_of(REG_CUT_SELECT):         read_value = {23'd0, cut_profile_q, 5'd0, cut_tree_q};
+      word_of(REG_CUT_COUNT):          read_value = 32'(cut_selected_q.count);
+      word_of(REG_IRQ_STATUS):         read_value = 32'(irq_status_q);
+      word_of(REG_IRQ_ENABLE):         read_value = 32'(irq_enable_q);
+      word_of(REG_IDLE_VIOLATIONS):    read_value = idle_violation_count_q;
+      default: begin
+        read_mapped = 1'b0;
+        for (int unsigned position = 0; position < CUT_POSITIONS; position++) begin
+          if (read_word_q == word_of(REG_CUT_POSITION_BASE) + WORD_ADDRESS_W'(position)) begin
+            read_value = 32'(cut_selected_q.position[position]);
+            read_mapped = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  // Read response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_rvalid <= 1'b0;
+      s_axil_rresp <= RESPONSE_OKAY;
+      s_axil_rdata <= '0;
+    end else begin
+      if (read_go) begin
+        s_axil_rvalid <= 1'b1;
+        s_axil_rresp <= read_mapped ? RESPONSE_OKAY : RESPONSE_SLVERR;
+        s_axil_rdata <= read_mapped ? read_value : '0;
+      end else if (s_axil_rready) begin
+        s_axil_rvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Protection bits and unmapped register bits are ignored
+  logic unused_bits;
+
+  assign unused_bits = ^{s_axil_awprot, s_axil_arprot, counter_index_written[30:COUNTER_INDEX_W],
+                                 inject_written[30:17], inject_written[15:MEMORY_ID_W],
+                                 inject_bits_written[31:16+CODE_BIT_W],
+                                 inject_bits_written[15:CODE_BIT_W], cut_select_written[31:9],
+                                 cut_select_written[7:TREE_W], bus_error_written[31:4],
+                                 irq_status_written[31:IRQ_CAUSES]};
+
+endmodule
