@@ -1,0 +1,183 @@
+// Rule directory
+
+module cz_rule_directory
+  import cz_acl_pkg::*;
+#(
+  localparam int unsigned ADDRESS_W = $clog2(RULE_IDS)
+) (
+  input  logic                     clk,
+  input  logic                     rst_n,
+
+  // Engine lookup, data two cycles after the read
+  output logic                     read_ready,          // a read may be issued this cycle
+  input  logic                     read,                // read one rule ID
+  input  logic [RULE_ID_W-1:0]     read_id,             // rule ID to read
+  output logic                     read_valid,          // read data valid
+  output directory_entry_t         read_entry,          // corrected entry
+
+  // Engine update, never in a cycle with a read
+  input  logic                     write,               // write one rule ID
+  input  logic [RULE_ID_W-1:0]     write_id,            // rule ID to write
+  input  directory_entry_t         write_entry,         // new entry
+
+  // Initialization, scrub and protection
+  output logic                     init_done,           // sweep finished
+  input  logic                     scrub_enable,        // scrubbing enabled by the host
+  input  logic                     scrub_allowed,       // engine and epoch controller idle
+  output logic                     fatal,               // uncorrectable word seen by any read
+  input  ecc_inject_t              inject,              // error injection request
+  output logic                     inject_taken,        // injection made on this write
+  output ecc_event_t               ecc_event            // corrected or uncorrectable event
+);
+
+  localparam logic [MEMORY_ID_W-1:0] MEMORY = memory_id(MEMORY_DIRECTORY, 0, 0, 0);
+
+  typedef enum logic [1:0] {
+    SCRUB_IDLE,
+    SCRUB_READ,
+    SCRUB_WAIT,
+    SCRUB_CHECK
+  } scrub_state_e;
+
+  logic                  sweep_q;
+  logic [ADDRESS_W-1:0]  sweep_address_q;
+  scrub_state_e          scrub_state_q;
+  logic [ADDRESS_W-1:0]  scrub_address_q;
+  logic                  scrub_write;
+  logic                  scrub_busy;
+
+  logic                  ram_enable;
+  logic                  ram_write;
+  logic [ADDRESS_W-1:0]  ram_address;
+  directory_entry_t      ram_write_data;
+  logic                  ram_read_valid;
+  directory_entry_t      ram_read_data;
+  logic                  ram_read_corrected;
+  logic                  ram_read_uncorrectable;
+  logic                  engine_read_q;
+  logic                  engine_read_data_q;
+
+  // Sweep every word to absent after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= 1'b1;
+      sweep_address_q <= '0;
+    end else if (sweep_q) begin
+      sweep_address_q <= sweep_address_q + 1'b1;
+      if (sweep_address_q == ADDRESS_W'(RULE_IDS - 1)) begin
+        sweep_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = !sweep_q;
+
+  // Scrub one word at a time as an atomic read, correct and write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_state_q <= SCRUB_IDLE;
+      scrub_address_q <= '0;
+    end else begin
+      case (scrub_state_q)
+        SCRUB_IDLE: begin
+          if (init_done && scrub_enable && scrub_allowed && !read && !write) begin
+            scrub_state_q <= SCRUB_READ;
+          end
+        end
+        SCRUB_READ: scrub_state_q <= SCRUB_WAIT;
+        SCRUB_WAIT: scrub_state_q <= SCRUB_CHECK;
+        default: begin
+          scrub_state_q <= SCRUB_IDLE;
+          scrub_address_q <= scrub_address_q + 1'b1;
+        end
+      endcase
+    end
+  end
+
+  assign scrub_busy = scrub_state_q != SCRUB_IDLE;
+  assign scrub_write = scrub_state_q == SCRUB_CHECK && ram_read_corrected;
+  assign read_ready = init_done && !scrub_busy && !write;
+
+  // Port select: sweep, then scrub, then engine
+  always_comb begin
+    ram_enable = 1'b1;
+    ram_write = 1'b0;
+    ram_address = '0;
+    ram_write_data = '0;
+    if (sweep_q) begin
+      ram_write = 1'b1;
+      ram_address = sweep_address_q;
+    end else if (scrub_state_q == SCRUB_READ) begin
+      ram_address = scrub_address_q;
+    end else if (scrub_write) begin
+      ram_write = 1'b1;
+      ram_address = scrub_address_q;
+      ram_write_data = ram_read_data;
+    end else if (write) begin
+      ram_write = 1'b1;
+      ram_address = write_id;
+      ram_write_data = write_entry;
+    end else if (read && read_ready) begin
+      ram_address = read_id;
+    end else begin
+      ram_enable = 1'b0;
+    end
+  end
+
+  cz_ecc_ram #(
+    .DATA_W(DIRECTORY_ENTRY_W),
+    .DEPTH (RULE_IDS),
+    .MEMORY(MEMORY)
+  ) u_ram (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .enable            (ram_enable),
+    .write             (ram_write),
+    .address           (ram_address),
+    .write_data        (ram_write_data),
+    .read_valid        (ram_read_valid),
+    .read_data         (ram_read_data),
+    .read_corrected    (ram_read_corrected),
+    .read_uncorrectable(ram_read_uncorrectable),
+    .inject            (inject),
+    .inject_taken      (inject_taken)
+  );
+
+  // Follow engine reads to their data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_read_q <= 1'b0;
+      engine_read_data_q <= 1'b0;
+    end else begin
+      engine_read_q <= !sweep_q && scrub_state_q != SCRUB_READ && !scrub_write && !write && read && read_ready;
+      engine_read_data_q <= engine_read_q;
+    end
+  end
+
+  assign read_valid = engine_read_data_q && ram_read_valid;
+  assign read_entry = ram_read_data;
+  assign fatal = ram_read_uncorrectable;
+
+  // Report corrected and uncorrectable reads with the word address
+  logic [ADDRESS_W-1:0] read_address_q;
+  logic [ADDRESS_W-1:0] data_address_q;
+
+  always_ff @(posedge clk) begin
+    if (ram_enable && !ram_write) begin
+      read_address_q <= ram_address;
+    end
+    data_address_q <= read_address_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_event <= '0;
+    end else begin
+      ecc_event.corrected <= ram_read_corrected;
+      ecc_event.uncorrectable <= ram_read_uncorrectable;
+      ecc_event.memory <= MEMORY;
+      ecc_event.address <= 16'(data_address_q);
+    end
+  end
+
+endmodule
