@@ -300,6 +300,31 @@ class cz_rule_gen;
     return random_ipv4_rule(rule_id);
   endfunction
 
+  // Rule that matches every key the base rule matches. Some compared bits
+  // are dropped and the port ranges may widen, so rules overlap and their
+  // priorities decide.
+  function rule_t covering_rule(rule_t base, logic [RULE_ID_W-1:0] rule_id);
+    rule_t rule;
+    logic [KEY_W-1:0] compared;
+    int unsigned lsb;
+    rule = base;
+    rule.rule_id = rule_id;
+    rule.priority_level = PRIORITY_W'(next32());
+    rule.action = next64();
+    rule.counter_index = COUNTER_INDEX_W'(next32());
+    compared = masked_field_bits(base.profile);
+    rule.mask = (base.mask & ~compared) | (base.mask & compared & (random_bits() | random_bits()));
+    rule.value = (base.value & ~compared) | (base.value & rule.mask & compared);
+    for (int destination = 0; destination < 2; destination++) begin
+      lsb = port_lsb(base.profile, destination == 1);
+      if (chance(0.5)) rule.value[lsb+:PORT_W] = PORT_W'(below(int'(base.value[lsb+:PORT_W]) + 1));
+      if (chance(0.5)) begin
+        rule.mask[lsb+:PORT_W] = PORT_W'(between(int'(base.mask[lsb+:PORT_W]), PORT_MAX));
+      end
+    end
+    return rule;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Five-field workload of the first reference document (Low Power Decision
   // Tree-Based Flow Search Engine, section V and Table I)

@@ -448,9 +448,18 @@ module tb_ref_model;
         building.rules.first(rule_id);
         case (round < 4 || building.rules.size() < 50 ? 0 : gen.below(4))
           0: begin
-            rule = gen.chance(0.5) ? gen.table_i_rule(RULE_ID_W'(next_id)) :
-                                     gen.random_rule(RULE_ID_W'(next_id));
-            if (gen.chance(0.3)) rule.priority_level = PRIORITY_W'(gen.below(4));
+            if (building.rules.size() > 0 && gen.chance(0.4)) begin
+              ids.delete();
+              foreach (building.rules[id]) ids.push_back(id);
+              rule = gen.covering_rule(building.rules[ids[gen.below(ids.size())]],
+                                       RULE_ID_W'(next_id));
+            end else if (gen.chance(0.5)) begin
+              rule = gen.table_i_rule(RULE_ID_W'(next_id));
+            end else begin
+              rule = gen.random_rule(RULE_ID_W'(next_id));
+            end
+            // Crowd priorities at the top so ties decide many lookups
+            if (gen.chance(0.4)) rule.priority_level = PRIORITY_W'(16'hFFFF - gen.below(2));
             next_id++;
             got = model.execute(cz_ref_model::insert_command(rule));
             check(got.status inside {STATUS_OK, STATUS_FULL},
@@ -470,6 +479,7 @@ module tb_ref_model;
             foreach (building.rules[id]) ids.push_back(id);
             rule_id = ids[gen.below(ids.size())];
             rule = gen.random_rule(RULE_ID_W'(rule_id));
+            if (gen.chance(0.4)) rule.priority_level = PRIORITY_W'(16'hFFFF - gen.below(2));
             got = model.execute(cz_ref_model::modify_command(rule));
             check(got.status inside {STATUS_OK, STATUS_FULL},
                   $sformatf("random modify status %s", got.status.name()));
@@ -620,6 +630,8 @@ module tb_ref_model;
       rule = gen.chance(0.5) ? gen.random_rule(RULE_ID_W'(index)) : gen.table_i_rule(RULE_ID_W'(index));
       key = gen.key_for_rule(rule);
       check(independent_match(rule, key, rule.profile), "key_for_rule misses its rule");
+      check(independent_match(gen.covering_rule(rule, 0), key, rule.profile),
+            "covering_rule misses a key of its base rule");
       if (gen.miss_key_for_rule(rule, key)) begin
         check(!independent_match(rule, key, rule.profile), "miss_key_for_rule hits its rule");
       end
