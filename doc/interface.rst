@@ -1,0 +1,622 @@
+Chenzhou-ACL interface specification
+====================================
+
+Chenzhou-ACL is a multi-field packet classifier for up to 16,384 rules. It
+takes two lookups per cycle and returns each result exactly 24 cycles later,
+in order and with no backpressure. You load rules through a command ring in
+host memory. Commands are grouped into batches, and a commit makes a whole
+batch visible to lookups in one cycle, so traffic never stops and never sees
+half of a batch.
+
+This guide specifies what you see at the ports and registers of
+``cz_acl_top``. Shared widths, bit layouts and register offsets are defined
+once in the package ``rtl/cz_acl_pkg.sv``, and this guide refers to them by
+name. The rule placement and the test workloads follow the first reference
+document (Low Power Decision Tree-Based Flow Search Engine, sections III to
+V).
+
+Build parameters
+----------------
+
+=========  =======  ================  ===========================================
+parameter  default  range             meaning
+=========  =======  ================  ===========================================
+TREES      4        2 to 8            decision trees
+LEAVES     512      64 to 4,096       leaves per tree, a power of two
+SLOTS      16       8 to 32           rule slots per leaf, a power of two
+OVERFLOW   128      32 to 256         overflow entries, a power of two
+=========  =======  ================  ===========================================
+
+A tree can use up to log2(LEAVES) cut bits. The live rule limit is 16,384 in
+every build. The BUILD register reports the parameters.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, which also clocks both AXI ports, and one
+active-low reset, ``rst_n``. The reset asserts asynchronously and is released
+inside the block on the second rising edge of ``clk`` after ``rst_n`` rises
+(the internal reset). A reset clears the whole block: every rule, the epoch
+(back to 0), the cut sets, every register, the ring indices and the hit
+counters.
+
+While the internal reset is asserted, no port accepts a transfer:
+``acl_parser_ready`` is low, the result valids are low, and every AXI ready
+and valid output is low. The memory fabric behind the AXI4 manager port must
+be reset together with the block, so that no response to a transfer issued
+before the reset reaches the block after it.
+
+============================  ===================================================
+event                         first cycle
+============================  ===================================================
+register access accepted      first cycle after the internal reset ends
+lookup accepted               first cycle with ``acl_parser_ready`` high, one
+                              cycle after the internal reset ends
+ring fetch                    after STATUS.init_done and CONTROL.ring_enable
+lookups read the rules        after STATUS.init_done (misses before it)
+============================  ===================================================
+
+After reset an initialization sweep writes every protected memory word. It
+takes about 33,000 cycles in the default build, set by the rule directory's
+32,768 words. While it runs, lookups are accepted and return a miss (hit 0,
+MISS_ACTION, error 0), registers work, and the command ring is not fetched.
+STATUS.init_done rises when the sweep is complete.
+
+Ports
+-----
+
+Lookup lanes, ``LANES`` = 2, indexed by lane:
+
+========================  =========  =====  ===============================================
+port                      direction  width  meaning
+========================  =========  =====  ===============================================
+acl_parser_ready          out        1      lanes accept lookups, common to both lanes
+parser_acl_valid          in         2      a lookup is presented in this cycle
+parser_acl_key            in         2x320  key, see Key profiles
+parser_acl_profile        in         2      0 IPv4, 1 IPv6
+parser_acl_length         in         2x14   packet length in bytes, added to byte counters
+parser_acl_tag            in         2x16   returned unchanged with the result
+========================  =========  =====  ===============================================
+
+Result lanes:
+
+========================  =========  =====  ===============================================
+port                      direction  width  meaning
+========================  =========  =====  ===============================================
+acl_action_valid          out        2      a result is presented
+acl_action_tag            out        2x16   tag of the lookup
+acl_action_hit            out        2      a rule matched
+acl_action_rule_id        out        2x15   ID of the matching rule, 0 otherwise
+acl_action_action         out        2x64   action of the rule, or MISS_ACTION or FAIL_ACTION
+acl_action_error          out        2      an uncorrectable memory error decided the result
+acl_action_epoch          out        16     active epoch number
+========================  =========  =====  ===============================================
+
+Register port: AXI4-Lite subordinate ``s_axil_*`` with 16-bit addresses and
+32-bit data. Memory port: AXI4 manager ``m_axi_*`` with 64-bit addresses and
+128-bit data, and no ID signals. Interrupt: ``irq``, active high, level.
+
+Lookups
+-------
+
+Timing
+~~~~~~
+
+A lookup is presented in cycle t when ``parser_acl_valid`` is high at the
+rising edge that ends cycle t while ``acl_parser_ready`` is high. Its result
+is presented in cycle t + 24 on the same lane, with ``acl_action_valid``
+high for exactly that cycle. Every lookup gets exactly one result, and the
+lanes are independent. A valid while ``acl_parser_ready`` is low is ignored
+and gets no result.
+
+The lookup uses the rule set of the epoch shown on ``acl_action_epoch`` in
+cycle t. A commit changes ``acl_action_epoch`` at the start of a cycle f, and
+lookups presented in cycle f and later use the new rule set.
+
+Each lane must leave at least one cycle without a lookup in every aligned
+window of 16 cycles, the windows being counted from the first cycle in which
+``acl_parser_ready`` is high. Table writes use these idle cycles. A window
+without an idle cycle on a lane is a protocol violation: it increments
+IDLE_VIOLATIONS and sets IRQ cause 5. The lookups are still served correctly,
+and table writes wait for the next idle cycle.
+
+Results
+~~~~~~~
+
+=============================  ===  ==========  ==============  =====
+case                           hit  rule ID     action          error
+=============================  ===  ==========  ==============  =====
+a visible rule matches         1    best rule   rule's action   0
+no visible rule matches        0    0           MISS_ACTION     0
+initialization sweep running   0    0           MISS_ACTION     0
+uncorrectable error (below)    0    0           FAIL_ACTION     1
+=============================  ===  ==========  ==============  =====
+
+The best rule is the matching rule with the highest 16-bit priority. Among
+equal priorities the lowest rule ID wins. Rules in every tree and in the
+overflow compete equally.
+
+An uncorrectable error gives the fail result when the lookup reads a leaf
+visibility word with an uncorrectable error, when a slot or overflow entry
+that is visible to the lookup has one, or when the action entry of the
+winning rule has one. An error in a slot that is not visible to the lookup is
+counted but does not change the result, because free slots hold no rule.
+
+MISS_ACTION and FAIL_ACTION are sampled when the result is formed, 20 cycles
+after the lookup is presented. A register write that lands while lookups are
+in flight can affect any of them, so the order is free within 24 cycles of
+the write.
+
+Key profiles
+~~~~~~~~~~~~
+
+The IPv4 profile uses key bits 147:0. Bits 319:148 are ignored and can hold
+any value.
+
+=================  =========  =====
+IPv4 field         key bits   match
+=================  =========  =====
+source address     31:0       value and mask
+destination addr.  63:32      value and mask
+source port        79:64      range
+destination port   95:80      range
+protocol           103:96     value and mask
+DSCP               109:104    value and mask
+TCP flags          115:110    value and mask
+VLAN ID            127:116    value and mask
+ingress port       135:128    value and mask
+VRF                147:136    value and mask
+=================  =========  =====
+
+The IPv6 profile uses all 320 bits.
+
+=================  =========  =====
+IPv6 field         key bits   match
+=================  =========  =====
+source address     127:0      value and mask
+destination addr.  255:128    value and mask
+source port        271:256    range
+destination port   287:272    range
+next header        295:288    value and mask
+DSCP               301:296    value and mask
+TCP flags          307:302    value and mask
+VRF                319:308    value and mask
+=================  =========  =====
+
+Addresses are stored with the most significant bit at the highest key bit,
+so a prefix of length n sets the top n mask bits of the field.
+
+Rules
+~~~~~
+
+A rule has a profile, a 15-bit rule ID, a 16-bit priority, a 64-bit action, a
+14-bit counter index, and value and mask words over the 320 key bits. A rule
+matches a lookup when all of these hold:
+
+* the lookup's profile equals the rule's profile;
+* for every value-and-mask bit of the profile whose mask bit is 1, the key
+  bit equals the value bit;
+* for each port field, low <= key port <= high, where the low bound is held
+  in the value word and the high bound in the mask word at the port's
+  position.
+
+A fully wildcarded port has low 0 and high 0xFFFF. A value bit whose mask bit
+is 0 is ignored and is stored as 0.
+
+Commands
+--------
+
+Descriptor
+~~~~~~~~~~
+
+A command is a 128-byte descriptor of 32 little-endian words. The opcode
+decides which fields are used. Every bit not listed for the opcode is
+reserved and must be zero, otherwise the command completes with BAD_COMMAND.
+
+=============  ======  ========  =================================================
+opcode         value   word      fields
+=============  ======  ========  =================================================
+insert         1       0         7:0 opcode, 8 profile, 31:16 priority
+modify         3       1         14:0 rule ID, 29:16 counter index
+                       2, 3      action bits 31:0, 63:32
+                       4 to 13   value, key bits 31:0 in word 4 up to 319:288
+                       14 to 23  mask, key bits 31:0 in word 14 up to 319:288
+delete         2       0, 1      7:0 opcode; word 1 bits 14:0 rule ID
+commit         4       0         7:0 opcode
+tree-cut       5       0         7:0 opcode
+                       1         2:0 tree, 8 profile, 19:16 cut count
+                       4 to 9    cut position i in halfword i (word 4 bits 15:0
+                                 is position 0, word 4 bits 31:16 position 1);
+                                 bits 15:9 of each halfword are reserved
+=============  ======  ========  =================================================
+
+Any other opcode completes with BAD_COMMAND and no effect.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+Each command produces one 16-byte completion record, written in ring order.
+
+====  =======  ===========================================================
+word  bits     field
+====  =======  ===========================================================
+0     15:0     ring index of the descriptor (the free-running CMD_HEAD value)
+0     23:16    opcode as read
+0     31:24    status
+1     14:0     rule ID for insert, delete and modify, otherwise 0
+1     31:16    epoch: the active epoch after the command
+2     31       placed
+2     30       location is an overflow entry
+2     29       location is an IPv6 pair
+2     26:24    tree
+2     19:8     leaf
+2     7:0      slot, or overflow entry, the even one of a pair
+3     8:0      batch count, see Batches
+====  =======  ===========================================================
+
+Placement word 2 is nonzero only when the command succeeded: for insert and
+modify it gives the new location, and for delete the location cleared. For
+every other case it is 0.
+
+Status codes
+~~~~~~~~~~~~
+
+===  ==============  ==========================================================
+#    status          cause
+===  ==============  ==========================================================
+0    OK              the command took effect
+1    DUPLICATE_ID    insert of a rule ID present in the epoch being built
+2    NOT_FOUND       delete or modify of a rule ID absent from it
+3    FULL            16,384 rules present (insert), or no eligible leaf with
+                     room and no overflow room (insert, modify)
+4    BATCH_FULL      the 257th or later counted command of a batch
+5    TREE_NOT_EMPTY  tree-cut of a tree holding a rule in either epoch plane
+6    BAD_COMMAND     see the list below
+7    FATAL           the update engine has stopped after an uncorrectable
+                     error in a control memory
+===  ==============  ==========================================================
+
+A command completes with BAD_COMMAND when it has an unknown opcode or a
+nonzero reserved bit, when an insert or modify has a port with low > high or
+is an IPv4 rule with a nonzero value or mask bit in key bits 319:148, and
+when a tree-cut names a tree >= TREES, a count > log2(LEAVES), or a position
+among its first ``count`` positions that lies outside the profile (148 or
+more for IPv4). Positions at and above the count are ignored, and repeated
+positions are allowed.
+
+Only one status is reported. The checks apply in this order: FATAL, then
+BATCH_FULL, then BAD_COMMAND, then DUPLICATE_ID or NOT_FOUND, then
+TREE_NOT_EMPTY or FULL. A command with any status other than OK has no
+effect.
+
+Batches and epochs
+------------------
+
+A batch is the set of commands since the previous commit. Inserts, deletes
+and modifies change only the epoch being built and are invisible to lookups
+until the commit. A commit makes the whole batch visible in one cycle: the
+active epoch increments by one (modulo 2^16), ``acl_action_epoch`` and the
+EPOCH register show the new number, and the commit's completion reports it.
+
+* Commands execute and complete in ring order. Two commands on one rule ID
+  in a batch take effect in ring order, and "present" always refers to the
+  epoch being built, including earlier commands of the same batch.
+* A modify replaces the whole rule (profile, priority, value, mask, action
+  and counter index) under the same rule ID from the next commit. It always
+  takes a fresh slot and a fresh action entry.
+* Insert, delete and modify count toward the batch whatever their status.
+  The 257th and later complete with BATCH_FULL and have no effect. Tree-cut,
+  commit and unknown opcodes do not count. Word 3 of a completion is the
+  count including this command, and for a commit it is the batch's count.
+  The count saturates at 511.
+* A commit always succeeds and flips the epoch, even for an empty batch or a
+  batch of rejected commands. Back-to-back commits are legal, and each
+  flips. A commit waits until the previous commit's cleanup is complete and
+  every write of its batch has landed. The epoch changes within 64 cycles
+  of the batch's last table write.
+* A lookup presented before the flip uses the old rule set, including the
+  old action of a modified rule, even if its result leaves after the flip.
+
+Because the old copy of a rule stays visible until the commit, a modify, or
+a delete followed by a reinsert of the same ID in one batch, needs a second
+free location. When the rule's eligible leaves and the overflow are all
+full, the modify completes with FULL and the old rule stays unchanged. In
+the delete and reinsert case the delete takes effect and the reinsert
+completes with FULL, so the rule is absent after the commit. A slot freed by
+a committed delete or modify is free for every command after that commit. A
+slot whose rule was inserted and deleted within the open batch is free at
+once.
+
+Tree-cut
+~~~~~~~~
+
+A tree-cut sets the cut set of one tree for one profile. It takes effect at
+once, needs no commit, and does not count toward the batch. It completes with
+TREE_NOT_EMPTY when the tree holds any occupied slot. A tree-cut waits until
+the previous commit's cleanup is complete before it checks, so a tree emptied
+by a committed delete is always empty by then. After reset every cut set has
+count 0. The CUT_SELECT, CUT_COUNT and CUT_POSITION registers read the cut
+sets back. Positions at and above the count read back as the last accepted
+tree-cut wrote them.
+
+Placement
+---------
+
+Placement is deterministic, so the location in every completion can be
+predicted.
+
+A slot is occupied when it holds a rule visible in the active epoch or in the
+epoch being built. A tree is eligible for a rule when the rule is fully
+specified on each of the tree's cut bits for the rule's profile:
+
+* at a value-and-mask bit, the mask bit is 1;
+* at bit j of a port field, (low >> j) equals (high >> j), so a range that
+  crosses the bit by a single value is not eligible.
+
+The leaf address gathers one bit per cut bit: the value bit of a masked field
+or bit j of the low bound of a port. Cut bit i gives leaf address bit i, and
+address bits at and above the count are 0. A tree with count 0 is eligible
+for every rule at leaf 0.
+
+1. Among eligible trees whose leaf has a free slot (an IPv4 rule) or a free
+   aligned pair 2k, 2k + 1 (an IPv6 rule), take the leaf with the fewest
+   occupied slots. A tie goes to the lowest tree.
+2. Within that leaf take the lowest free slot, or the lowest free aligned
+   pair.
+3. Without such a leaf, take the lowest free overflow entry, or the lowest
+   free aligned pair of entries.
+4. Otherwise the command completes with FULL.
+
+A modify is placed by the same rules while its old copy still occupies its
+location.
+
+Rings
+-----
+
+Command ring
+~~~~~~~~~~~~
+
+The command ring holds 2^CMD_SIZE descriptors, with CMD_SIZE from 1 to 15,
+from CMD_BASE, which must be 128-byte aligned. Descriptor i is at CMD_BASE +
+(i mod 2^CMD_SIZE) * 128. You write CMD_TAIL, a free-running 16-bit producer
+index, and the block advances CMD_HEAD, the free-running index of the next
+descriptor to execute. (CMD_TAIL - CMD_HEAD) mod 2^16 descriptors are
+waiting.
+
+The block fetches with INCR bursts of 128-bit beats (ARSIZE 4) that never
+cross a 4 KB boundary, and it can have several reads outstanding. Read data
+returns in order.
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+The completion ring holds 2^CPL_SIZE records from CPL_BASE, which must be
+16-byte aligned. Record i is at CPL_BASE + (i mod 2^CPL_SIZE) * 16. The block
+advances CPL_TAIL, and you write CPL_HEAD as you consume records. The ring is
+full when (CPL_TAIL - CPL_HEAD) mod 2^16 equals 2^CPL_SIZE, and then no
+command completes until you free a record. Each record is a single-beat
+16-byte write, and IRQ cause 0 is set when it has been written (its B
+response received).
+
+Ring control
+~~~~~~~~~~~~
+
+Write the base and size registers while CONTROL.ring_enable is 0. Writes to
+them while it is 1 are ignored. The head and tail indices return to 0 only on
+reset.
+
+A SLVERR or DECERR response on R or B stops the ring. STATUS.ring_stopped
+and BUS_ERROR are set (bit 0 read error, bit 1 write error, bits 3:2 the
+response), BUS_ERROR_ADDR holds the burst address, and IRQ cause 1 is set.
+The block issues no new bursts, drains the outstanding ones and discards
+their data. Descriptors not yet handed to the update engine are dropped, so
+CMD_HEAD stays at the first of them. Commands already in the engine finish,
+and their completions are written only if no write error occurred. To
+restart, clear BUS_ERROR by writing 1s and set ring_enable again (0, then 1).
+Fetching resumes at CMD_HEAD and completions at CPL_TAIL.
+
+Registers
+---------
+
+Registers are 32 bits wide. WSTRB is honoured per byte, and AWPROT and ARPROT
+are ignored. A read of an unmapped address returns 0 with SLVERR, and a write
+to one is ignored with SLVERR. Fields not listed read as 0.
+
+======  ==================  ======  =========================================================
+offset  name                access  fields
+======  ==================  ======  =========================================================
+0x000   ID                  RO      0x435A4143
+0x004   BUILD               RO      3:0 TREES, 7:4 log2 LEAVES, 15:8 SLOTS, 24:16 OVERFLOW
+0x008   CONTROL             RW      0 ring_enable, 1 scrub_enable
+0x00C   STATUS              RO      0 init_done, 1 ring_running, 2 ring_stopped,
+                                    3 engine_fatal, 4 engine_idle, 5 epoch_idle,
+                                    6 batch_open
+0x010   EPOCH               RO      15:0 active epoch
+0x014   LIVE_RULES          RO      15:0 rules present in the epoch being built
+0x020   CMD_BASE_LO         RW      command ring base bits 31:0
+0x024   CMD_BASE_HI         RW      command ring base bits 63:32
+0x028   CMD_SIZE            RW      3:0 log2 of the ring entries
+0x02C   CMD_TAIL            RW      15:0 producer index
+0x030   CMD_HEAD            RO      15:0 next descriptor to execute
+0x040   CPL_BASE_LO         RW      completion ring base bits 31:0
+0x044   CPL_BASE_HI         RW      completion ring base bits 63:32
+0x048   CPL_SIZE            RW      3:0 log2 of the ring entries
+0x04C   CPL_HEAD            RW      15:0 consumer index
+0x050   CPL_TAIL            RO      15:0 next record to write
+0x058   BUS_ERROR           W1C     0 read error, 1 write error, 3:2 response
+0x05C   BUS_ERROR_ADDR_LO   RO      failing burst address bits 31:0
+0x060   BUS_ERROR_ADDR_HI   RO      failing burst address bits 63:32
+0x070   MISS_ACTION_LO/HI   RW      miss action bits 31:0 and 63:32 (0x074)
+0x078   FAIL_ACTION_LO/HI   RW      fail action bits 31:0 and 63:32 (0x07C)
+0x080   COUNTER_INDEX       WO      13:0 counter index, 31 clear
+0x084   COUNTER_STATUS      RO      0 busy, 1 done
+0x088   COUNTER_PACKETS_LO  RO      packet count bits 31:0
+0x08C   COUNTER_PACKETS_HI  RO      7:0 packet count bits 39:32
+0x090   COUNTER_BYTES_LO    RO      byte count bits 31:0
+0x094   COUNTER_BYTES_HI    RO      15:0 byte count bits 47:32
+0x0A0   ECC_CORRECTED       RO/WC   corrected errors, saturating at 2^32 - 1
+0x0A4   ECC_UNCORRECTABLE   RO/WC   uncorrectable errors, saturating at 2^32 - 1
+0x0A8   ECC_LAST_MEMORY     RO      12:0 memory ID of the last event, 16 it was
+                                    uncorrectable
+0x0AC   ECC_LAST_ADDRESS    RO      15:0 word address of the last event
+0x0B0   ECC_INJECT          RW      12:0 memory ID, 16 double, 31 armed
+0x0B4   ECC_INJECT_BITS     RW      9:0 first code-word bit, 25:16 second bit
+0x0C0   CUT_SELECT          RW      2:0 tree, 8 profile
+0x0C4   CUT_COUNT           RO      3:0 count of the selected cut set
+0x0E0   IRQ_STATUS          W1C     one bit per cause, see Interrupts
+0x0E4   IRQ_ENABLE          RW      same bits
+0x0E8   IDLE_VIOLATIONS     RO/WC   windows without an idle cycle, both lanes summed,
+                                    saturating at 2^32 - 1
+0x100   CUT_POSITION[i]     RO      8:0 position i of the selected cut set, at
+                                    0x100 + 4i for i = 0 to 11
+======  ==================  ======  =========================================================
+
+RO/WC registers clear on any write. Every RW register resets to 0, and so do
+the counts and indices.
+
+STATUS.engine_idle is set when the update engine has no command in flight,
+epoch_idle when no drain or cleanup is in progress, and batch_open when a
+counted command has executed since the last commit.
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. A cause bit
+sets on its event and stays set until you write 1 to it. An event in the same
+cycle as the write that clears its bit leaves the bit set.
+
+===  ======================================================
+bit  cause
+===  ======================================================
+0    a completion record has been written
+1    bus error, the ring has stopped
+2    a correctable memory error was corrected
+3    an uncorrectable memory error was seen
+4    the update engine has stopped with FATAL
+5    a lane had no idle cycle in an aligned 16-cycle window
+===  ======================================================
+
+Hit counters
+------------
+
+Each counter index has a 40-bit packet count and a 48-bit byte count. A
+result with hit 1 and error 0 adds 1 packet and the lookup's length in bytes
+to the counter index of the winning rule. Both lanes count, each in its own
+bank, and each bank saturates. All counters are 0 after reset.
+
+To read a counter, write COUNTER_INDEX with the index, and with bit 31 set to
+clear it as well. COUNTER_STATUS.busy is set until the result registers hold
+the answer, then done is set. The value is the sum of both banks, saturated
+at 2^40 - 1 packets and 2^48 - 1 bytes. A write to COUNTER_INDEX while busy
+is ignored. A read-and-clear is atomic with respect to hits: every hit is
+counted exactly once, either in the value returned or in the counter left
+behind, including hits on consecutive cycles.
+
+Memory protection
+-----------------
+
+Every memory word carries SECDED check bits. A single-bit error is corrected
+and counted in ECC_CORRECTED (IRQ cause 2). A double-bit error is counted in
+ECC_UNCORRECTABLE (IRQ cause 3), and ECC_LAST_MEMORY and ECC_LAST_ADDRESS log
+the last event of either kind. When CONTROL.scrub_enable is set, a scrubber
+reads every word in cycles that lookups and table writes leave free and writes
+corrected words back.
+
+The effect of an uncorrectable error depends on the memory:
+
+==========================  =================================================
+memory                      effect
+==========================  =================================================
+slot bank, visibility word  lookups that read it get the fail result, see
+                            Results
+action table                lookups whose winner uses the entry get the fail
+                            result
+hit counter bank            the error is reported and that counter restarts
+                            from 0
+directory, shadow           the update engine stops: the command in progress
+visibility, free list,      and every later one complete with FATAL and no
+batch log                   effect, STATUS.engine_fatal and IRQ cause 4 are
+                            set, and lookups go on with the last committed
+                            rules until reset
+==========================  =================================================
+
+To test the error paths, write ECC_INJECT_BITS, then ECC_INJECT with the
+memory ID and armed set. The next write to that memory flips the first bit,
+and the second bit too when double is set, and clears armed.
+
+A memory ID is class in bits 12:9, lane in bit 8, tree in bits 7:5 and bank
+in bits 4:0. Control memories use lane 0 and bank 0, and tree 0 except the
+shadow visibility memory, which uses its tree. Code-word bits
+[payload width - 1:0] are the payload in the package's struct layout, least
+significant bit first, and the check bits follow.
+
+=====  =========================  ======================================
+class  memory                     lane, tree, bank
+=====  =========================  ======================================
+0      slot bank                  lane, tree, slot
+1      leaf visibility            lane, tree, 0
+2      action table               lane, 0, 0
+3      hit counter bank           lane, 0, 0
+4      rule directory             0, 0, 0
+5      shadow visibility          0, tree, 0
+6      action free list           0, 0, 0
+7      batch log                  0, 0, 0
+=====  =========================  ======================================
+
+Concurrent requests
+-------------------
+
+These are the cases where two requests meet on one address or resource, and
+the outcome you can rely on.
+
+=============================================  ==========================================
+requests                                       outcome
+=============================================  ==========================================
+a lookup and a table write to the slot or      the lookup's result depends only on its
+visibility word it reads                       epoch; batch writes and cleanup writes
+                                               never change the result of a lookup
+two commands on one rule ID in a batch         ring order, see Batches and epochs
+a commit while the previous cleanup runs       the commit waits, then flips; the result
+                                               equals the commands run one at a time
+a tree-cut next to an insert into that tree    ring order: an earlier insert makes the
+                                               tree-cut TREE_NOT_EMPTY, a later insert
+                                               uses the new cut set
+a tree-cut just after a commit that emptied    the tree-cut waits for the cleanup and
+its tree                                       completes with OK
+an insert or modify reusing a slot freed by    the slot is free for every command after
+the last commit                                the commit
+a host read-and-clear next to hits on the      each hit is counted once, in the returned
+same counter                                   value or in the counter left behind
+a scrub of a word next to a write to it        the write wins; the scrubber never writes
+                                               back stale data
+a scrub of a hit counter next to hits or a     no hit and no clear is lost
+clear
+a write of MISS_ACTION or FAIL_ACTION next to  order free within 24 cycles of the write
+lookups
+an error event in the cycle that clears its    the cause bit stays set
+IRQ_STATUS bit
+an event in the cycle that clears its count    order free: the count ends at 0 or 1
+(ECC counts, IDLE_VIOLATIONS)
+a CMD_TAIL write during a fetch                the new descriptors are fetched later;
+                                               order free
+a COUNTER_INDEX write while busy               ignored
+base or size writes while ring_enable is 1     ignored
+=============================================  ==========================================
+
+Error cases
+-----------
+
+===============================================  =============================================
+event                                            effect
+===============================================  =============================================
+command error (DUPLICATE_ID to BAD_COMMAND)      that status, no effect, later commands run
+uncorrectable error seen by a lookup             fail result with error 1
+uncorrectable error in a control memory          FATAL from then on, IRQ cause 4
+AXI error response on fetch or completion write  ring stops, BUS_ERROR, IRQ cause 1
+completion ring full                             commands wait, nothing is lost
+lane without an idle cycle in a window           IDLE_VIOLATIONS, IRQ cause 5, results stay
+                                                 correct
+unmapped register address                        SLVERR, read data 0, write ignored
+reset at any time                                everything returns to its reset state; no
+                                                 port takes a transfer until the reset ends
+===============================================  =============================================
