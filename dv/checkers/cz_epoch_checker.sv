@@ -21,13 +21,14 @@ module cz_epoch_checker
   input logic                   log_push,
   input logic [TREES-1:0]       match_push,
   input logic [TREES-1:0]       match_push_full,
-  input tree_write_t            match_write,
+  input logic                   match_slot_write,
   input logic                   overflow_write_valid,
-  input overflow_write_t        overflow_write,
+  input logic                   overflow_word_write,
   input logic                   release_valid,
   input logic                   fatal,
   input logic                   init_done,
-  input ecc_event_t             ecc_event,
+  input logic                   ecc_corrected,
+  input logic                   ecc_uncorrectable,
   // Internal
   input logic                   cleanup_free_push,
   input logic [LOG_COUNT_W-1:0] log_count
@@ -83,10 +84,10 @@ module cz_epoch_checker
   assert_push_not_full: assert property ((match_push & match_push_full) == '0)
     else $error("cleanup push into a full queue");
 
-  assert_push_visibility_only: assert property (|match_push |-> !match_write.slot_write)
+  assert_push_visibility_only: assert property (|match_push |-> !match_slot_write)
     else $error("cleanup push writes a slot word");
 
-  assert_overflow_visibility_only: assert property (overflow_write_valid |-> !overflow_write.word_write)
+  assert_overflow_visibility_only: assert property (overflow_write_valid |-> !overflow_word_write)
     else $error("cleanup overflow write carries a word");
 
   // Engine stays off the controller's state while busy
@@ -116,7 +117,7 @@ module cz_epoch_checker
   assert_init_stays: assert property (init_done |=> init_done)
     else $error("init_done fell");
 
-  assert_event_one_class: assert property (!(ecc_event.corrected && ecc_event.uncorrectable))
+  assert_event_one_class: assert property (!(ecc_corrected && ecc_uncorrectable))
     else $error("ECC event both corrected and uncorrectable");
 
   assert_outputs_known: assert property (
