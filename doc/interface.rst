@@ -287,7 +287,8 @@ positions are allowed.
 Only one status is reported. The checks apply in this order: FATAL, then
 BATCH_FULL, then BAD_COMMAND, then DUPLICATE_ID or NOT_FOUND, then
 TREE_NOT_EMPTY or FULL. A command with any status other than OK has no
-effect.
+effect. A FATAL completion reports the active epoch, placed 0, and the batch
+count as it stood before the command.
 
 Batches and epochs
 ------------------
@@ -309,8 +310,8 @@ EPOCH register show the new number, and the commit's completion reports it.
   commit and unknown opcodes do not count. Word 3 of a completion is the
   count including this command, and for a commit it is the batch's count.
   The count saturates at 511.
-* A commit always succeeds and flips the epoch, even for an empty batch or a
-  batch of rejected commands. Back-to-back commits are legal, and each
+* A commit with no reserved bit set always succeeds and flips the epoch,
+  even for an empty batch or a batch of rejected commands. Back-to-back commits are legal, and each
   flips. A commit waits until the previous commit's cleanup is complete and
   every write of its batch has landed. The epoch changes within 64 cycles
   of the batch's last table write.
