@@ -126,7 +126,6 @@ module cz_update_engine
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              payload_empty;
   logic [$clog2(PAYLOAD_DEPTH):0]    payload_count;
-  logic                              free_empty;
   logic                              completion_full;
   command_t                          payload_head;
   back_t                             decide_stage;
@@ -498,7 +497,6 @@ module cz_update_engine
   logic [TREES-1:0][2:0]             lane_reserved_q;
   logic [TREES-1:0][1:0]             lane_count;
   logic [TREES-1:0]                  lane_empty;
-  logic                              action_full;
   logic                              action_empty;
   logic [1:0]                        action_count;
   logic [$clog2(FREE_DEPTH):0]       free_count;
@@ -790,7 +788,6 @@ module cz_update_engine
   // State writes at stage 5
 
   logic                              write_valid;
-  logic                              free_full;
   logic [ACTION_INDEX_W-1:0]         free_head;
   logic                              new_parity;
   logic                              old_parity;
@@ -1038,31 +1035,11 @@ module cz_update_engine
   assign overflow_write = overflow_fill ? overflow_fill_write : overflow_clear_write;
 
   // ---------------------------------------------------------------------------
-  // Lane write queues inside the engine
-
-  logic [TREES-1:0]                  lane_pop;
-  tree_write_t [TREES-1:0]           lane_head;
-  logic [TREES-1:0]                  lane_full;
-  logic [TREE_BITS-1:0]              lane_pointer_q;
-  logic [TREES-1:0]                  lane_ready;
+  // Lane write queues, action entries and free action indices
   logic [TREES-1:0][1:0]             lane_release;
+  action_write_t                     action_write;
 
-  for (genvar tree = 0; tree < TREES; tree++) begin : g_lane
-    cz_write_queue #(
-      .WIDTH($bits(tree_write_t))
-    ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (lane_push[tree]),
-      .push_data(lane_write[tree]),
-      .full     (lane_full[tree]),
-      .empty    (lane_empty[tree]),
-      .pop      (lane_pop[tree]),
-      .head_data(lane_head[tree])
-    );
-
-    assign lane_count[tree] = lane_full[tree] ? 2'd2 : (lane_empty[tree] ? 2'd0 : 2'd1);
-    assign lane_ready[tree] = !lane_empty[tree] && !match_push_full[tree] && !epoch_busy;
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_lane_reserve
     assign lane_release[tree] = write_valid ?
         (write_stage.clear_pass ? 2'(write_stage.old_tree[tree]) :
                                   write_stage.lane_need[tree] - 2'(write_stage.dual && write_stage.old_tree[tree])) :
@@ -1078,87 +1055,40 @@ module cz_update_engine
     end
   end
 
-  // One tree per cycle on the shared bus, round robin so no tree waits behind a full one
-  always_comb begin
-    logic [TREE_BITS-1:0] candidate;
-    logic                 found;
-
-    lane_pop = '0;
-    found = 1'b0;
-    for (int unsigned offset = 0; offset < TREES; offset++) begin
-      candidate = TREE_BITS'((32'(lane_pointer_q) + offset) % TREES);
-      if (!found && lane_ready[candidate]) begin
-        found = 1'b1;
-        lane_pop[candidate] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_pointer_q <= '0;
-    end else if (|lane_pop) begin
-      lane_pointer_q <= 32'(lane_pointer_q) == TREES - 1 ? '0 : lane_pointer_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    match_write = '0;
-    for (int unsigned tree = 0; tree < TREES; tree++) begin
-      if (lane_pop[tree]) begin
-        match_write = lane_head[tree];
-      end
-    end
-  end
-
-  assign match_push = lane_pop;
-
-  // Action entries
-  action_write_t                     action_write;
-  action_write_t                     action_head;
-  logic                              action_pop;
-
   assign action_push = fill_ok;
   assign action_write = '{index: fill_action,
                           entry: '{action: payload_head.rule.action,
                                    counter_index: payload_head.rule.counter_index}};
-  assign action_count = action_full ? 2'd2 : (action_empty ? 2'd0 : 2'd1);
-  assign action_pop = !action_empty && !resolver_push_full && !epoch_busy;
-
-  cz_write_queue #(
-    .WIDTH($bits(action_write_t))
-  ) u_action_queue (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (action_push),
-    .push_data(action_write),
-    .full     (action_full),
-    .empty    (action_empty),
-    .pop      (action_pop),
-    .head_data(action_head)
-  );
-
-  assign resolver_push = action_pop;
-  assign resolver_write = action_head;
-
-  // Free action entries taken ahead of need
-
-  assign free_pop = free_available && !free_full && !epoch_busy && init_done;
   assign free_take = fill_ok;
 
-  cz_update_fifo #(
-    .WIDTH(ACTION_INDEX_W),
-    .DEPTH(FREE_DEPTH)
-  ) u_free (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (free_pop),
-    .push_data(free_index),
-    .pop      (free_take),
-    .head_data(free_head),
-    .empty    (free_empty),
-    .full     (free_full),
-    .count    (free_count)
+  cz_update_lanes #(
+    .TREES     (TREES),
+    .FREE_DEPTH(FREE_DEPTH)
+  ) u_lanes (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .init_done         (init_done),
+    .epoch_busy        (epoch_busy),
+    .lane_push         (lane_push),
+    .lane_write        (lane_write),
+    .lane_count        (lane_count),
+    .lane_empty        (lane_empty),
+    .action_push       (action_push),
+    .action_write      (action_write),
+    .action_count      (action_count),
+    .action_empty      (action_empty),
+    .free_take         (free_take),
+    .free_head         (free_head),
+    .free_count        (free_count),
+    .match_push        (match_push),
+    .match_write       (match_write),
+    .match_push_full   (match_push_full),
+    .resolver_push     (resolver_push),
+    .resolver_write    (resolver_write),
+    .resolver_push_full(resolver_push_full),
+    .free_available    (free_available),
+    .free_index        (free_index),
+    .free_pop          (free_pop)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,0 +1,239 @@
+// Update engine checker
+
+module cz_update_checker
+  import cz_acl_pkg::*;
+#(
+  parameter int unsigned TREES = TREES_DEFAULT,
+  parameter int unsigned LEAVES = LEAVES_DEFAULT,
+  parameter int unsigned SLOTS = SLOTS_DEFAULT,
+  parameter int unsigned BACK_STAGES = 5,
+  localparam int unsigned COUNT_W = SLOT_W + 1,
+  localparam int unsigned LEAF_BITS = $clog2(LEAVES),
+  localparam int unsigned TREE_BITS = $clog2(TREES)
+) (
+  input logic                               clk,
+  input logic                               rst_n,
+  input logic                               command_valid,
+  input command_t                           command,
+  input logic                               command_ready,
+  input logic                               completion_valid,
+  input completion_t                        completion,
+  input logic                               completion_ready,
+  input logic [TREES-1:0]                   match_push,
+  input logic [TREES-1:0]                   match_push_full,
+  input logic                               resolver_push,
+  input logic                               resolver_push_full,
+  input logic                               overflow_write_valid,
+  input logic [TREES-1:0]                   shadow_read,
+  input logic [TREES-1:0]                   shadow_write,
+  input logic [TREES-1:0][LEAF_W-1:0]       shadow_leaf,
+  input logic [TREES-1:0][VIS_W-1:0]        shadow_write_data,
+  input logic                               free_pop,
+  input logic                               free_available,
+  input logic                               log_push,
+  input logic                               commit_request,
+  input logic                               commit_done,
+  input logic                               epoch_busy,
+  input logic                               release_valid,
+  input logic [TREE_W-1:0]                  release_tree,
+  input logic [LEAF_W-1:0]                  release_leaf,
+  input logic [SLOT_W:0]                    release_count,
+  input logic                               engine_fatal,
+  input logic [RULE_ID_W:0]                 live_rules,
+  input logic [BACK_STAGES:1]               back_valid,
+  input logic [BACK_STAGES:1]               back_active,
+  input logic [BACK_STAGES:1]               back_clear_pass,
+  input logic [BACK_STAGES:1][RULE_ID_W-1:0] back_rule_id,
+  input logic [COUNT_W-1:0]                 leaf_count [TREES][LEAVES]
+);
+
+  default clocking @(posedge clk); endclocking
+
+  // Sampling the asynchronous reset in the properties is intended
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Handshakes hold until taken
+  assert_command_stable: assert property (
+    command_valid && !command_ready |=> command_valid && $stable(command))
+    else $error("command changed before it was taken");
+
+  assert_completion_stable: assert property (
+    completion_valid && !completion_ready |=> completion_valid && $stable(completion))
+    else $error("completion changed before it was taken");
+
+  assert_commit_request_held: assert property (
+    commit_request && !commit_done |=> commit_request || engine_fatal)
+    else $error("commit_request dropped before commit_done");
+
+  // Pushes respect the queue depths
+  assert_match_push_one_hot: assert property ($onehot0(match_push))
+    else $error("match_push is not one-hot");
+
+  assert_match_push_not_full: assert property ((match_push & match_push_full) == '0)
+    else $error("push to a full lane queue");
+
+  assert_resolver_push_not_full: assert property (resolver_push |-> !resolver_push_full)
+    else $error("push to a full action queue");
+
+  assert_free_pop_available: assert property (free_pop |-> free_available)
+    else $error("free_pop without a free entry");
+
+  // Nothing state-changing while the cleanup owns the shared state
+  assert_quiet_while_busy: assert property (
+    epoch_busy |-> match_push == '0 && !resolver_push && shadow_read == '0 && shadow_write == '0 &&
+                   !log_push && !overflow_write_valid && !free_pop)
+    else $error("engine touched shared state while epoch_busy");
+
+  assert_live_rules_limit: assert property (live_rules <= (RULE_ID_W + 1)'(RULES))
+    else $error("live rules above the limit");
+
+  assert_fatal_stays: assert property (engine_fatal |=> engine_fatal)
+    else $error("engine_fatal cleared without reset");
+
+  // No two commands in the back pipeline on one rule ID
+  for (genvar first = 1; first <= BACK_STAGES; first++) begin : g_first
+    for (genvar second = first + 1; second <= BACK_STAGES; second++) begin : g_second
+      assert_distinct_rule_id: assert property (
+        back_valid[first] && back_valid[second] && back_active[first] && back_active[second] &&
+        !back_clear_pass[first] && !back_clear_pass[second] |->
+        back_rule_id[first] != back_rule_id[second])
+        else $error("stages %0d and %0d hold rule ID %0d together", first, second, back_rule_id[first]);
+    end
+  end
+
+  // One completion per command, in ring order
+  logic [15:0] pending_ring_index[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_ring_index.delete();
+    end else begin
+      if (completion_valid && completion_ready) begin
+        assert_completion_expected: assert (pending_ring_index.size() != 0)
+          else $error("completion with no command outstanding");
+        if (pending_ring_index.size() != 0) begin
+          assert_completion_order: assert (completion.ring_index == pending_ring_index[0])
+            else $error("completion for ring index %0d, expected %0d", completion.ring_index,
+                        pending_ring_index[0]);
+          void'(pending_ring_index.pop_front());
+        end
+      end
+      if (command_valid && command_ready) begin
+        pending_ring_index.push_back(command.ring_index);
+      end
+    end
+  end
+
+  // Leaf counters against the shadow words the engine writes, with a mirror
+  // that also follows the cleanup's releases
+  function automatic logic [COUNT_W-1:0] occupied_slots(input logic [VIS_W-1:0] word);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      count = count + COUNT_W'(word[slot] || word[SLOTS+slot]);
+    end
+    return count;
+  endfunction
+
+  logic [TREES-1:0]              written_q;
+  logic [TREES-1:0][LEAF_W-1:0]  written_leaf_q;
+  logic [TREES-1:0][COUNT_W-1:0] written_count_q;
+  logic                          released_q;
+  logic [TREE_W-1:0]             released_tree_q;
+  logic [LEAF_W-1:0]             released_leaf_q;
+  int                            mirror [TREES][LEAVES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      released_q <= 1'b0;
+      for (int unsigned tree = 0; tree < TREES; tree++) begin
+        for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
+          mirror[tree][leaf] <= 0;
+        end
+      end
+    end else begin
+      written_q <= shadow_write;
+      released_q <= release_valid;
+      released_tree_q <= release_tree;
+      released_leaf_q <= release_leaf;
+      for (int unsigned tree = 0; tree < TREES; tree++) begin
+        written_leaf_q[tree] <= shadow_leaf[tree];
+        written_count_q[tree] <= occupied_slots(shadow_write_data[tree]);
+        if (shadow_write[tree]) begin
+          mirror[tree][shadow_leaf[tree][LEAF_BITS-1:0]] <= int'(occupied_slots(shadow_write_data[tree]));
+        end
+      end
+      if (release_valid && !(shadow_write[release_tree[TREE_BITS-1:0]] && shadow_leaf[release_tree[TREE_BITS-1:0]] == release_leaf)) begin
+        mirror[release_tree[TREE_BITS-1:0]][release_leaf[LEAF_BITS-1:0]] <= mirror[release_tree[TREE_BITS-1:0]][release_leaf[LEAF_BITS-1:0]] - int'(release_count);
+      end
+    end
+  end
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_tree
+    assert_count_matches_word: assert property (
+      written_q[tree] |-> leaf_count[tree][written_leaf_q[tree][LEAF_BITS-1:0]] == written_count_q[tree])
+      else $error("tree %0d leaf %0d counter %0d, shadow word holds %0d", tree, written_leaf_q[tree],
+                  leaf_count[tree][written_leaf_q[tree][LEAF_BITS-1:0]], written_count_q[tree]);
+
+    assert_count_range: assert property (
+      written_q[tree] |-> leaf_count[tree][written_leaf_q[tree][LEAF_BITS-1:0]] <= COUNT_W'(SLOTS))
+      else $error("tree %0d leaf %0d counter above SLOTS", tree, written_leaf_q[tree]);
+  end
+
+  assert_release_range: assert property (
+    released_q |-> leaf_count[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]] <= COUNT_W'(SLOTS))
+    else $error("tree %0d leaf %0d counter out of range after a release", released_tree_q, released_leaf_q);
+
+  assert_release_mirror: assert property (
+    released_q |-> int'(leaf_count[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]]) == mirror[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]])
+    else $error("tree %0d leaf %0d counter %0d, mirror %0d", released_tree_q, released_leaf_q,
+                leaf_count[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]], mirror[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]]);
+
+endmodule
+
+bind cz_update_engine cz_update_checker #(
+  .TREES (TREES),
+  .LEAVES(LEAVES),
+  .SLOTS (SLOTS)
+) u_update_checker (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .command_valid       (command_valid),
+  .command             (command),
+  .command_ready       (command_ready),
+  .completion_valid    (completion_valid),
+  .completion          (completion),
+  .completion_ready    (completion_ready),
+  .match_push          (match_push),
+  .match_push_full     (match_push_full),
+  .resolver_push       (resolver_push),
+  .resolver_push_full  (resolver_push_full),
+  .overflow_write_valid(overflow_write_valid),
+  .shadow_read         (shadow_read),
+  .shadow_write        (shadow_write),
+  .shadow_leaf         (shadow_leaf),
+  .shadow_write_data   (shadow_write_data),
+  .free_pop            (free_pop),
+  .free_available      (free_available),
+  .log_push            (log_push),
+  .commit_request      (commit_request),
+  .commit_done         (commit_done),
+  .epoch_busy          (epoch_busy),
+  .release_valid       (release_valid),
+  .release_tree        (release_tree),
+  .release_leaf        (release_leaf),
+  .release_count       (release_count),
+  .engine_fatal        (engine_fatal),
+  .live_rules          (live_rules),
+  .back_valid          (back_valid_q),
+  .back_active        ({back_q[5].active, back_q[4].active, back_q[3].active,
+                         back_q[2].active, back_q[1].active}),
+  .back_clear_pass     ({back_q[5].clear_pass, back_q[4].clear_pass, back_q[3].clear_pass,
+                         back_q[2].clear_pass, back_q[1].clear_pass}),
+  .back_rule_id        ({back_q[5].front.rule_id, back_q[4].front.rule_id, back_q[3].front.rule_id,
+                         back_q[2].front.rule_id, back_q[1].front.rule_id}),
+  .leaf_count          (u_placement.leaf_count)
+);

@@ -1,0 +1,144 @@
+// Update engine lane write queues and free action indices
+
+module cz_update_lanes
+  import cz_acl_pkg::*;
+#(
+  parameter int unsigned TREES = TREES_DEFAULT,
+  parameter int unsigned FREE_DEPTH = 4,
+  localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH) + 1
+) (
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  logic                          init_done,           // block initialization finished
+  input  logic                          epoch_busy,          // cleanup owns the lane queues
+
+  // Engine side
+  input  logic [TREES-1:0]              lane_push,           // queue a write for a tree
+  input  tree_write_t [TREES-1:0]       lane_write,          // write per tree
+  output logic [TREES-1:0][1:0]         lane_count,          // entries held per tree
+  output logic [TREES-1:0]              lane_empty,          // nothing held for a tree
+  input  logic                          action_push,         // queue an action entry write
+  input  action_write_t                 action_write,        // action entry write
+  output logic [1:0]                    action_count,        // action writes held
+  output logic                          action_empty,        // no action write held
+  input  logic                          free_take,           // consume the free index at the head
+  output logic [ACTION_INDEX_W-1:0]     free_head,           // next free action index
+  output logic [FREE_COUNT_W-1:0]       free_count,          // free indices held
+
+  // Lanes and epoch controller
+  output logic [TREES-1:0]              match_push,          // one-hot push to a tree's lane queues
+  output tree_write_t                   match_write,         // pushed tree write
+  input  logic [TREES-1:0]              match_push_full,     // a lane queue of the tree is full
+  output logic                          resolver_push,       // push to both action queues
+  output action_write_t                 resolver_write,      // pushed action write
+  input  logic                          resolver_push_full,  // an action queue is full
+  input  logic                          free_available,      // free list head valid
+  input  logic [ACTION_INDEX_W-1:0]     free_index,          // free list head
+  output logic                          free_pop             // take the free list head
+);
+
+  localparam int unsigned TREE_BITS = $clog2(TREES);
+
+  logic [TREES-1:0]                  lane_pop;
+  tree_write_t [TREES-1:0]           lane_head;
+  logic [TREES-1:0]                  lane_full;
+  logic [TREE_BITS-1:0]              lane_pointer_q;
+  logic [TREES-1:0]                  lane_ready;
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_lane
+    cz_write_queue #(
+      .WIDTH($bits(tree_write_t))
+    ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (lane_push[tree]),
+      .push_data(lane_write[tree]),
+      .full     (lane_full[tree]),
+      .empty    (lane_empty[tree]),
+      .pop      (lane_pop[tree]),
+      .head_data(lane_head[tree])
+    );
+
+    assign lane_count[tree] = lane_full[tree] ? 2'd2 : (lane_empty[tree] ? 2'd0 : 2'd1);
+    assign lane_ready[tree] = !lane_empty[tree] && !match_push_full[tree] && !epoch_busy;
+  end
+
+  // Push one tree per cycle, round robin so no tree waits behind a full one
+  always_comb begin
+    logic [TREE_BITS-1:0] candidate;
+    logic                 found;
+
+    lane_pop = '0;
+    found = 1'b0;
+    for (int unsigned offset = 0; offset < TREES; offset++) begin
+      candidate = TREE_BITS'((32'(lane_pointer_q) + offset) % TREES);
+      if (!found && lane_ready[candidate]) begin
+        found = 1'b1;
+        lane_pop[candidate] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_pointer_q <= '0;
+    end else if (|lane_pop) begin
+      lane_pointer_q <= 32'(lane_pointer_q) == TREES - 1 ? '0 : lane_pointer_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    match_write = '0;
+    for (int unsigned tree = 0; tree < TREES; tree++) begin
+      if (lane_pop[tree]) begin
+        match_write = lane_head[tree];
+      end
+    end
+  end
+
+  assign match_push = lane_pop;
+
+  // Action entry writes
+  logic action_full;
+  logic action_pop;
+
+  assign action_count = action_full ? 2'd2 : (action_empty ? 2'd0 : 2'd1);
+  assign action_pop = !action_empty && !resolver_push_full && !epoch_busy;
+
+  cz_write_queue #(
+    .WIDTH($bits(action_write_t))
+  ) u_action_queue (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (action_push),
+    .push_data(action_write),
+    .full     (action_full),
+    .empty    (action_empty),
+    .pop      (action_pop),
+    .head_data(resolver_write)
+  );
+
+  assign resolver_push = action_pop;
+
+  // Take free action indices ahead of need
+  logic free_full;
+  logic free_empty;
+
+  assign free_pop = free_available && !free_full && !epoch_busy && init_done;
+
+  cz_update_fifo #(
+    .WIDTH(ACTION_INDEX_W),
+    .DEPTH(FREE_DEPTH)
+  ) u_free (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (free_pop),
+    .push_data(free_index),
+    .pop      (free_take && !free_empty),
+    .head_data(free_head),
+    .empty    (free_empty),
+    .full     (free_full),
+    .count    (free_count)
+  );
+
+endmodule
