@@ -18,6 +18,9 @@ rtl/cz_bucket_match.sv
 rtl/cz_overflow_array.sv
 rtl/cz_result_resolver.sv
 rtl/cz_hit_counters.sv
+rtl/cz_update_fifo.sv
+rtl/cz_update_decode.sv
+rtl/cz_update_lanes.sv
 rtl/cz_rule_directory.sv
 rtl/cz_placement.sv
 rtl/cz_update_engine.sv
