@@ -1,0 +1,14 @@
+rtl/cz_acl_pkg.sv
+rtl/cz_ram_1p.sv
+rtl/cz_secded_encode.sv
+rtl/cz_secded_decode.sv
+rtl/cz_ecc_encode_inject.sv
+rtl/cz_ecc_read_decode.sv
+rtl/cz_ecc_ram.sv
+rtl/cz_write_queue.sv
+rtl/cz_priority_tree.sv
+rtl/cz_bucket_compare.sv
+rtl/cz_bucket_lane.sv
+rtl/cz_bucket_match.sv
+dv/unit/bucket_match/tb_bucket_match_pkg.sv
+dv/unit/bucket_match/tb_bucket_match.sv

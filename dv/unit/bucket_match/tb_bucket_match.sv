@@ -1,0 +1,551 @@
+// Bucket match unit testbench
+
+module tb_bucket_match;
+  import cz_acl_pkg::*;
+  import tb_bucket_match_pkg::*;
+
+  parameter int unsigned TREE = 1;
+  parameter int unsigned LEAVES = 64;
+  parameter int unsigned SLOTS = 8;
+
+  localparam int unsigned RESULT_DELAY = STAGE_RESOLVE - STAGE_BUCKET_READ;
+  localparam int unsigned WINDOW = 16;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam longint EVENT_WINDOW = 16;
+  localparam longint INIT_LIMIT = 8 * LEAVES + 1000;
+
+  typedef bucket_model #(.LEAVES(LEAVES), .SLOTS(SLOTS)) model_t;
+  typedef bucket_stimulus #(.LEAVES(LEAVES), .SLOTS(SLOTS)) stimulus_t;
+
+  // Expected output of one lookup
+  typedef struct {
+    longint      due;
+    bit          bypass;
+    expected_t   expected;
+    bound_case_e bound;
+    bit          swapped;
+    int unsigned leaf;
+    logic        profile;
+    logic        parity;
+  } pending_t;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic [LANES-1:0]             in_valid_s3;
+  lookup_t [LANES-1:0]          in_lookup_s3;
+  logic [LANES-1:0][LEAF_W-1:0] in_leaf_s3;
+  logic [LANES-1:0]             out_valid;
+  candidate_t [LANES-1:0]       out_candidate;
+  logic [LANES-1:0]             out_error;
+  logic                         push;
+  tree_write_t                  push_write;
+  logic                         push_full;
+  logic                         queues_empty;
+  logic                         scrub_enable;
+  logic                         init_done;
+  ecc_inject_t                  inject;
+  logic                         inject_taken;
+  ecc_event_t                   ecc_event;
+
+  cz_bucket_match #(
+    .TREE  (TREE),
+    .LEAVES(LEAVES),
+    .SLOTS (SLOTS)
+  ) u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid_s3  (in_valid_s3),
+    .in_lookup_s3 (in_lookup_s3),
+    .in_leaf_s3   (in_leaf_s3),
+    .out_valid    (out_valid),
+    .out_candidate(out_candidate),
+    .out_error    (out_error),
+    .push         (push),
+    .push_write   (push_write),
+    .push_full    (push_full),
+    .queues_empty (queues_empty),
+    .scrub_enable (scrub_enable),
+    .init_done    (init_done),
+    .inject       (inject),
+    .inject_taken (inject_taken),
+    .ecc_event    (ecc_event)
+  );
+
+  // Testbench state
+  model_t         model;
+  stimulus_t      stimulus;
+  pending_t       pending[LANES][$];
+  tree_write_t    lane_queue[LANES][$];
+  injection_t     injection;
+  longint         cycle;
+  longint         cycle_limit;
+  longint         init_start;
+  int unsigned    seed;
+  int unsigned    run_cycles;
+  bit             traffic_on;
+  bit             writes_on;
+  bit             injections_on;
+  bit             init_seen;
+  int unsigned    idle_percent;
+  int unsigned    push_percent;
+  int unsigned    idle_slot[LANES];
+  bit             adversarial_idle;
+  int unsigned    hold_reset;
+  bound_case_e    bound_of[LANES];
+  bit             swapped_of[LANES];
+
+  // Coverage of the cases the plan asks for
+  longint         count_lookups;
+  longint         count_hits;
+  longint         count_pair_hits;
+  longint         count_ties;
+  longint         count_invisible_matches;
+  longint         count_bound[5];
+  longint         count_bound_hits[5];
+  longint         count_profile_swaps;
+  longint         count_full_planes;
+  longint         count_double_visible;
+  longint         count_double_hidden;
+  longint         count_double_visibility;
+  longint         count_single_reads;
+  longint         count_bypass;
+  longint         count_writes_landed;
+  longint         count_writes_beside_lookup;
+  longint         count_push_full;
+  longint         count_injections;
+  longint         count_events_corrected;
+  longint         count_events_uncorrectable;
+  longint         count_parity[2];
+  longint         count_scrub_events;
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > cycle_limit) begin
+      $fatal(1, "tb_bucket_match: FAIL, watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  function automatic string describe(candidate_t candidate, logic error);
+    return $sformatf("valid %0d priority %0d rule %0d action index %0d error %0d", candidate.valid,
+                     candidate.priority_level, candidate.rule_id, candidate.action_index, error);
+  endfunction
+
+  // Compare one lane's output with the oldest expected result
+  task automatic check_output(int lane);
+    pending_t head;
+    bit       good;
+
+    if (pending[lane].size() > 0 && pending[lane][0].due < cycle) begin
+      $fatal(1, "tb_bucket_match: FAIL, lane %0d lookup due at cycle %0d gave no result", lane,
+             pending[lane][0].due);
+    end
+    if (!out_valid[lane]) return;
+    if (pending[lane].size() == 0 || pending[lane][0].due != cycle) begin
+      $fatal(1, "tb_bucket_match: FAIL, lane %0d result at cycle %0d with no lookup 10 cycles before",
+             lane, cycle);
+    end
+
+    head = pending[lane].pop_front();
+    good = out_error[lane] == head.expected.error;
+    if (!head.expected.error) begin
+      good &= out_candidate[lane].valid == head.expected.candidate.valid;
+      if (head.expected.candidate.valid) good &= out_candidate[lane] == head.expected.candidate;
+    end
+    if (!good) begin
+      $fatal(1, "tb_bucket_match: FAIL, seed %0d lane %0d cycle %0d leaf %0d profile %0d parity %0d: expected %s, seen %s",
+             seed, lane, cycle, head.leaf, head.profile, head.parity,
+             describe(head.expected.candidate, head.expected.error),
+             describe(out_candidate[lane], out_error[lane]));
+    end
+
+    // Count what the lookup exercised
+    count_lookups++;
+    if (head.bypass) count_bypass++;
+    if (!head.expected.error && head.expected.candidate.valid) begin
+      count_hits++;
+      if (head.profile == PROFILE_IPV6) count_pair_hits++;
+    end
+    if (!head.expected.error && head.expected.tie) count_ties++;
+    if (head.expected.invisible_match) count_invisible_matches++;
+    if (head.expected.full_plane) count_full_planes++;
+    if (head.expected.double_visible) count_double_visible++;
+    if (head.expected.double_hidden && !head.expected.error) count_double_hidden++;
+    if (head.expected.double_visibility) count_double_visibility++;
+    if (head.expected.single_read && !head.expected.error) count_single_reads++;
+    count_bound[head.bound]++;
+    if (head.expected.candidate.valid && !head.expected.error) count_bound_hits[head.bound]++;
+    count_parity[head.parity]++;
+    if (head.swapped) count_profile_swaps++;
+  endtask
+
+  // Error reports must name a word that holds that kind of error
+  task automatic check_event();
+    int unsigned memory_class;
+    int unsigned lane;
+    int unsigned tree;
+    int unsigned bank;
+    int unsigned leaf;
+
+    if (!ecc_event.corrected && !ecc_event.uncorrectable) return;
+    if (ecc_event.corrected && ecc_event.uncorrectable) begin
+      $fatal(1, "tb_bucket_match: FAIL, cycle %0d error report is both corrected and uncorrectable", cycle);
+    end
+    memory_class = ecc_event.memory[12:9];
+    lane = ecc_event.memory[8];
+    tree = ecc_event.memory[7:5];
+    bank = ecc_event.memory[4:0];
+    leaf = ecc_event.address;
+    if (tree != TREE || leaf >= LEAVES ||
+        !(memory_class == MEMORY_SLOT || (memory_class == MEMORY_VISIBILITY && bank == 0)) ||
+        !model.event_expected(ecc_event.uncorrectable, memory_class == MEMORY_VISIBILITY, lane, leaf,
+                              bank, cycle, EVENT_WINDOW)) begin
+      $fatal(1, "tb_bucket_match: FAIL, cycle %0d unexpected %s report: class %0d lane %0d tree %0d bank %0d leaf %0d",
+             cycle, ecc_event.uncorrectable ? "uncorrectable" : "corrected", memory_class, lane, tree,
+             bank, leaf);
+    end
+    if (ecc_event.uncorrectable) count_events_uncorrectable++;
+    else count_events_corrected++;
+    if (!traffic_on && !writes_on) count_scrub_events++;
+  endtask
+
+  // One cycle of the reference: predictions for the lookups at the read
+  // stage, then writes landing in idle cycles, then the new push
+  task automatic model_cycle();
+    bit expect_taken;
+    pending_t entry;
+
+    // Queue status is the count at the start of the cycle
+    if (push_full !== (lane_queue[0].size() == QUEUE_DEPTH || lane_queue[1].size() == QUEUE_DEPTH)) begin
+      $fatal(1, "tb_bucket_match: FAIL, cycle %0d push_full %0d with lane queues holding %0d and %0d", cycle,
+             push_full, lane_queue[0].size(), lane_queue[1].size());
+    end
+    if (queues_empty !== (lane_queue[0].size() == 0 && lane_queue[1].size() == 0)) begin
+      $fatal(1, "tb_bucket_match: FAIL, cycle %0d queues_empty %0d with lane queues holding %0d and %0d", cycle,
+             queues_empty, lane_queue[0].size(), lane_queue[1].size());
+    end
+    if (push && push_full) begin
+      $fatal(1, "tb_bucket_match: testbench pushed into a full queue at cycle %0d", cycle);
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (in_valid_s3[lane]) begin
+        entry.due = cycle + RESULT_DELAY;
+        entry.bypass = in_lookup_s3[lane].bypass;
+        entry.leaf = in_leaf_s3[lane];
+        entry.profile = in_lookup_s3[lane].profile;
+        entry.parity = in_lookup_s3[lane].parity;
+        entry.bound = bound_of[lane];
+        entry.swapped = swapped_of[lane];
+        entry.expected = model.predict(lane, in_lookup_s3[lane], in_leaf_s3[lane]);
+        pending[lane].push_back(entry);
+      end
+    end
+
+    expect_taken = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!in_valid_s3[lane] && lane_queue[lane].size() > 0) begin
+        if (model.land(lane, lane_queue[lane][0], injection, cycle)) begin
+          expect_taken = 1'b1;
+          injection.armed = 1'b0;
+        end
+        void'(lane_queue[lane].pop_front());
+        count_writes_landed++;
+        if (in_valid_s3[1-lane]) count_writes_beside_lookup++;
+      end
+    end
+    if (inject.armed && inject_taken !== expect_taken) begin
+      $fatal(1, "tb_bucket_match: FAIL, cycle %0d inject_taken %0d, the model lands the injected write %s",
+             cycle, inject_taken, expect_taken ? "in this cycle" : "in another cycle");
+    end
+    if (!inject.armed && inject_taken) begin
+      $fatal(1, "tb_bucket_match: FAIL, cycle %0d inject_taken with no injection armed", cycle);
+    end
+
+    if (push) begin
+      for (int lane = 0; lane < LANES; lane++) lane_queue[lane].push_back(push_write);
+    end
+  endtask
+
+  // Lane valid pattern: at least one idle cycle in every aligned window
+  function automatic bit lane_active(int lane);
+    int unsigned position;
+    position = int'(cycle % WINDOW);
+    if (position == 0) begin
+      idle_slot[lane] = adversarial_idle ? (lane == 0 ? 0 : WINDOW - 1) : $urandom_range(WINDOW - 1);
+    end
+    if (position == idle_slot[lane]) return 1'b0;
+    return $urandom_range(99) >= idle_percent;
+  endfunction
+
+  // Drive the inputs of the next cycle
+  task automatic drive_next();
+    logic             profile;
+    logic [KEY_W-1:0] key;
+    int unsigned      leaf;
+    int unsigned      first_bit;
+    int unsigned      second_bit;
+    int unsigned      width;
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_valid_s3[lane] = traffic_on && lane_active(lane);
+      leaf = stimulus.pick_leaf();
+      bound_of[lane] = stimulus.next_key(leaf, profile, key);
+      swapped_of[lane] = stimulus.key_swapped;
+      in_lookup_s3[lane].profile = profile;
+      in_lookup_s3[lane].parity = $urandom_range(1);
+      in_lookup_s3[lane].bypass = !init_seen;
+      in_lookup_s3[lane].length = LENGTH_W'($urandom());
+      in_lookup_s3[lane].tag = TAG_W'($urandom());
+      in_lookup_s3[lane].key = key;
+      in_leaf_s3[lane] = LEAF_W'(leaf);
+
+      // Idle lanes carry junk that must be ignored
+      if (!in_valid_s3[lane]) begin
+        in_lookup_s3[lane].key = stimulus.random_key(PROFILE_IPV6);
+        in_leaf_s3[lane] = LEAF_W'($urandom());
+      end
+    end
+
+    // Drop the injection once it was taken
+    if (!injection.armed) inject.armed = 1'b0;
+
+    push = 1'b0;
+    if (writes_on && init_seen && lane_queue[0].size() < QUEUE_DEPTH && lane_queue[1].size() < QUEUE_DEPTH &&
+        $urandom_range(99) < push_percent) begin
+      push = 1'b1;
+      push_write = stimulus.next_write();
+
+      // Arm an injection on a memory this write touches
+      if (injections_on && !injection.armed && $urandom_range(99) < 12) begin
+        injection.armed = 1'b1;
+        injection.lane = $urandom_range(1);
+        injection.double_bit = $urandom_range(1);
+        injection.visibility_word = !push_write.slot_write || $urandom_range(99) < 30;
+        injection.bank = int'(push_write.slot) + (push_write.pair ? $urandom_range(1) : 0);
+        width = injection.visibility_word ? 2 * SLOTS : SLOT_WORD_W;
+        first_bit = $urandom_range(width - 1);
+        second_bit = $urandom_range(width - 2);
+        if (second_bit >= first_bit) second_bit++;
+        inject.armed = 1'b1;
+        inject.double_bit = injection.double_bit;
+        inject.memory = memory_id(injection.visibility_word ? MEMORY_VISIBILITY : MEMORY_SLOT,
+                                  injection.lane, TREE, injection.visibility_word ? 0 : injection.bank);
+        inject.bit_first = CODE_BIT_W'(first_bit);
+        inject.bit_second = CODE_BIT_W'(second_bit);
+        count_injections++;
+      end
+    end
+  endtask
+
+  // One clock: drive this cycle's inputs, then observe and update the reference
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    rst_n = hold_reset == 0;
+    if (!rst_n) begin
+      hold_reset--;
+      if (init_seen || cycle == 1) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          pending[lane].delete();
+          lane_queue[lane].delete();
+        end
+        injection.armed = 1'b0;
+        inject = '0;
+        init_seen = 1'b0;
+        model.clear(cycle);
+        stimulus.clear();
+      end
+      init_start = cycle;
+    end
+    drive_next();
+    #1;
+
+    if (!rst_n) begin
+      if (out_valid !== '0) $fatal(1, "tb_bucket_match: FAIL, cycle %0d out_valid during reset", cycle);
+      return;
+    end
+    for (int lane = 0; lane < LANES; lane++) check_output(lane);
+    check_event();
+    if (!init_seen && init_done) begin
+      init_seen = 1'b1;
+      $display("tb_bucket_match: cycle %0d initialization sweep done after %0d cycles", cycle,
+               cycle - init_start);
+    end
+    if (!init_seen && cycle - init_start > INIT_LIMIT) begin
+      $fatal(1, "tb_bucket_match: FAIL, init_done not set %0d cycles after reset", INIT_LIMIT);
+    end
+    if (push_full) count_push_full++;
+    model_cycle();
+  endtask
+
+  task automatic run(int unsigned cycles);
+    repeat (cycles) step();
+  endtask
+
+  // Reset the block in mid-traffic, then wait for the sweep
+  task automatic reset_block(int unsigned hold_cycles);
+    hold_reset = hold_cycles;
+    step();
+    while (!init_seen) step();
+  endtask
+
+  // Let every queued write land and every result come back
+  task automatic drain();
+    writes_on = 1'b0;
+    traffic_on = 1'b0;
+    while (lane_queue[0].size() > 0 || lane_queue[1].size() > 0 ||
+           pending[0].size() > 0 || pending[1].size() > 0) begin
+      step();
+    end
+    run(RESULT_DELAY + 4);
+  endtask
+
+  // Stop pushing until every queued write has landed
+  task automatic settle();
+    writes_on = 1'b0;
+    while (lane_queue[0].size() > 0 || lane_queue[1].size() > 0) step();
+  endtask
+
+  // Fill the hot leaves with both planes set, lookups idle
+  task automatic fill_table();
+    traffic_on = 1'b0;
+    writes_on = 1'b1;
+    push_percent = 100;
+    stimulus.fill_only = 1'b1;
+    run(12 * SLOTS);
+    stimulus.fill_only = 1'b0;
+    traffic_on = 1'b1;
+    push_percent = 30;
+  endtask
+
+  function automatic void report_progress(string phase);
+    $display("tb_bucket_match: cycle %0d %s: %0d lookups, %0d hits, %0d ties, %0d writes landed, %0d injections",
+             cycle, phase, count_lookups, count_hits, count_ties, count_writes_landed, count_injections);
+  endfunction
+
+  task automatic require(string what, longint count);
+    if (count == 0) $fatal(1, "tb_bucket_match: FAIL, no lookup exercised %s", what);
+    $display("tb_bucket_match:   %-44s %0d", what, count);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 40000;
+    void'($urandom(seed));
+    cycle = 0;
+    cycle_limit = 4 * longint'(run_cycles) + 40 * INIT_LIMIT + 20000;
+    $display("tb_bucket_match: TREE %0d LEAVES %0d SLOTS %0d seed %0d cycles %0d", TREE, LEAVES, SLOTS, seed,
+             run_cycles);
+
+    model = new();
+    stimulus = new();
+    in_valid_s3 = '0;
+    in_lookup_s3 = '0;
+    in_leaf_s3 = '0;
+    push = 1'b0;
+    push_write = '0;
+    scrub_enable = 1'b0;
+    inject = '0;
+    injection = '{default: 0};
+    traffic_on = 1'b1;
+    writes_on = 1'b0;
+    injections_on = 1'b0;
+    idle_percent = 3;
+    push_percent = 30;
+    adversarial_idle = 1'b0;
+    rst_n = 1'b0;
+    hold_reset = 0;
+    init_seen = 1'b0;
+
+    // Reset with lookups arriving during the sweep
+    reset_block(5);
+    run(40);
+    report_progress("after reset");
+
+    fill_table();
+    report_progress("after fill");
+
+    // Random lookups and writes, then with error injection
+    run(run_cycles / 4);
+    report_progress("random traffic");
+    injections_on = 1'b1;
+    run(run_cycles / 4);
+    report_progress("with error injection");
+
+    // Sparse lookups, so writes land quickly, and adversarial idle phases
+    idle_percent = 40;
+    run(run_cycles / 8);
+    idle_percent = 0;
+    adversarial_idle = 1'b1;
+    run(run_cycles / 8);
+    adversarial_idle = 1'b0;
+    idle_percent = 3;
+    report_progress("idle patterns");
+
+    // Scrubbing beside lookups and writes must change no result
+    injections_on = 1'b0;
+    settle();
+    scrub_enable = 1'b1;
+    writes_on = 1'b1;
+    idle_percent = 20;
+    push_percent = 8;
+    run(run_cycles / 8);
+    report_progress("scrubbing with traffic");
+
+    // Scrubbing alone, so every error report comes from the scrubber
+    settle();
+    traffic_on = 1'b0;
+    run(4 * LEAVES + 200);
+    traffic_on = 1'b1;
+    writes_on = 1'b1;
+    run(run_cycles / 16);
+    scrub_enable = 1'b0;
+    idle_percent = 3;
+    push_percent = 30;
+    report_progress("scrubbing alone");
+
+    // Reset in mid-traffic and start again from a swept table
+    reset_block(3);
+    injections_on = 1'b0;
+    fill_table();
+    injections_on = 1'b1;
+    run(run_cycles / 4);
+    report_progress("after reset in traffic");
+    drain();
+
+    $display("tb_bucket_match: coverage");
+    require("hits", count_hits);
+    require("IPv6 pair hits", count_pair_hits);
+    require("priority ties", count_ties);
+    require("matching but invisible slots", count_invisible_matches);
+    require("keys at a port low bound", count_bound[BOUND_LOW]);
+    require("keys at a port high bound", count_bound[BOUND_HIGH]);
+    require("keys one below a port low bound", count_bound[BOUND_BELOW]);
+    require("keys one above a port high bound", count_bound[BOUND_ABOVE]);
+    require("hits at a port low bound", count_bound_hits[BOUND_LOW]);
+    require("hits at a port high bound", count_bound_hits[BOUND_HIGH]);
+    require("keys presented with the other profile", count_profile_swaps);
+    require("parity 0 lookups", count_parity[0]);
+    require("parity 1 lookups", count_parity[1]);
+    require("lookups on a full plane", count_full_planes);
+    require("double errors in visible slots", count_double_visible);
+    require("double errors in invisible slots only", count_double_hidden);
+    require("double errors in the visibility word", count_double_visibility);
+    require("single errors corrected", count_single_reads);
+    require("bypassed lookups during the sweep", count_bypass);
+    require("writes landed beside the other lane's lookup", count_writes_beside_lookup);
+    require("cycles with push_full set", count_push_full);
+    require("corrected error reports", count_events_corrected);
+    require("error reports of the scrubber alone", count_scrub_events);
+    require("uncorrectable error reports", count_events_uncorrectable);
+    $display("tb_bucket_match: PASS, %0d lookups checked in %0d cycles", count_lookups, cycle);
+    $finish;
+  end
+
+endmodule
