@@ -1,0 +1,216 @@
+// Placement testbench classes
+
+package tb_placement_pkg;
+  import cz_acl_pkg::*;
+
+  `include "cz_rule_gen.svh"
+
+  // Expected placement of one rule
+  typedef struct {
+    bit        full;
+    location_t location;
+    int        occupied;
+  } placement_t;
+
+  // Reference of the placement rules, with the shadow occupancy and the
+  // overflow visibility that the unit reads, and the leaf counters it keeps
+  class placement_model #(
+    int unsigned TREES = 4,
+    int unsigned LEAVES = 512,
+    int unsigned SLOTS = 16,
+    int unsigned OVERFLOW = 128
+  );
+    localparam int unsigned LEAF_BITS = $clog2(LEAVES);
+
+    logic [2*SLOTS-1:0] shadow[TREES][LEAVES];
+    int unsigned        counter[TREES][LEAVES];
+    logic [1:0]         overflow_visibility[OVERFLOW];
+    int unsigned        tree_rules[TREES];
+    int unsigned        overflow_rules;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      for (int tree = 0; tree < TREES; tree++) begin
+        tree_rules[tree] = 0;
+        for (int leaf = 0; leaf < LEAVES; leaf++) begin
+          shadow[tree][leaf] = '0;
+          counter[tree][leaf] = 0;
+        end
+      end
+      for (int entry = 0; entry < OVERFLOW; entry++) overflow_visibility[entry] = '0;
+      overflow_rules = 0;
+    endfunction
+
+    // A tree takes the rule when every cut bit is fully specified: a masked
+    // bit by its mask, a port bit j by equal bounds above and at j
+    function void eligibility(rule_t rule, cut_config_t cut[TREES][2], output bit eligible[TREES],
+                              output int unsigned leaf[TREES]);
+      cut_config_t       config_of_tree;
+      int unsigned       position;
+      int unsigned       port_lsb;
+      int unsigned       bit_index;
+      logic [PORT_W-1:0] low;
+      logic [PORT_W-1:0] high;
+
+      for (int tree = 0; tree < TREES; tree++) begin
+        config_of_tree = cut[tree][rule.profile];
+        eligible[tree] = 1'b1;
+        leaf[tree] = 0;
+        for (int index = 0; index < int'(config_of_tree.count); index++) begin
+          position = config_of_tree.position[index];
+          if (cz_rule_gen::port_field_of(rule.profile, position, port_lsb)) begin
+            bit_index = position - port_lsb;
+            low = rule.value[port_lsb+:PORT_W];
+            high = rule.mask[port_lsb+:PORT_W];
+            if ((low >> bit_index) != (high >> bit_index)) eligible[tree] = 1'b0;
+            leaf[tree][index] = low[bit_index];
+          end else begin
+            if (!rule.mask[position]) eligible[tree] = 1'b0;
+            leaf[tree][index] = rule.value[position];
+          end
+        end
+      end
+    endfunction
+
+    function int unsigned occupied_slots(int unsigned tree, int unsigned leaf);
+      int unsigned count;
+      count = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        count += shadow[tree][leaf][slot] | shadow[tree][leaf][SLOTS+slot];
+      end
+      return count;
+    endfunction
+
+    function bit slot_free(int unsigned tree, int unsigned leaf, int unsigned slot);
+      return !shadow[tree][leaf][slot] && !shadow[tree][leaf][SLOTS+slot];
+    endfunction
+
+    // Least-filled eligible leaf with room, lowest tree on a tie, lowest free
+    // slot or aligned pair; then the lowest free overflow entry or pair
+    function placement_t decide(bit pair, bit eligible[TREES], int unsigned leaf[TREES]);
+      placement_t  placement;
+      int          best_tree;
+      int unsigned best_count;
+      int          free_slot;
+      int          chosen_slot;
+      int unsigned count;
+
+      placement.full = 1'b0;
+      placement.location = '0;
+      placement.location.pair = pair;
+      placement.occupied = 0;
+      best_tree = -1;
+      best_count = 0;
+      chosen_slot = 0;
+
+      for (int tree = 0; tree < TREES; tree++) begin
+        if (!eligible[tree]) continue;
+        free_slot = -1;
+        for (int slot = 0; slot < SLOTS; slot += pair ? 2 : 1) begin
+          if (slot_free(tree, leaf[tree], slot) && (!pair || slot_free(tree, leaf[tree], slot + 1))) begin
+            free_slot = slot;
+            break;
+          end
+        end
+        if (free_slot < 0) continue;
+        count = occupied_slots(tree, leaf[tree]);
+        if (best_tree < 0 || count < best_count) begin
+          best_tree = tree;
+          best_count = count;
+          chosen_slot = free_slot;
+        end
+      end
+
+      if (best_tree >= 0) begin
+        placement.location.tree = TREE_W'(best_tree);
+        placement.location.leaf = LEAF_W'(leaf[best_tree]);
+        placement.location.slot = ENTRY_W'(chosen_slot);
+        placement.occupied = int'(best_count);
+        return placement;
+      end
+
+      for (int entry = 0; entry < OVERFLOW; entry += pair ? 2 : 1) begin
+        if (overflow_visibility[entry] == 2'b00 && (!pair || overflow_visibility[entry+1] == 2'b00)) begin
+          placement.location.overflow = 1'b1;
+          placement.location.slot = ENTRY_W'(entry);
+          return placement;
+        end
+      end
+      placement.full = 1'b1;
+      return placement;
+    endfunction
+
+    // Occupy the placed location in one or both planes
+    function void occupy(location_t location, logic [1:0] planes);
+      int unsigned tree;
+      int unsigned leaf;
+      int unsigned slot;
+      int unsigned width;
+
+      tree = location.tree;
+      leaf = location.leaf;
+      slot = location.slot;
+      width = location.pair ? 2 : 1;
+      for (int offset = 0; offset < width; offset++) begin
+        if (location.overflow) begin
+          overflow_visibility[slot+offset] = planes;
+        end else begin
+          shadow[tree][leaf][slot+offset] = planes[0];
+          shadow[tree][leaf][SLOTS+slot+offset] = planes[1];
+          counter[tree][leaf]++;
+        end
+      end
+      if (location.overflow) overflow_rules++;
+      else tree_rules[tree]++;
+    endfunction
+
+    // Free one rule of a leaf at once, as an adjust of minus one or two does
+    function int unsigned vacate(int unsigned tree, int unsigned leaf, int unsigned slot, bit pair);
+      int unsigned width;
+      width = pair ? 2 : 1;
+      for (int offset = 0; offset < width; offset++) begin
+        shadow[tree][leaf][slot+offset] = 1'b0;
+        shadow[tree][leaf][SLOTS+slot+offset] = 1'b0;
+      end
+      counter[tree][leaf] -= width;
+      return width;
+    endfunction
+
+    // Cleanup of a whole leaf; returns the slots freed
+    function int unsigned release_leaf(int unsigned tree, int unsigned leaf);
+      int unsigned freed;
+      freed = occupied_slots(tree, leaf);
+      shadow[tree][leaf] = '0;
+      counter[tree][leaf] -= freed;
+      return freed;
+    endfunction
+
+    function void release_overflow();
+      for (int entry = 0; entry < OVERFLOW; entry++) overflow_visibility[entry] = '0;
+      overflow_rules = 0;
+    endfunction
+
+    function bit tree_is_empty(int unsigned tree);
+      for (int leaf = 0; leaf < LEAVES; leaf++) begin
+        if (counter[tree][leaf] != 0) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Counters must equal the occupied slots of the shadow words
+    function void check_counters(string phase);
+      for (int tree = 0; tree < TREES; tree++) begin
+        for (int leaf = 0; leaf < LEAVES; leaf++) begin
+          if (counter[tree][leaf] != occupied_slots(tree, leaf)) begin
+            $fatal(1, "tb_placement: testbench counter of tree %0d leaf %0d is %0d with %0d slots occupied (%s)",
+                   tree, leaf, counter[tree][leaf], occupied_slots(tree, leaf), phase);
+          end
+        end
+      end
+    endfunction
+  endclass
+
+endpackage
