@@ -1,0 +1,60 @@
+# Murphi models of the epoch protocol and the update pipelines, run outside CI
+
+MODEL_DIR := $(BUILD)/model
+MODELS := epoch_protocol update_pipeline
+MODEL_TIME_LIMIT := 300
+MODEL_CFLAGS := -std=c11 -O2 -mcx16
+
+.PHONY: model model-tool model-hazards
+
+model: $(addprefix model-,$(MODELS))
+
+# Rumur comes from the Debian package of that name; install it when missing
+model-tool:
+	@command -v rumur >/dev/null || { echo "model: rumur missing, installing the Debian package rumur"; \
+	  apt-get install -y rumur >/dev/null; }
+	@command -v rumur >/dev/null || { echo "model: rumur not available"; exit 1; }
+
+# Generate, compile and run one model; a time-out or any error fails the target
+define model_run
+	@mkdir -p $(MODEL_DIR)
+	@echo "model: generating $(1)"
+	rumur --output $(MODEL_DIR)/$(1).c $(2)
+	gcc $(MODEL_CFLAGS) -o $(MODEL_DIR)/$(1) $(MODEL_DIR)/$(1).c -lpthread
+	@echo "model: checking $(1), limit $(MODEL_TIME_LIMIT) s"
+	@start=$$(date +%s); status=0; \
+	  timeout $(MODEL_TIME_LIMIT) $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log 2>&1 || status=$$?; \
+	  echo "model: $(1) finished in $$(( $$(date +%s) - start )) s, exit $$status"; \
+	  grep -E "states, .* rules fired" $(MODEL_DIR)/$(1).log | tail -1; \
+	  if [ $$status -eq 124 ]; then echo "model: $(1) FAILED, time limit reached"; exit 1; fi
+endef
+
+model-%: model/%.m model-tool
+	$(call model_run,$*,$<)
+	@grep -q "No error found" $(MODEL_DIR)/$*.log || { grep -E "failed|error" $(MODEL_DIR)/$*.log | head -5; \
+	  echo "model: $* FAILED"; exit 1; }
+	@echo "model: $* passed"
+
+# Copies with one fix removed must each produce a counterexample
+HAZARDS := busy_early cut_not_idle commit_not_idle no_drain
+HAZARD_MODEL_busy_early := update_pipeline
+HAZARD_SED_busy_early := s\#walk_done := busy & drain = 0 & !pending;\#walk_done := busy \& drain = 0 \& log_read = log_count \& record_parts = 0;\#
+HAZARD_MODEL_cut_not_idle := epoch_protocol
+HAZARD_SED_cut_not_idle := s\#^  engine = ENGINE_RUN & control = CONTROL_IDLE & queues_empty()$$\#  engine = ENGINE_RUN\#
+HAZARD_MODEL_commit_not_idle := epoch_protocol
+HAZARD_SED_commit_not_idle := s\#engine = ENGINE_COMMIT & control = CONTROL_IDLE & queues_empty()\#engine = ENGINE_COMMIT \& queues_empty()\#
+HAZARD_MODEL_no_drain := epoch_protocol
+HAZARD_SED_no_drain := s\#lanes\[lane\]\.lookup\.stage = LOOKUP_NONE | lanes\[lane\]\.lookup\.parity = parity\#true\#
+
+model-hazards: $(addprefix model-hazard-,$(HAZARDS))
+
+model-hazard-%: model-tool
+	@mkdir -p $(MODEL_DIR)
+	sed '$(HAZARD_SED_$*)' model/$(HAZARD_MODEL_$*).m > $(MODEL_DIR)/hazard_$*.m
+	@if cmp -s model/$(HAZARD_MODEL_$*).m $(MODEL_DIR)/hazard_$*.m; then \
+	  echo "model: hazard $* did not apply"; exit 1; fi
+	$(call model_run,hazard_$*,$(MODEL_DIR)/hazard_$*.m)
+	@if grep -q "No error found" $(MODEL_DIR)/hazard_$*.log; then \
+	  echo "model: hazard $* FAILED, no counterexample"; exit 1; fi
+	@grep -E "failed" $(MODEL_DIR)/hazard_$*.log | head -1
+	@echo "model: hazard $* shows its counterexample"
