@@ -24,6 +24,8 @@ rtl/cz_update_lanes.sv
 rtl/cz_rule_directory.sv
 rtl/cz_placement.sv
 rtl/cz_update_engine.sv
+rtl/cz_epoch_free_list.sv
+rtl/cz_epoch_cleanup.sv
 rtl/cz_epoch_ctrl.sv
 rtl/cz_ring_fetch.sv
 rtl/cz_regs.sv

@@ -513,12 +513,9 @@ package cz_acl_pkg;
   // Hamming position of a SECDED data bit: the positions that are not powers of two
   function automatic int unsigned secded_data_position(input int unsigned index);
     int unsigned position;
-    int unsigned seen;
-    position = 3;
-    seen = 0;
-    while (seen < index || (position & (position - 1)) == 0) begin
-      if ((position & (position - 1)) != 0) seen++;
-      position++;
+    position = index + 3;
+    for (int unsigned power = 2; power < 32; power++) begin
+      if ((1 << power) <= position) position++;
     end
     return position;
   endfunction

@@ -26,10 +26,10 @@ module cz_priority_tree
 
   // Pad the input to a power of two with empty candidates
   always_comb begin
-    padded_candidate = '0;
-    padded_error = '0;
-    padded_candidate[INPUTS-1:0] = in_candidate;
-    padded_error[INPUTS-1:0] = in_error;
+    for (int unsigned index = 0; index < WIDTH; index++) begin
+      padded_candidate[index] = index < INPUTS ? in_candidate[index] : '0;
+      padded_error[index] = index < INPUTS ? in_error[index] : 1'b0;
+    end
   end
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
