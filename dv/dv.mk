@@ -12,3 +12,7 @@ test-units: $(addprefix unit-,$(UNITS))
 $(addprefix unit-,$(UNITS)): unit-%:
 	@echo "test: unit $*"
 	dv/run_list.sh $* tb_$* dv/unit/$*/files.f dv/unit/$*/runs.list $(BUILD)/unit-$*
+
+test-top:
+	@echo "test: top level"
+	dv/run_list.sh top cz_tb_top dv/tb/files.f dv/tests/cases/top.list $(BUILD)/top
