@@ -47,6 +47,7 @@ module cz_bucket_compare
     localparam int unsigned COPY = slot / SLOTS_PER_COPY;
     localparam bit ODD = (slot % 2) == 1;
 
+    slot_word_t        word;
     logic              profile;
     logic [HALF_W-1:0] key_half;
     logic [HALF_W-1:0] field_bits;
@@ -60,6 +61,7 @@ module cz_bucket_compare
     logic              ports_present;
     logic              ports_in_range;
 
+    assign word = in_word_s6[slot];
     assign profile = in_profile_s6[COPY];
 
     // Pick the key half and the masked fields of the slot's half
@@ -73,34 +75,42 @@ module cz_bucket_compare
       assign ports_present = profile == PROFILE_IPV4;
     end
 
-    assign fields_equal = ((key_half ^ in_word_s6[slot].value) & in_word_s6[slot].mask & field_bits) == '0;
+    assign fields_equal = ((key_half ^ word.value) & word.mask & field_bits) == '0;
 
     // Select the port fields of the half. Value holds the low bound, mask the high.
     always_comb begin
       if (ODD && profile == PROFILE_IPV6) begin
         source_key = key_half[HALF_V6_SRC_PORT_LSB+:PORT_W];
-        source_low = in_word_s6[slot].value[HALF_V6_SRC_PORT_LSB+:PORT_W];
-        source_high = in_word_s6[slot].mask[HALF_V6_SRC_PORT_LSB+:PORT_W];
+        source_low = word.value[HALF_V6_SRC_PORT_LSB+:PORT_W];
+        source_high = word.mask[HALF_V6_SRC_PORT_LSB+:PORT_W];
         destination_key = key_half[HALF_V6_DST_PORT_LSB+:PORT_W];
-        destination_low = in_word_s6[slot].value[HALF_V6_DST_PORT_LSB+:PORT_W];
-        destination_high = in_word_s6[slot].mask[HALF_V6_DST_PORT_LSB+:PORT_W];
+        destination_low = word.value[HALF_V6_DST_PORT_LSB+:PORT_W];
+        destination_high = word.mask[HALF_V6_DST_PORT_LSB+:PORT_W];
       end else begin
         source_key = key_half[HALF_V4_SRC_PORT_LSB+:PORT_W];
-        source_low = in_word_s6[slot].value[HALF_V4_SRC_PORT_LSB+:PORT_W];
-        source_high = in_word_s6[slot].mask[HALF_V4_SRC_PORT_LSB+:PORT_W];
+        source_low = word.value[HALF_V4_SRC_PORT_LSB+:PORT_W];
+        source_high = word.mask[HALF_V4_SRC_PORT_LSB+:PORT_W];
         destination_key = key_half[HALF_V4_DST_PORT_LSB+:PORT_W];
-        destination_low = in_word_s6[slot].value[HALF_V4_DST_PORT_LSB+:PORT_W];
-        destination_high = in_word_s6[slot].mask[HALF_V4_DST_PORT_LSB+:PORT_W];
+        destination_low = word.value[HALF_V4_DST_PORT_LSB+:PORT_W];
+        destination_high = word.mask[HALF_V4_DST_PORT_LSB+:PORT_W];
       end
     end
 
     assign ports_in_range = !ports_present ||
                             (source_low <= source_key && source_key <= source_high &&
-                             destination_low <= destination_key && destination_key <= destination_high);
+                             destination_low <= destination_key &&
+                             destination_key <= destination_high);
 
-    assign slot_match[slot] = in_word_s6[slot].profile == profile && fields_equal && ports_in_range;
-    assign slot_visible[slot] = in_parity_s6 ? in_visibility_s6[SLOTS+slot] : in_visibility_s6[slot];
+    assign slot_match[slot] = word.profile == profile && fields_equal && ports_in_range;
+    assign slot_visible[slot] = in_parity_s6 ? in_visibility_s6[SLOTS+slot] :
+                                               in_visibility_s6[slot];
     assign slot_v4_hit[slot] = profile == PROFILE_IPV4 && slot_match[slot] && slot_visible[slot];
+
+    // Form the candidate from this word, the even word of a pair
+    assign candidate[slot].valid = in_read_s6 && (slot_v4_hit[slot] || slot_v6_hit[slot]);
+    assign candidate[slot].priority_level = word.priority_level;
+    assign candidate[slot].rule_id = word.rule_id;
+    assign candidate[slot].action_index = word.action_index;
   end
 
   // Combine aligned pairs at the even slot
@@ -116,13 +126,9 @@ module cz_bucket_compare
     end
   end
 
-  // Form candidates and error flags
+  // Flag uncorrectable words the lookup can see
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      candidate[slot].valid = in_read_s6 && (slot_v4_hit[slot] || slot_v6_hit[slot]);
-      candidate[slot].priority_level = in_word_s6[slot].priority_level;
-      candidate[slot].rule_id = in_word_s6[slot].rule_id;
-      candidate[slot].action_index = in_word_s6[slot].action_index;
       error[slot] = in_read_s6 && slot_visible[slot] && in_word_uncorrectable_s6[slot];
     end
     error[0] = error[0] || (in_read_s6 && in_visibility_uncorrectable_s6);

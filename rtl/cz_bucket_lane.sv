@@ -147,7 +147,8 @@ module cz_bucket_lane
     // Match the queue head's slot, or the odd half of its pair
     assign queue_low = queue_head.slot_write && queue_head.slot == SLOT_W'(bank);
     if ((bank % 2) == 1) begin : g_odd
-      assign queue_high = queue_head.slot_write && queue_head.pair && queue_head.slot == SLOT_W'(bank - 1);
+      assign queue_high = queue_head.slot_write && queue_head.pair &&
+                          queue_head.slot == SLOT_W'(bank - 1);
     end else begin : g_even
       assign queue_high = 1'b0;
     end
@@ -327,7 +328,8 @@ module cz_bucket_lane
       for (int unsigned copy = 0; copy < KEY_COPIES; copy++) begin
         profile_s6[copy] <= profile_s5;
         even_half_s6[copy] <= key_s5[HALF_W-1:0];
-        odd_half_s6[copy] <= profile_s5 == PROFILE_IPV6 ? key_s5[KEY_W-1:HALF_W] : key_s5[HALF_W-1:0];
+        odd_half_s6[copy] <= profile_s5 == PROFILE_IPV6 ? key_s5[KEY_W-1:HALF_W] :
+                                                          key_s5[HALF_W-1:0];
       end
     end
   end

@@ -34,10 +34,11 @@ module cz_bucket_match
   output ecc_event_t                   ecc_event
 );
 
-  if (SLOTS < SLOTS_MIN || SLOTS > SLOTS_MAX || (SLOTS & (SLOTS - 1)) != 0) begin : g_slots_range
+  // Build limits of the specification
+  if (SLOTS < SLOTS_MIN || SLOTS > SLOTS_MAX || (SLOTS & (SLOTS - 1)) != 0) begin : g_slots
     $error("SLOTS must be a power of two from 8 to 32");
   end
-  if (LEAVES < LEAVES_MIN || LEAVES > LEAVES_MAX || (LEAVES & (LEAVES - 1)) != 0) begin : g_leaves_range
+  if (LEAVES < LEAVES_MIN || LEAVES > LEAVES_MAX || (LEAVES & (LEAVES - 1)) != 0) begin : g_leaves
     $error("LEAVES must be a power of two from 64 to 4096");
   end
 

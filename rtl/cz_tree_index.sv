@@ -37,7 +37,8 @@ module cz_tree_index
     always_comb begin
       leaf[tree] = '0;
       for (int unsigned index = 0; index < LEAF_BITS; index++) begin
-        leaf[tree][index] = CUT_COUNT_W'(index) < selected.count && key_padded[selected.position[index]];
+        leaf[tree][index] = CUT_COUNT_W'(index) < selected.count &&
+                            key_padded[selected.position[index]];
       end
     end
   end
