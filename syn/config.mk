@@ -1,0 +1,34 @@
+# OpenROAD flow configuration for Chenzhou-ACL on ASAP7
+#
+# CZ_ROOT is the repository root and CZ_PARAMS the build's top-level
+# parameters; syn/syn.mk sets both.
+
+export PLATFORM = asap7
+export DESIGN_NAME = cz_acl_top
+export DESIGN_NICKNAME ?= cz_acl
+
+export VERILOG_FILES = $(addprefix $(CZ_ROOT)/,$(shell cat $(CZ_ROOT)/rtl/cz_acl.f))
+export VERILOG_TOP_PARAMS = $(CZ_PARAMS)
+export SDC_FILE = $(CZ_ROOT)/syn/cz_acl.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_SLANG_ARGS = --max-constexpr-steps 100000000
+export ADDER_MAP_FILE :=
+
+# Slow corner for optimization, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros the RAM wrappers map onto
+CZ_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 \
+  fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(CZ_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CZ_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
