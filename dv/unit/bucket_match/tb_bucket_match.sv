@@ -94,7 +94,7 @@ module tb_bucket_match;
   bound_case_e    bound_of[LANES];
   bit             swapped_of[LANES];
 
-  // Coverage of the cases the plan asks for
+  // Coverage counters
   longint         count_lookups;
   longint         count_hits;
   longint         count_pair_hits;
@@ -321,7 +321,8 @@ module tb_bucket_match;
       push = 1'b1;
       push_write = stimulus.next_write();
 
-      // Arm an injection on a memory this write touches
+      // Arm an injection on a memory this write touches. The error is planted
+      // by the inject port on the lane write that lands it, as a real write does.
       if (injections_on && !injection.armed && $urandom_range(99) < 12) begin
         injection.armed = 1'b1;
         injection.lane = $urandom_range(1);

@@ -160,6 +160,8 @@ module tb_placement;
   longint         count_releases;
   longint         count_ties;
   longint         count_dual_adjust;
+  longint         count_partial_releases;
+  longint         count_empty_cut_trees;
 
   // Clock
   initial begin
@@ -219,7 +221,9 @@ module tb_placement;
     return request;
   endfunction
 
-  // A decision must wait while a candidate leaf's counter has a change in flight
+  // Hold a decision while a candidate leaf has a counter change driven in this
+  // cycle or later. The unit takes the fill count from its own counters, which
+  // see an adjust or release one cycle after it is driven.
   function automatic bit leaf_settled(request_t request);
     for (int tree = 0; tree < TREES; tree++) begin
       if (request.eligible[tree] && last_change[tree][request.leaf[tree]] >= cycle) return 1'b0;
@@ -235,6 +239,7 @@ module tb_placement;
     int unsigned pick;
     logic [1:0] planes;
     int unsigned occupied_before[TREES];
+    int unsigned freed;
 
     rule_valid = 1'b0;
     decide_valid = 1'b0;
@@ -258,20 +263,36 @@ module tb_placement;
       adjust_next_valid = 1'b0;
     end
 
-    // Delete a placed rule through the second adjust port
+    // Delete a placed rule through the second adjust port, or clean up a
+    // whole leaf through the release port
     if (delete_percent > 0 && placed.size() > 0 && generator.below(100) < delete_percent) begin
       pick = generator.below(placed.size());
       victim = placed[pick];
       if (!(adjust_valid[0] && adjust_tree[0] == victim.tree && adjust_leaf[0] == victim.leaf)) begin
-        placed.delete(pick);
-        void'(model.vacate(victim.tree, victim.leaf, victim.slot, victim.pair));
-        adjust_valid[1] = 1'b1;
-        adjust_tree[1] = TREE_W'(victim.tree);
-        adjust_leaf[1] = LEAF_W'(victim.leaf);
-        adjust_delta[1] = victim.pair ? 3'b110 : 3'b111;
+        if (generator.chance(0.5)) begin
+          placed.delete(pick);
+          void'(model.vacate(victim.tree, victim.leaf, victim.slot, victim.pair));
+          adjust_valid[1] = 1'b1;
+          adjust_tree[1] = TREE_W'(victim.tree);
+          adjust_leaf[1] = LEAF_W'(victim.leaf);
+          adjust_delta[1] = victim.pair ? 3'b110 : 3'b111;
+          count_deletes++;
+          if (adjust_valid[0]) count_dual_adjust++;
+        end else begin
+          freed = 0;
+          for (int index = placed.size() - 1; index >= 0; index--) begin
+            if (placed[index].tree == victim.tree && placed[index].leaf == victim.leaf) begin
+              freed += model.vacate(victim.tree, victim.leaf, placed[index].slot, placed[index].pair);
+              placed.delete(index);
+            end
+          end
+          release_valid = 1'b1;
+          release_tree = TREE_W'(victim.tree);
+          release_leaf = LEAF_W'(victim.leaf);
+          release_count = (SLOT_W + 1)'(freed);
+          count_partial_releases++;
+        end
         last_change[victim.tree][victim.leaf] = cycle;
-        count_deletes++;
-        if (adjust_valid[0]) count_dual_adjust++;
       end
     end
 
@@ -515,6 +536,30 @@ module tb_placement;
     end
   endtask
 
+  // Cut sets of random size, some empty, with junk past the count
+  task automatic use_random_cuts();
+    int unsigned count;
+    for (int tree = 0; tree < TREES; tree++) begin
+      for (int profile = 0; profile < 2; profile++) begin
+        count = generator.below(LEAF_BITS + 1);
+        if (generator.chance(0.2)) count = 0;
+        cut_table[tree][profile] = generator.random_cut(profile[0], LEAF_BITS);
+        for (int index = 0; index < count; index++) begin
+          if (generator.chance(0.3)) begin
+            cut_table[tree][profile].position[index] =
+                CUT_POSITION_W'(cz_rule_gen::port_lsb(profile[0], generator.chance(0.5)) + generator.below(PORT_W));
+          end
+        end
+        for (int index = count; index < CUT_BITS_MAX; index++) begin
+          cut_table[tree][profile].position[index] = CUT_POSITION_W'(generator.below(KEY_W));
+        end
+        cut_table[tree][profile].count = CUT_COUNT_W'(count);
+        if (count == 0) count_empty_cut_trees++;
+        cut[tree][profile] = cut_table[tree][profile];
+      end
+    end
+  endtask
+
   function automatic void report_phase(string phase, int unsigned rules);
     string trees;
     trees = "";
@@ -595,6 +640,17 @@ module tb_placement;
     check_empty("after deletes");
     release_all();
 
+    // Random cut sets, random rules, deletes and cleanups
+    for (int round = 0; round < 4; round++) begin
+      use_random_cuts();
+      delete_percent = 25;
+      place(SOURCE_RANDOM, random_rules / 4);
+      delete_percent = 0;
+      check_empty("after random cut sets");
+      release_all();
+    end
+    report_phase("random cut sets", random_rules / 4);
+
     // Reset with rules in flight
     delete_percent = 20;
     source = SOURCE_RANDOM;
@@ -607,6 +663,7 @@ module tb_placement;
     release_all();
 
     // Table I profile
+    use_table_iii_cuts();
     generator.use_table_i_profile();
     place(SOURCE_TABLE_I, table_rules);
     report_phase("Table I profile", table_rules);
@@ -653,6 +710,8 @@ module tb_placement;
     require("deletes", count_deletes);
     require("deletes beside a placement adjust", count_dual_adjust);
     require("leaf releases", count_releases);
+    require("leaf cleanups beside decisions", count_partial_releases);
+    require("trees with no cut bits", count_empty_cut_trees);
     $display("tb_placement: PASS, %0d decisions checked in %0d cycles", count_decisions, cycle);
     $finish;
   end
