@@ -432,11 +432,13 @@ module cz_ring_fetch
   // the engine never hangs on a stopped ring
   assign completion_drop = write_failed_q;
   assign write_issue = completion_taken && !completion_drop;
+  // Ready comes from flops only, so no port input reaches the engine's
+  // completion logic in the same cycle
   assign completion_ready = port_open_q &&
                             (completion_drop ||
                              (!write_drain_q && !ring_full &&
                               writes_outstanding_q < WRITE_COUNT_W'(WRITES_MAX) &&
-                              (!awvalid_q || m_axi_awready) && (!wvalid_q || m_axi_wready)));
+                              !awvalid_q && !wvalid_q));
 
   assign write_address = completion_base +
                          64'({ring_offset(write_index_q, completion_size), {COMPLETION_SHIFT{1'b0}}});
