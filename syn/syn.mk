@@ -27,7 +27,7 @@ synth: flow-home
 	@echo "synth: timing the netlist"
 	cd $(SYNTH_DIR) && CZ_NETLIST=results/asap7/cz_acl/full/1_synth.v \
 	  CZ_SDC=$(SYN_ROOT)/syn/cz_acl.sdc CZ_LIBS="$$($(call orfs,$(SYNTH_DIR),$(SYNTH_PARAMS),full) \
-	  --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES = //p')" \
+	  --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  sta -no_init -exit $(SYN_ROOT)/syn/synth_sta.tcl | tee synth_sta.log
 	@grep -A12 "Chip area\|Number of cells" $(SYNTH_DIR)/reports/asap7/cz_acl/full/synth_stat.txt | head -20
 
