@@ -103,9 +103,11 @@ module tb_bucket_match;
   longint         count_bound[5];
   longint         count_bound_hits[5];
   longint         count_profile_swaps;
+  longint         count_profile_guards;
   longint         count_full_planes;
   longint         count_double_visible;
   longint         count_double_hidden;
+  longint         count_double_winner;
   longint         count_double_visibility;
   longint         count_single_reads;
   longint         count_bypass;
@@ -177,11 +179,13 @@ module tb_bucket_match;
     if (head.expected.double_visible) count_double_visible++;
     if (head.expected.double_hidden && !head.expected.error) count_double_hidden++;
     if (head.expected.double_visibility) count_double_visibility++;
+    if (head.expected.double_winner) count_double_winner++;
     if (head.expected.single_read && !head.expected.error) count_single_reads++;
     count_bound[head.bound]++;
     if (head.expected.candidate.valid && !head.expected.error) count_bound_hits[head.bound]++;
     count_parity[head.parity]++;
     if (head.swapped) count_profile_swaps++;
+    if (head.expected.profile_guard && !head.expected.error) count_profile_guards++;
   endtask
 
   // Error reports must name a word that holds that kind of error
@@ -432,7 +436,7 @@ module tb_bucket_match;
 
   task automatic require(string what, longint count);
     if (count == 0) $fatal(1, "tb_bucket_match: FAIL, no lookup exercised %s", what);
-    $display("tb_bucket_match:   %-44s %0d", what, count);
+    $display("tb_bucket_match:   %-48s %0d", what, count);
   endtask
 
   initial begin
@@ -532,11 +536,13 @@ module tb_bucket_match;
     require("hits at a port low bound", count_bound_hits[BOUND_LOW]);
     require("hits at a port high bound", count_bound_hits[BOUND_HIGH]);
     require("keys presented with the other profile", count_profile_swaps);
+    require("visible slots kept out only by the profile", count_profile_guards);
     require("parity 0 lookups", count_parity[0]);
     require("parity 1 lookups", count_parity[1]);
     require("lookups on a full plane", count_full_planes);
     require("double errors in visible slots", count_double_visible);
     require("double errors in invisible slots only", count_double_hidden);
+    require("double errors in the slot that would have won", count_double_winner);
     require("double errors in the visibility word", count_double_visibility);
     require("single errors corrected", count_single_reads);
     require("bypassed lookups during the sweep", count_bypass);

@@ -41,6 +41,8 @@ package tb_bucket_match_pkg;
     bit          invisible_match;
     bit          double_visible;
     bit          double_hidden;
+    bit          double_winner;
+    bit          profile_guard;
     bit          double_visibility;
     bit          single_read;
     bit          full_plane;
@@ -200,12 +202,28 @@ package tb_bucket_match_pkg;
       return taken;
     endfunction
 
+    // Candidate at one slot by content alone. With blind set the profile
+    // bits are not compared, to find lookups that only the profile keeps out.
+    function bit slot_matches(lookup_t lookup, slot_word_t low_word, slot_word_t high_word, int slot, bit blind);
+      if (!blind && low_word.profile != lookup.profile) return 1'b0;
+      if (lookup.profile == PROFILE_IPV4) begin
+        return half_matches(low_word, lookup.key[HALF_W-1:0], 1'b1, HALF_V4_SRC_PORT_LSB, HALF_V4_DST_PORT_LSB);
+      end
+      if (slot % 2 != 0) return 1'b0;
+      if (!blind && high_word.profile != PROFILE_IPV6) return 1'b0;
+      return half_matches(low_word, lookup.key[HALF_W-1:0], 1'b0, 0, 0) &&
+             half_matches(high_word, lookup.key[KEY_W-1:HALF_W], 1'b1, HALF_V6_SRC_PORT_LSB,
+                          HALF_V6_DST_PORT_LSB);
+    endfunction
+
     // Best visible candidate of one lookup, by brute force over the bucket
     function expected_t predict(int lane, lookup_t lookup, int unsigned leaf);
       expected_t          expected;
       logic [SLOTS-1:0]   plane;
       candidate_t         found;
       candidate_t         found_list[$];
+      int unsigned        found_slot[$];
+      int unsigned        winner_slot;
       slot_word_t         low_word;
       slot_word_t         high_word;
       bit                 content_match;
@@ -239,21 +257,13 @@ package tb_bucket_match_pkg;
       // Candidates per slot, pairs formed at the even slot
       for (int slot = 0; slot < SLOTS; slot++) begin
         low_word = word[lane][leaf][slot];
-        content_match = 1'b0;
-        if (low_word.profile != lookup.profile) continue;
-        if (lookup.profile == PROFILE_IPV4) begin
-          content_match = half_matches(low_word, lookup.key[HALF_W-1:0], 1'b1,
-                                       HALF_V4_SRC_PORT_LSB, HALF_V4_DST_PORT_LSB);
-        end else begin
-          if (slot % 2 != 0) continue;
-          high_word = word[lane][leaf][slot+1];
-          if (high_word.profile != PROFILE_IPV6) continue;
-          content_match = half_matches(low_word, lookup.key[HALF_W-1:0], 1'b0, 0, 0) &&
-                          half_matches(high_word, lookup.key[KEY_W-1:HALF_W], 1'b1,
-                                       HALF_V6_SRC_PORT_LSB, HALF_V6_DST_PORT_LSB);
-          if (content_match && plane[slot] != plane[slot+1]) begin
-            $fatal(1, "testbench: pair at leaf %0d slot %0d has split visibility", leaf, slot);
-          end
+        high_word = word[lane][leaf][(slot+1)%SLOTS];
+        content_match = slot_matches(lookup, low_word, high_word, slot, 1'b0);
+        if (!content_match && plane[slot] && slot_matches(lookup, low_word, high_word, slot, 1'b1)) begin
+          expected.profile_guard = 1'b1;
+        end
+        if (content_match && lookup.profile == PROFILE_IPV6 && plane[slot] != plane[slot+1]) begin
+          $fatal(1, "testbench: pair at leaf %0d slot %0d has split visibility", leaf, slot);
         end
         if (!content_match) continue;
         if (!plane[slot]) begin
@@ -266,6 +276,7 @@ package tb_bucket_match_pkg;
         found.rule_id = low_word.rule_id;
         found.action_index = low_word.action_index;
         found_list.push_back(found);
+        found_slot.push_back(slot);
       end
 
       // Highest priority, lowest rule ID on a tie
@@ -276,7 +287,13 @@ package tb_bucket_match_pkg;
             (found_list[index].priority_level == expected.candidate.priority_level &&
              found_list[index].rule_id < expected.candidate.rule_id)) begin
           expected.candidate = found_list[index];
+          winner_slot = found_slot[index];
         end
+      end
+      if (expected.candidate.valid) begin
+        expected.double_winner = slot_error[lane][leaf][winner_slot] == WORD_DOUBLE ||
+                                 (lookup.profile == PROFILE_IPV6 &&
+                                  slot_error[lane][leaf][winner_slot+1] == WORD_DOUBLE);
       end
       foreach (found_list[index]) begin
         if (found_list[index].priority_level == expected.candidate.priority_level &&
@@ -628,10 +645,11 @@ package tb_bucket_match_pkg;
           default:     key[port_lsb+:PORT_W] = high + 1'b1;
         endcase
       end else if (choice < 93) begin
-        // Present the other profile with the same key bits
+        // Present the rule's own value bits under the other profile, which
+        // only the profile compare keeps from matching
+        key = rule.value;
         profile = !profile;
         key_swapped = 1'b1;
-        if (profile == PROFILE_IPV4) key[KEY_W-1:V4_USED_W] = '0;
       end
       if (profile == PROFILE_IPV4) key[KEY_W-1:V4_USED_W] = '0;
       return bound;
