@@ -91,8 +91,10 @@ module cz_bucket_lane
     .head_data(queue_head)
   );
 
-  // Port schedule for the RAM read stage. A lookup always takes the port.
-  // The sweep comes next, then the queue head, then the scrubber.
+  // Port schedule for the RAM read stage. A lookup that reads the bucket
+  // always takes the port. A bypass lookup reads nothing, so the sweep can run
+  // under the lookups of the initialization. The queue head comes next, then
+  // the scrubber.
   logic                 lookup_read_s3;
   logic                 port_free;
   logic                 init_done_q;
