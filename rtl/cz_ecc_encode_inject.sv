@@ -4,12 +4,15 @@ module cz_ecc_encode_inject
   import cz_acl_pkg::*;
 #(
   parameter int unsigned DATA_W = 64,
-  parameter logic [MEMORY_ID_W-1:0] MEMORY = '0,
   localparam int unsigned CODE_W = DATA_W + secded_check_bits(DATA_W)
 ) (
   input  logic              write,
   input  logic [DATA_W-1:0] write_data,
+  input  logic              inject_selected,
+  // The memory field is compared by the caller
+  /* verilator lint_off UNUSEDSIGNAL */
   input  ecc_inject_t       inject,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic              inject_taken,
   output logic [CODE_W-1:0] write_code
 );
@@ -27,7 +30,7 @@ module cz_ecc_encode_inject
   );
 
   // Flip the chosen bits on the next write to this memory
-  assign inject_taken = write && inject.armed && inject.memory == MEMORY;
+  assign inject_taken = write && inject.armed && inject_selected;
 
   always_comb begin
     for (int unsigned index = 0; index < CODE_W; index++) begin

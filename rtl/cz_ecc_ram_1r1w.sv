@@ -28,12 +28,14 @@ module cz_ecc_ram_1r1w
   logic [CODE_W-1:0] write_code;
   logic [CODE_W-1:0] ram_read_code;
 
+  // Compare the memory identifier here so that the shared stages below do
+  // not depend on it, which keeps one simulation model per RAM shape.
   cz_ecc_encode_inject #(
-    .DATA_W(DATA_W),
-    .MEMORY(MEMORY)
+    .DATA_W(DATA_W)
   ) u_encode (
     .write       (write_enable),
     .write_data  (write_data),
+    .inject_selected(inject.memory == MEMORY),
     .inject      (inject),
     .inject_taken(inject_taken),
     .write_code  (write_code)
