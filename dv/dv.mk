@@ -16,3 +16,8 @@ $(addprefix unit-,$(UNITS)): unit-%:
 test-top:
 	@echo "test: top level"
 	dv/run_list.sh top cz_tb_top dv/tb/files.f dv/tests/cases/top.list $(BUILD)/top
+
+# One top-level test by name, for example make test-top-random_mix
+test-top-%:
+	@echo "test: top level, $*"
+	ONLY="+CZ_TEST=$* " dv/run_list.sh top cz_tb_top dv/tb/files.f dv/tests/cases/top.list $(BUILD)/top

@@ -5,6 +5,7 @@
 # A runs list line is: run name; Verilator -G parameters; plus-args; expectation
 # The expectation is "pass" or "known-failure: <reason>". Blank lines and lines
 # starting with # are skipped. Builds and runs go in parallel, JOBS at a time.
+# ONLY, when set, keeps the lines whose plus-args contain it.
 set -uo pipefail
 
 name=$1
@@ -27,6 +28,7 @@ while IFS=';' read -r run params plusargs expect; do
   run=$(echo "$run" | xargs)
   [ -z "$run" ] && continue
   case "$run" in \#*) continue ;; esac
+  if [ -n "${ONLY:-}" ] && [[ "$plusargs" != *"$ONLY"* ]]; then continue; fi
   run_names+=("$run")
   run_params+=("$(echo "$params" | xargs)")
   run_plusargs+=("$(echo "$plusargs" | xargs)")
@@ -89,7 +91,7 @@ for index in "${!run_names[@]}"; do
   else
     result=fail
   fi
-  grep -E "^TARGET|^MEASURE" "$log" | sed "s/^/$name: $run: /"
+  grep -E " target | measured " "$log" | sed "s/^/$name: $run: /"
   if [ "$expect" = "pass" ]; then
     if [ $result = pass ]; then
       passed=$((passed + 1))
