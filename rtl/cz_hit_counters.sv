@@ -333,7 +333,7 @@ module cz_hit_counters
     assign request_capture[lane] = valid_p3 && operation_p3.kind == OPERATION_REQUEST;
     assign request_capture_value[lane] = base_p3;
 
-    // Forward registers; the first is the write stage
+    // Forward registers, the first one drives the write port
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         update_valid_q <= '0;
@@ -362,7 +362,7 @@ module cz_hit_counters
       bank_event[lane].address = 16'(operation_p3.index);
     end
 
-    // The read flags are sampled a cycle later; the valid is implied
+    // The read flags carry their own valid
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_read_valid;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -373,7 +373,7 @@ module cz_hit_counters
   assign inject_taken = |bank_inject_taken;
 
   // Merge the two banks' reports, one per cycle. Each bank holds one report
-  // while the other is sent; the banks take turns when both wait.
+  // while the other is sent, and the banks take turns when both wait.
   ecc_event_t [LANES-1:0] event_held_q;
   logic [LANES-1:0]       event_waiting;
   logic [LANES-1:0]       event_grant;

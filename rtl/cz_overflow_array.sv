@@ -167,7 +167,7 @@ module cz_overflow_array
                                 entry_word_q[entry].profile == lookup_profile;
     end
 
-    // Form candidates: IPv6 rules need both halves of an aligned pair
+    // Form candidates, both halves of an aligned pair for IPv6
     always_comb begin
       for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
         if (lookup_profile == PROFILE_IPV4) begin

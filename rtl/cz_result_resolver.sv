@@ -288,8 +288,8 @@ module cz_result_resolver
     end
   end
 
-  // Scrubber: read in a free cycle, write back a corrected word later unless
-  // a write was pushed since the read. An uncorrectable word is left alone so
+  // Scrub in free cycles. A corrected word is written back later unless a
+  // write was pushed after the read. An uncorrectable word is left alone so
   // that lookups keep reporting it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
