@@ -345,8 +345,10 @@ module cz_result_resolver
     end else begin
       ecc_event.corrected <= ram_read_valid && ram_read_corrected;
       ecc_event.uncorrectable <= ram_read_valid && ram_read_uncorrectable;
-      ecc_event.memory <= ACTION_MEMORY;
-      ecc_event.address <= 16'(read_address_s2);
+      if (ram_read_corrected || ram_read_uncorrectable) begin
+        ecc_event.memory <= ACTION_MEMORY;
+        ecc_event.address <= 16'(read_address_s2);
+      end
     end
   end
 
