@@ -125,6 +125,7 @@ module tb_placement;
   pending_t       pending[$];
   placed_t        placed[$];
   longint         last_change[TREES][LEAVES];
+  longint         last_tree_change[TREES];
   bit             adjust_next_valid;
   placed_t        adjust_next;
   longint         cycle;
@@ -161,6 +162,7 @@ module tb_placement;
   longint         count_ties;
   longint         count_dual_adjust;
   longint         count_partial_releases;
+  longint         count_empty_checks;
   longint         count_empty_cut_trees;
 
   // Clock
@@ -293,6 +295,7 @@ module tb_placement;
           count_partial_releases++;
         end
         last_change[victim.tree][victim.leaf] = cycle;
+        last_tree_change[victim.tree] = cycle;
       end
     end
 
@@ -339,6 +342,7 @@ module tb_placement;
             adjust_next.slot = entry.placement.location.slot;
             adjust_next.pair = entry.placement.location.pair;
             last_change[adjust_next.tree][adjust_next.leaf] = cycle + 1;
+            last_tree_change[adjust_next.tree] = cycle + 1;
             placed.push_back(adjust_next);
           end
         end
@@ -375,6 +379,15 @@ module tb_placement;
                  loaded_check_request.eligible[tree], loaded_check_request.leaf[tree], eligible[tree], leaf[tree]);
         end
       end
+    end
+
+    // Empty flags of trees whose counters have been still for two cycles
+    for (int tree = 0; tree < TREES; tree++) begin
+      if (cycle - last_tree_change[tree] > 2 && tree_empty[tree] !== model.tree_is_empty(tree)) begin
+        $fatal(1, "tb_placement: FAIL, seed %0d cycle %0d tree %0d tree_empty %0d with %0d slots occupied", seed, cycle,
+               tree, tree_empty[tree], model.tree_slots[tree]);
+      end
+      if (cycle - last_tree_change[tree] > 2) count_empty_checks++;
     end
 
     // Decisions, two cycles after their start
@@ -477,6 +490,7 @@ module tb_placement;
         release_leaf = LEAF_W'(leaf_index);
         release_count = (SLOT_W + 1)'(freed);
         last_change[tree][leaf_index] = cycle;
+        last_tree_change[tree] = cycle;
         count_releases++;
       end
     end
@@ -598,6 +612,7 @@ module tb_placement;
     source_left = 0;
     for (int tree = 0; tree < TREES; tree++) begin
       for (int leaf_index = 0; leaf_index < LEAVES; leaf_index++) last_change[tree][leaf_index] = -1;
+      last_tree_change[tree] = -1;
     end
     rule_valid = 1'b0;
     decide_valid = 1'b0;
@@ -712,6 +727,7 @@ module tb_placement;
     require("leaf releases", count_releases);
     require("leaf cleanups beside decisions", count_partial_releases);
     require("trees with no cut bits", count_empty_cut_trees);
+    require("empty flags compared", count_empty_checks);
     $display("tb_placement: PASS, %0d decisions checked in %0d cycles", count_decisions, cycle);
     $finish;
   end

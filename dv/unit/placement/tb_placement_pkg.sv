@@ -26,6 +26,7 @@ package tb_placement_pkg;
     int unsigned        counter[TREES][LEAVES];
     logic [1:0]         overflow_visibility[OVERFLOW];
     int unsigned        tree_rules[TREES];
+    int unsigned        tree_slots[TREES];
     int unsigned        overflow_rules;
 
     function new();
@@ -35,6 +36,7 @@ package tb_placement_pkg;
     function void clear();
       for (int tree = 0; tree < TREES; tree++) begin
         tree_rules[tree] = 0;
+        tree_slots[tree] = 0;
         for (int leaf = 0; leaf < LEAVES; leaf++) begin
           shadow[tree][leaf] = '0;
           counter[tree][leaf] = 0;
@@ -161,6 +163,7 @@ package tb_placement_pkg;
           shadow[tree][leaf][slot+offset] = planes[0];
           shadow[tree][leaf][SLOTS+slot+offset] = planes[1];
           counter[tree][leaf]++;
+          tree_slots[tree]++;
         end
       end
       if (location.overflow) overflow_rules++;
@@ -176,6 +179,7 @@ package tb_placement_pkg;
         shadow[tree][leaf][SLOTS+slot+offset] = 1'b0;
       end
       counter[tree][leaf] -= width;
+      tree_slots[tree] -= width;
       return width;
     endfunction
 
@@ -185,6 +189,7 @@ package tb_placement_pkg;
       freed = occupied_slots(tree, leaf);
       shadow[tree][leaf] = '0;
       counter[tree][leaf] -= freed;
+      tree_slots[tree] -= freed;
       return freed;
     endfunction
 
@@ -194,15 +199,19 @@ package tb_placement_pkg;
     endfunction
 
     function bit tree_is_empty(int unsigned tree);
-      for (int leaf = 0; leaf < LEAVES; leaf++) begin
-        if (counter[tree][leaf] != 0) return 1'b0;
-      end
-      return 1'b1;
+      return tree_slots[tree] == 0;
     endfunction
 
     // Counters must equal the occupied slots of the shadow words
     function void check_counters(string phase);
+      int unsigned total;
       for (int tree = 0; tree < TREES; tree++) begin
+        total = 0;
+        for (int leaf = 0; leaf < LEAVES; leaf++) total += counter[tree][leaf];
+        if (total != tree_slots[tree]) begin
+          $fatal(1, "tb_placement: testbench slot total of tree %0d is %0d, its counters sum to %0d (%s)", tree,
+                 tree_slots[tree], total, phase);
+        end
         for (int leaf = 0; leaf < LEAVES; leaf++) begin
           if (counter[tree][leaf] != occupied_slots(tree, leaf)) begin
             $fatal(1, "tb_placement: testbench counter of tree %0d leaf %0d is %0d with %0d slots occupied (%s)",
