@@ -313,6 +313,12 @@ module tb_placement;
           decide_leaf[tree] = LEAF_W'(request.leaf[tree]);
           decide_occupancy[tree][2*SLOTS-1:0] = model.shadow[tree][request.leaf[tree]];
           occupied_before[tree] = model.occupied_slots(tree, request.leaf[tree]);
+
+          // Ineligible trees carry junk that must be ignored
+          if (!request.eligible[tree] && generator.chance(0.5)) begin
+            decide_leaf[tree] = LEAF_W'(generator.below(LEAVES));
+            decide_occupancy[tree][2*SLOTS-1:0] = (2*SLOTS)'(generator.next64());
+          end
         end
         entry.due = cycle + DECISION_DELAY;
         entry.request = request;
