@@ -21,8 +21,6 @@ class cz_lookup_record;
   bit                   expect_hit;
   logic [RULE_ID_W-1:0] expect_rule_id;
   logic [ACTION_W-1:0]  expect_action;
-  logic [ACTION_W-1:0]  expect_action_other;
-  bit                   either_action;
   bit                   expect_error;
   logic [COUNTER_INDEX_W-1:0] counter_index;
 
@@ -41,13 +39,15 @@ class cz_scoreboard;
   cz_lookup_record     in_flight[LANES][$];
   cz_lookup_record     waiting[$];
 
-  // Miss and fail action registers as written by the host
-  logic [ACTION_W-1:0] miss_action;
-  logic [ACTION_W-1:0] fail_action;
-  logic [ACTION_W-1:0] miss_action_before;
-  logic [ACTION_W-1:0] fail_action_before;
-  longint unsigned     action_change_cycle;
-  bit                  action_changed;
+  // Miss and fail action registers as written by the host, with the cycle
+  // each write completed
+  typedef struct {
+    longint unsigned     cycle;
+    logic [ACTION_W-1:0] miss;
+    logic [ACTION_W-1:0] fail;
+  } actions_t;
+
+  actions_t            action_history[$];
 
   // Expected hit counters, sum of both lanes
   longint unsigned     packets[int unsigned];
@@ -67,8 +67,7 @@ class cz_scoreboard;
     this.vif = vif;
     this.model = model;
     policy = new();
-    miss_action = '0;
-    fail_action = '0;
+    flush();
   endfunction
 
   // Lookups in flight are lost with a reset, and counters restart from zero
@@ -77,19 +76,34 @@ class cz_scoreboard;
     waiting.delete();
     packets.delete();
     bytes.delete();
-    miss_action = '0;
-    fail_action = '0;
-    action_changed = 0;
+    action_history.delete();
+    action_history.push_back('{cycle: 0, miss: '0, fail: '0});
   endfunction
 
   function void set_actions(logic [ACTION_W-1:0] miss, logic [ACTION_W-1:0] fail,
                             longint unsigned cycle);
-    miss_action_before = miss_action;
-    fail_action_before = fail_action;
-    miss_action = miss;
-    fail_action = fail;
-    action_change_cycle = cycle;
-    action_changed = 1;
+    action_history.push_back('{cycle: cycle, miss: miss, fail: fail});
+  endfunction
+
+  // A register write may reach lookups whose result is not yet formed, so
+  // accept any value in effect from the lookup's cycle to its result. The
+  // slack covers the cycles between the register update and the write
+  // response the host sees.
+  function bit action_allowed(longint unsigned cycle, bit fail, logic [ACTION_W-1:0] action);
+    for (int index = action_history.size() - 1; index >= 0; index--) begin
+      if (action_history[index].cycle <= cycle + LOOKUP_LATENCY + 4) begin
+        if ((fail ? action_history[index].fail : action_history[index].miss) == action) return 1'b1;
+      end
+      if (action_history[index].cycle <= cycle) break;
+    end
+    return 1'b0;
+  endfunction
+
+  function logic [ACTION_W-1:0] action_at(longint unsigned cycle, bit fail);
+    for (int index = action_history.size() - 1; index >= 0; index--) begin
+      if (action_history[index].cycle <= cycle) return fail ? action_history[index].fail : action_history[index].miss;
+    end
+    return '0;
   endfunction
 
   function void present(int unsigned lane, longint unsigned cycle, logic [TAG_W-1:0] tag,
@@ -120,19 +134,13 @@ class cz_scoreboard;
     logic [RULE_ID_W-1:0] rule_id;
     logic [ACTION_W-1:0]  action;
     logic [COUNTER_INDEX_W-1:0] counter_index;
-    bit                   old_actions;
 
     model.lookup(record.epoch, record.key, record.profile, hit, rule_id, action, counter_index);
-    old_actions = action_changed && record.cycle + LOOKUP_LATENCY >= action_change_cycle;
     record.resolved = 1;
     record.expect_error = policy.expect_fail(record.lane, record.epoch, record.key, record.profile);
-    record.either_action = 0;
     if (record.expect_error) begin
       record.expect_hit = 0;
       record.expect_rule_id = '0;
-      record.expect_action = fail_action;
-      record.expect_action_other = fail_action_before;
-      record.either_action = old_actions;
     end else if (hit) begin
       record.expect_hit = 1;
       record.expect_rule_id = rule_id;
@@ -147,9 +155,6 @@ class cz_scoreboard;
     end else begin
       record.expect_hit = 0;
       record.expect_rule_id = '0;
-      record.expect_action = miss_action;
-      record.expect_action_other = miss_action_before;
-      record.either_action = old_actions;
     end
     if (record.returned) compare(record);
   endfunction
@@ -169,8 +174,13 @@ class cz_scoreboard;
   function void compare(cz_lookup_record record);
     bit action_ok;
     checked++;
-    action_ok = record.seen_action == record.expect_action ||
-                (record.either_action && record.seen_action == record.expect_action_other);
+    if (record.expect_hit) begin
+      action_ok = record.seen_action == record.expect_action;
+    end else begin
+      // Miss and fail actions come from the registers near the end of the pipeline
+      action_ok = action_allowed(record.cycle, record.expect_error, record.seen_action);
+      record.expect_action = action_at(record.cycle, record.expect_error);
+    end
     if (record.seen_hit !== record.expect_hit || record.seen_rule_id !== record.expect_rule_id ||
         !action_ok || record.seen_error !== record.expect_error) begin
       field_errors++;

@@ -3,6 +3,8 @@
 class cz_tb_env;
   virtual cz_tb_if     tb_vif;
   virtual cz_lookup_if lookup_vif;
+  virtual cz_axil_if   axil_vif;
+  virtual cz_axi_if    axi_vif;
 
   int unsigned         trees;
   int unsigned         leaves;
@@ -37,6 +39,8 @@ class cz_tb_env;
                int unsigned slots, int unsigned overflow);
     this.tb_vif = tb_vif;
     this.lookup_vif = lookup_vif;
+    this.axil_vif = axil_vif;
+    this.axi_vif = axi_vif;
     this.trees = trees;
     this.leaves = leaves;
     this.slots = slots;
@@ -48,7 +52,7 @@ class cz_tb_env;
     memory = new(axi_vif);
     registers = new(axil_vif);
     host = new(tb_vif, memory, registers, model, scoreboard);
-    tb_vif.rst_n = 1'b0;
+    drive_reset(1'b0);
     reset_hold = 4;
   endfunction
 
@@ -58,11 +62,11 @@ class cz_tb_env;
     forever begin
       @(negedge tb_vif.clk);
       if (reset_hold > 0) begin
-        tb_vif.rst_n = 1'b0;
+        drive_reset(1'b0);
         reset_hold--;
       end else begin
         if (!tb_vif.rst_n) reset_release_cycle = cycle;
-        tb_vif.rst_n = 1'b1;
+        drive_reset(1'b1);
       end
       memory.drive(cycle);
       registers.drive(cycle);
@@ -78,6 +82,14 @@ class cz_tb_env;
       cz_tb_log::cycle = cycle;
     end
   endtask
+
+  // Every model sees the reset in the same step as the block
+  function void drive_reset(logic value);
+    tb_vif.rst_n = value;
+    lookup_vif.rst_n = value;
+    axil_vif.rst_n = value;
+    axi_vif.rst_n = value;
+  endfunction
 
   function void probe(longint unsigned now);
     if (!tb_vif.rst_n) begin

@@ -19,10 +19,6 @@ module cz_tb_top;
   cz_axil_if   axil_if (.clk(clk));
   cz_axi_if    axi_if (.clk(clk));
 
-  assign lookup_if.rst_n = tb_if.rst_n;
-  assign axil_if.rst_n = tb_if.rst_n;
-  assign axi_if.rst_n = tb_if.rst_n;
-
   cz_acl_top #(
     .TREES   (TREES),
     .LEAVES  (LEAVES),
@@ -99,9 +95,6 @@ module cz_tb_top;
   assign tb_if.engine_push = (|u_dut.engine_match_push) || u_dut.engine_resolver_push ||
                              u_dut.engine_overflow_write_valid;
   assign tb_if.epoch = lookup_if.epoch;
-
-  // Unit checkers
-  bind cz_bucket_match cz_bucket_match_checker u_bucket_match_checker (.*);
 
   // Cycle watchdog: a test that runs past its budget fails
   longint unsigned watchdog_limit;

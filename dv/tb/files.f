@@ -1,6 +1,7 @@
 -f rtl/cz_acl.f
 +incdir+dv/tb
 dv/checkers/cz_bucket_match_checker.sv
+dv/checkers/cz_update_checker.sv
 dv/tb/cz_tb_if.sv
 dv/tb/cz_lookup_if.sv
 dv/tb/cz_axil_if.sv
