@@ -26,8 +26,8 @@ clean:
 	rm -rf $(BUILD)
 
 include dv/dv.mk
--include syn/syn.mk
--include model/model.mk
+include syn/syn.mk
+include model/model.mk
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -38,7 +38,7 @@ $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 
 $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 	@echo "lint: slang, build $*"
-	slang --top cz_acl_top $(subst -G,-G ,$(call build_params,$*)) $(RTL_FILES)
+	slang --max-constexpr-steps 100000000 --top cz_acl_top $(subst -G,-G ,$(call build_params,$*)) $(RTL_FILES)
 
 # Elaborate with Yosys and check for latches, loops and bad drivers
 elab: $(addprefix elab-,$(BUILDS))
@@ -46,4 +46,4 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: yosys read_slang, build $*"
 	@mkdir -p $(BUILD)/elab-$*
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl -- $* $(BUILD_$*) $(RTL_FILES)
+	ELAB_WORK=$(BUILD)/elab-$* TMPDIR=/tmp yosys -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl -- $* $(BUILD_$*) $(RTL_FILES)

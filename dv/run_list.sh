@@ -54,7 +54,7 @@ for key in "${!build_params[@]}"; do
   echo "$name: building $top ${params:-with default parameters}"
   ( verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 --x-assign unique --x-initial unique -CFLAGS -O1 -j "$build_jobs" \
-      --top-module "$top" -f "$files" $params --Mdir "$build/$key" \
+      --top-module "$top" dv/sim.vlt -f "$files" $params --Mdir "$build/$key" \
       > "$log_dir/build_$key.log" 2>&1; echo $? > "$log_dir/build_$key.status" ) &
 done
 wait

@@ -269,7 +269,7 @@ package cz_acl_pkg;
   localparam int unsigned STAGE_INPUT = 0;
   localparam int unsigned STAGE_KEY_INTAKE = 1;
   localparam int unsigned STAGE_TREE_INDEX = 2;
-  localparam int unsigned STAGE_OVERFLOW_COMPARE = 2;
+  localparam int unsigned STAGE_OVERFLOW_COMPARE = 3;
   localparam int unsigned STAGE_BUCKET_READ = 3;
   localparam int unsigned STAGE_BUCKET_DATA = 4;
   localparam int unsigned STAGE_BUCKET_CORRECT = 5;

@@ -175,11 +175,11 @@ module cz_bucket_lane
 
     cz_ecc_ram #(
       .DATA_W(SLOT_WORD_W),
-      .DEPTH (LEAVES),
-      .MEMORY(memory_id(MEMORY_SLOT, LANE, TREE, bank))
+      .DEPTH (LEAVES)
     ) u_slot_ram (
       .clk               (clk),
       .rst_n             (rst_n),
+      .memory            (memory_id(MEMORY_SLOT, LANE, TREE, bank)),
       .enable            (bank_enable[bank]),
       .write             (ram_write),
       .address           (ram_address),
@@ -212,11 +212,11 @@ module cz_bucket_lane
 
   cz_ecc_ram #(
     .DATA_W(VISIBILITY_W),
-    .DEPTH (LEAVES),
-    .MEMORY(memory_id(MEMORY_VISIBILITY, LANE, TREE, 0))
+    .DEPTH (LEAVES)
   ) u_visibility_ram (
     .clk               (clk),
     .rst_n             (rst_n),
+    .memory            (memory_id(MEMORY_VISIBILITY, LANE, TREE, 0)),
     .enable            (visibility_enable),
     .write             (ram_write),
     .address           (ram_address),

@@ -33,9 +33,10 @@ module cz_ecc_encode_inject
   assign inject_taken = write && inject.armed && inject_selected;
 
   always_comb begin
-    for (int unsigned index = 0; index < CODE_W; index++) begin
-      inject_mask[index] = inject_taken && (inject.bit_first == CODE_BIT_W'(index) ||
-                                            (inject.double_bit && inject.bit_second == CODE_BIT_W'(index)));
+    inject_mask = '0;
+    if (inject_taken) begin
+      inject_mask = (CODE_W'(1) << inject.bit_first) |
+                    (inject.double_bit ? CODE_W'(1) << inject.bit_second : '0);
     end
   end
 

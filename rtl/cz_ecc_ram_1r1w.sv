@@ -5,11 +5,11 @@ module cz_ecc_ram_1r1w
 #(
   parameter int unsigned DATA_W = 64,
   parameter int unsigned DEPTH = 512,
-  parameter logic [MEMORY_ID_W-1:0] MEMORY = '0,
   localparam int unsigned ADDRESS_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
   input  logic                 clk,
   input  logic                 rst_n,
+  input  logic [MEMORY_ID_W-1:0] memory,
   input  logic                 read_enable,
   input  logic [ADDRESS_W-1:0] read_address,
   output logic                 read_valid,
@@ -28,14 +28,12 @@ module cz_ecc_ram_1r1w
   logic [CODE_W-1:0] write_code;
   logic [CODE_W-1:0] ram_read_code;
 
-  // Compare the memory identifier here so that the shared stages below do
-  // not depend on it, which keeps one simulation model per RAM shape.
   cz_ecc_encode_inject #(
     .DATA_W(DATA_W)
   ) u_encode (
     .write       (write_enable),
     .write_data  (write_data),
-    .inject_selected(inject.memory == MEMORY),
+    .inject_selected(inject.memory == memory),
     .inject      (inject),
     .inject_taken(inject_taken),
     .write_code  (write_code)

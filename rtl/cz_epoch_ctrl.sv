@@ -308,11 +308,11 @@ module cz_epoch_ctrl
 
     cz_ecc_ram #(
       .DATA_W(PLANE_W),
-      .DEPTH (LEAVES),
-      .MEMORY(MEMORY)
+      .DEPTH (LEAVES)
     ) u_ram (
       .clk               (clk),
       .rst_n             (rst_n),
+      .memory            (MEMORY),
       .enable            (ram_enable),
       .write             (ram_write),
       .address           (ram_address),
@@ -376,11 +376,11 @@ module cz_epoch_ctrl
 
   cz_ecc_ram #(
     .DATA_W(ACTION_INDEX_W),
-    .DEPTH (ACTION_ENTRIES),
-    .MEMORY(memory_id(MEMORY_FREE_LIST, 0, 0, 0))
+    .DEPTH (ACTION_ENTRIES)
   ) u_free_ram (
     .clk               (clk),
     .rst_n             (rst_n),
+    .memory            (memory_id(MEMORY_FREE_LIST, 0, 0, 0)),
     .enable            (free_ram_enable),
     .write             (free_ram_write),
     .address           (free_ram_address),
@@ -426,11 +426,11 @@ module cz_epoch_ctrl
 
   cz_ecc_ram #(
     .DATA_W(BATCH_RECORD_W),
-    .DEPTH (BATCH_MAX),
-    .MEMORY(memory_id(MEMORY_BATCH_LOG, 0, 0, 0))
+    .DEPTH (BATCH_MAX)
   ) u_log_ram (
     .clk               (clk),
     .rst_n             (rst_n),
+    .memory            (memory_id(MEMORY_BATCH_LOG, 0, 0, 0)),
     .enable            (log_ram_enable),
     .write             (log_ram_write),
     .address           (log_ram_address),

@@ -258,11 +258,11 @@ module cz_hit_counters
 
     cz_ecc_ram_1r1w #(
       .DATA_W(COUNTER_W),
-      .DEPTH (COUNTERS),
-      .MEMORY(BANK_MEMORY)
+      .DEPTH (COUNTERS)
     ) u_bank (
       .clk               (clk),
       .rst_n             (rst_n),
+      .memory            (BANK_MEMORY),
       .read_enable       (valid_p0),
       .read_address      (operation_p0.index),
       .read_valid        (ram_read_valid),

@@ -236,11 +236,11 @@ module cz_result_resolver
 
   cz_ecc_ram #(
     .DATA_W(ACTION_ENTRY_W),
-    .DEPTH (ACTION_ENTRIES),
-    .MEMORY(ACTION_MEMORY)
+    .DEPTH (ACTION_ENTRIES)
   ) u_action_ram (
     .clk               (clk),
     .rst_n             (rst_n),
+    .memory            (ACTION_MEMORY),
     .enable            (ram_enable),
     .write             (ram_write),
     .address           (ram_address),

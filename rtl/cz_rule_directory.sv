@@ -126,11 +126,11 @@ module cz_rule_directory
 
   cz_ecc_ram #(
     .DATA_W(DIRECTORY_ENTRY_W),
-    .DEPTH (RULE_IDS),
-    .MEMORY(MEMORY)
+    .DEPTH (RULE_IDS)
   ) u_ram (
     .clk               (clk),
     .rst_n             (rst_n),
+    .memory            (MEMORY),
     .enable            (ram_enable),
     .write             (ram_write),
     .address           (ram_address),

@@ -49,11 +49,11 @@ module tb_ecc_ram;
 
   cz_ecc_ram #(
     .DATA_W(DATA_W),
-    .DEPTH (DEPTH),
-    .MEMORY(MEMORY_SINGLE)
+    .DEPTH (DEPTH)
   ) u_single (
     .clk               (clk),
     .rst_n             (rst_n),
+    .memory            (MEMORY_SINGLE),
     .enable            (enable),
     .write             (write),
     .address           (address),
@@ -68,11 +68,11 @@ module tb_ecc_ram;
 
   cz_ecc_ram_1r1w #(
     .DATA_W(DATA_W),
-    .DEPTH (DEPTH),
-    .MEMORY(MEMORY_DUAL)
+    .DEPTH (DEPTH)
   ) u_dual (
     .clk               (clk),
     .rst_n             (rst_n),
+    .memory            (MEMORY_DUAL),
     .read_enable       (dual_read_enable),
     .read_address      (dual_read_address),
     .read_valid        (dual_read_valid),
