@@ -10,6 +10,9 @@ class cz_lookup_driver;
   bit                  enabled;
   bit                  adversarial;
 
+  // Windows still to run with lane 0 busy in every cycle, a protocol violation
+  int unsigned         no_idle_windows;
+
   int unsigned         idle_position[LANES];
   bit                  window_known;
   longint unsigned     window_start;
@@ -44,6 +47,10 @@ class cz_lookup_driver;
       end
     end
     first_window = 0;
+    if (no_idle_windows > 0 && enabled) begin
+      idle_position[0] = 16;
+      no_idle_windows--;
+    end
   endfunction
 
   function void drive(longint unsigned cycle);
@@ -68,7 +75,7 @@ class cz_lookup_driver;
       logic [KEY_W-1:0] key;
       logic             profile;
       if (position == idle_position[lane]) continue;
-      if (!cz_tb_log::chance(load_percent)) continue;
+      if (idle_position[lane] < 16 && !cz_tb_log::chance(load_percent)) continue;
       source.make(lane, key, profile);
       vif.valid[lane] = 1'b1;
       vif.key[lane] = key;

@@ -28,6 +28,12 @@ class cz_test;
     return $sformatf("target %s (make test-top-%s)", what, name);
   endfunction
 
+  static function string verdict(bit met);
+    string text;
+    text = met ? "met" : "MISSED";
+    return text;
+  endfunction
+
   // One random command of the mix. The stimulus's record of present rules
   // steers the choice; the model decides every status.
   function command_t random_command();
@@ -183,16 +189,16 @@ class cz_test_update_rate extends cz_test;
     finish = env.memory.last_write_cycle;
     finish_checks();
     rate = real'(finish - start) / real'(commands);
-    cz_tb_log::info($sformatf("%s: %0d commands in batches of 1 to 256 in %0d cycles, %0.2f cycles per command, limit 40: %s",
-                              target("update rate"), commands, finish - start, rate, rate <= 40.0 ? "met" : "MISSED"));
+    cz_tb_log::info($sformatf("%s: %0d commands in batches of 1 to 256 (commits not counted) in %0d cycles with memory latency 1 to 6 cycles, %0.2f cycles per command, limit 40: %s",
+                              target("update rate"), commands, finish - start, rate, verdict(rate <= 40.0)));
     cz_tb_log::info($sformatf("%s: worst %0d cycles, mean %0.1f over %0d batches with lane writes, %0d over 64, measured from the engine's last lane push of a batch to the cycle acl_action_epoch changes: %s",
                               target("batch visibility"), env.visibility_worst,
                               env.visibility_count == 0 ? 0.0 : real'(env.visibility_total) / env.visibility_count,
-                              env.visibility_count, env.visibility_over, env.visibility_over == 0 ? "met" : "MISSED"));
+                              env.visibility_count, env.visibility_over, verdict(env.visibility_over == 0)));
     cz_tb_log::info($sformatf("%s: %0d lookups in %0d cycles on two lanes, %0d returned off 24 cycles: %s",
                               target("two lookups per cycle"), env.scoreboard.presented[0] + env.scoreboard.presented[1],
                               finish - start, env.scoreboard.latency_errors,
-                              env.scoreboard.latency_errors == 0 ? "met" : "MISSED"));
+                              verdict(env.scoreboard.latency_errors == 0)));
     if (rate > 40.0) cz_tb_log::error("update rate target missed");
     if (env.visibility_over != 0) cz_tb_log::error("batch visibility target missed");
   endtask
@@ -254,7 +260,7 @@ class cz_test_table1_placement extends cz_test;
     finish_checks();
     cz_tb_log::info($sformatf("%s: %0d of %0d Table I rules placed, %0d rejected, %0d overflow entries used: %s",
                               target("placement"), rules - rejected, rules, rejected,
-                              env.model.overflow_used(), rejected == 0 ? "met" : "MISSED"));
+                              env.model.overflow_used(), verdict(rejected == 0)));
     if (rejected != 0) cz_tb_log::error("placement target missed");
   endtask
 endclass
@@ -456,7 +462,7 @@ class cz_test_single_batches extends cz_test;
     if (adversarial) begin
       cz_tb_log::info($sformatf("%s: worst %0d cycles over %0d batches with lane 0 idle at the start and lane 1 at the end of each window, measured from the engine's last lane push to the epoch change: %s",
                                 target("batch visibility at adversarial idle phases"), env.visibility_worst,
-                                env.visibility_count, env.visibility_over == 0 ? "met" : "MISSED"));
+                                env.visibility_count, verdict(env.visibility_over == 0)));
       if (env.visibility_over != 0) cz_tb_log::error("batch visibility target missed at adversarial idle phases");
     end else begin
       rate = real'(finish - start) / real'(batches);
@@ -1050,13 +1056,53 @@ class cz_test_completion_full extends cz_test;
     env.wait_cycles(4000);
     read_register(REG_CPL_TAIL, tail_value);
     read_register(REG_CMD_HEAD, head_value);
-    if (tail_value[15:0] != 16) cz_tb_log::error($sformatf("CPL_TAIL %0d with the 16-entry ring full", tail_value[15:0]));
+    if (tail_value[15:0] != ((env.host.completion_head + 16) & 16'hFFFF)) begin
+      cz_tb_log::error($sformatf("CPL_TAIL %0d, CPL_HEAD %0d with the 16-entry ring full", tail_value[15:0],
+                                 env.host.completion_head));
+    end
     cz_tb_log::info($sformatf("ring full: CPL_TAIL %0d, CMD_HEAD %0d", tail_value[15:0], head_value[15:0]));
     env.wait_cycles(2000);
     read_register(REG_CPL_TAIL, head_value);
     if (head_value != tail_value) cz_tb_log::error("a completion was written into a full ring");
     env.host.consume_enable = 1;
     env.host.wait_complete(200000, "after the ring drained");
+    finish_checks();
+  endtask
+endclass
+
+// Lanes that skip the idle cycle: counted, flagged, and still served
+class cz_test_idle_violation extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    logic [31:0] value;
+    env.bring_up();
+    env.registers.write_checked(REG_IRQ_ENABLE, 1 << IRQ_IDLE_VIOLATION);
+    env.default_cuts();
+    for (int unsigned id = 0; id < 64; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts");
+    env.registers.write_checked(REG_IDLE_VIOLATIONS, 0);
+    read_register(REG_IDLE_VIOLATIONS, value);
+    if (value != 0) cz_tb_log::error($sformatf("IDLE_VIOLATIONS %0d with lanes that keep the idle cycle", value));
+
+    // Ten aligned windows with lane 0 busy in every cycle
+    env.lookups.no_idle_windows = 10;
+    env.lookups.enabled = 1;
+    env.wait_cycles(16 * 14);
+    read_register(REG_IDLE_VIOLATIONS, value);
+    if (value != 10) cz_tb_log::error($sformatf("IDLE_VIOLATIONS %0d after ten windows without an idle cycle", value));
+    read_register(REG_IRQ_STATUS, value);
+    if (!value[IRQ_IDLE_VIOLATION] || !env.tb_vif.irq) cz_tb_log::error("idle violation interrupt not raised");
+
+    // Writes still land once the idle cycles return
+    commands.delete();
+    for (int unsigned id = 64; id < 96; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts after the violation");
     finish_checks();
   endtask
 endclass
@@ -1089,6 +1135,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "first_cycle": begin cz_test_first_cycle test = new(env, name); return test; end
     "bus_error_fetch": begin cz_test_bus_error test = new(env, name, 1'b0); return test; end
     "bus_error_completion": begin cz_test_bus_error test = new(env, name, 1'b1); return test; end
+    "idle_violation": begin cz_test_idle_violation test = new(env, name); return test; end
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
     default: return null;
   endcase
