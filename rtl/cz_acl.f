@@ -23,6 +23,9 @@ rtl/cz_update_decode.sv
 rtl/cz_update_lanes.sv
 rtl/cz_rule_directory.sv
 rtl/cz_placement.sv
+rtl/cz_update_front.sv
+rtl/cz_update_issue.sv
+rtl/cz_update_write.sv
 rtl/cz_update_engine.sv
 rtl/cz_epoch_free_list.sv
 rtl/cz_epoch_cleanup.sv

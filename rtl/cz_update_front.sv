@@ -1,0 +1,296 @@
+// Update engine front end
+
+module cz_update_front
+  import cz_acl_pkg::*;
+#(
+  parameter int unsigned TREES = TREES_DEFAULT,
+  parameter int unsigned LEAVES = LEAVES_DEFAULT,
+  parameter int unsigned BACK_STAGES = 5,
+  parameter int unsigned PAYLOAD_DEPTH = 8,
+  parameter type front_t = logic,
+  parameter type lookup_entry_t = logic,
+  localparam int unsigned LOOKUP_DEPTH = 2
+) (
+  input  logic                              clk,
+  input  logic                              rst_n,
+  input  logic                              init_done,           // block initialization finished
+  input  logic                              fatal,               // engine stopped
+
+  // Commands and their payloads
+  input  logic                              command_valid,
+  input  command_t                          command,
+  output logic                              command_ready,
+  input  logic                              payload_pop,         // the oldest command completes
+  output command_t                          payload_head,        // payload of the oldest command
+
+  // Placement eligibility, one cycle after the rule
+  output logic                              rule_valid,          // rule presented to placement
+  output rule_t                             rule,                // decoded rule
+  input  logic [TREES-1:0]                  rule_eligible,       // eligible trees of the rule
+  input  logic [TREES-1:0][LEAF_W-1:0]      rule_leaf,           // leaf per tree
+
+  // Commands with their directory entry, oldest first
+  output logic                              lookup_valid,        // a command waits for issue
+  output lookup_entry_t                     lookup_head,         // oldest waiting command
+  input  logic                              lookup_pop,          // the oldest command issues
+
+  // Rule IDs held by the back pipeline
+  input  logic [BACK_STAGES:0]              busy_valid,
+  input  logic [BACK_STAGES:0][RULE_ID_W-1:0] busy_rule_id,
+
+  // Directory writes and protection
+  input  logic                              directory_write,
+  input  logic [RULE_ID_W-1:0]              directory_write_id,
+  input  directory_entry_t                  directory_write_entry,
+  output logic                              directory_init_done,
+  output logic                              directory_fatal,     // uncorrectable directory word
+  input  logic                              scrub_enable,
+  input  logic                              scrub_allowed,       // engine and epoch controller idle
+  input  ecc_inject_t                       inject,
+  output logic                              inject_taken,
+  output ecc_event_t                        ecc_event,
+
+  output logic                              front_idle           // nothing decoded or waiting
+);
+
+  // The shared FIFO reports status the front end does not need
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              payload_empty;
+  logic [$clog2(PAYLOAD_DEPTH):0]    payload_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decode stage
+  logic                              decode_valid_q;
+  command_t                          decode_command_q;
+  logic                              decode_advance;
+  logic                              decode_insert;
+  logic                              decode_remove;
+  logic                              decode_modify;
+  logic                              decode_commit;
+  logic                              decode_tree_cut;
+  logic                              decode_counted;
+  logic                              decode_bad;
+  rule_t                             decode_rule;
+  command_t                          decode_payload;
+  logic [2:0]                        cut_pending_q;
+  logic                              payload_full;
+  logic                              front_valid_q;
+  front_t                            front_q;
+  logic                              front_advance;
+
+  cz_update_decode #(
+    .TREES (TREES),
+    .LEAVES(LEAVES)
+  ) u_decode (
+    .command (decode_command_q),
+    .insert  (decode_insert),
+    .remove  (decode_remove),
+    .modify  (decode_modify),
+    .commit  (decode_commit),
+    .tree_cut(decode_tree_cut),
+    .counted (decode_counted),
+    .bad     (decode_bad),
+    .rule    (decode_rule)
+  );
+
+  // Hold younger commands while a tree-cut is ahead, so they gather with the new cuts
+  assign decode_advance = decode_valid_q && (!front_valid_q || front_advance) && !payload_full &&
+                          cut_pending_q == '0;
+  assign command_ready = init_done && (!decode_valid_q || decode_advance);
+  assign rule_valid = decode_advance;
+  assign rule = decode_rule;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_valid_q <= 1'b0;
+    end else if (command_ready) begin
+      decode_valid_q <= command_valid;
+    end else if (decode_advance) begin
+      decode_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (command_ready && command_valid) begin
+      decode_command_q <= command;
+    end
+  end
+
+  always_comb begin
+    decode_payload = decode_command_q;
+    decode_payload.rule = decode_rule;
+  end
+
+  // Rule payloads wait here until their command completes
+  cz_update_fifo #(
+    .WIDTH($bits(command_t)),
+    .DEPTH(PAYLOAD_DEPTH)
+  ) u_payload (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (decode_advance),
+    .push_data(decode_payload),
+    .pop      (payload_pop),
+    .head_data(payload_head),
+    .empty    (payload_empty),
+    .full     (payload_full),
+    .count    (payload_count)
+  );
+
+  // Front stage and directory read
+  logic                              directory_read_ready;
+  logic                              directory_read;
+  logic                              directory_read_valid;
+  directory_entry_t                  directory_read_entry;
+  logic                              read_valid_q;
+  logic                              read_data_valid_q;
+  front_t                            read_q;
+  front_t                            read_data_q;
+  front_t                            front_next;
+  logic                              front_id_conflict;
+  logic                              lookup_push;
+  logic [LOOKUP_DEPTH-1:0]           lookup_valid_q;
+  lookup_entry_t [LOOKUP_DEPTH-1:0]  lookup_q;
+  logic                              lookup_head_q;
+  logic [1:0]                        lookup_count;
+
+  always_comb begin
+    front_next.opcode = decode_command_q.opcode;
+    front_next.ring_index = decode_command_q.ring_index;
+    front_next.rule_id = decode_command_q.rule.rule_id;
+    front_next.profile = decode_command_q.rule.profile;
+    front_next.insert = decode_insert;
+    front_next.remove = decode_remove;
+    front_next.modify = decode_modify;
+    front_next.commit = decode_commit;
+    front_next.tree_cut = decode_tree_cut;
+    front_next.counted = decode_counted;
+    front_next.bad = decode_bad;
+    front_next.eligible = '0;
+    front_next.leaf = '0;
+  end
+
+  // Hold a command whose rule ID is in flight behind the directory read
+  always_comb begin
+    front_id_conflict = 1'b0;
+    for (int unsigned entry = 0; entry < LOOKUP_DEPTH; entry++) begin
+      if (lookup_valid_q[entry] && lookup_q[entry].front.counted &&
+          lookup_q[entry].front.rule_id == front_q.rule_id) begin
+        front_id_conflict = 1'b1;
+      end
+    end
+    if (read_valid_q && read_q.counted && read_q.rule_id == front_q.rule_id) begin
+      front_id_conflict = 1'b1;
+    end
+    if (read_data_valid_q && read_data_q.counted && read_data_q.rule_id == front_q.rule_id) begin
+      front_id_conflict = 1'b1;
+    end
+    for (int unsigned stage = 0; stage <= BACK_STAGES; stage++) begin
+      if (busy_valid[stage] && busy_rule_id[stage] == front_q.rule_id) begin
+        front_id_conflict = 1'b1;
+      end
+    end
+  end
+
+  assign directory_read = front_valid_q && front_q.counted && !front_q.bad && !fatal;
+  assign front_advance = front_valid_q &&
+                         32'(lookup_count) + 32'(read_valid_q) + 32'(read_data_valid_q) < LOOKUP_DEPTH &&
+                         (!directory_read || (directory_read_ready && !front_id_conflict));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_valid_q <= 1'b0;
+      cut_pending_q <= '0;
+    end else begin
+      if (decode_advance) begin
+        front_valid_q <= 1'b1;
+      end else if (front_advance) begin
+        front_valid_q <= 1'b0;
+      end
+      cut_pending_q <= cut_pending_q + 3'(decode_advance && decode_tree_cut) -
+                       3'(lookup_pop && lookup_head.front.tree_cut);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode_advance) begin
+      front_q <= front_next;
+    end
+  end
+
+  // Follow the directory read to its data, taking the placement results on the way
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_data_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= front_advance;
+      read_data_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_advance) begin
+      read_q <= front_q;
+      read_q.eligible <= rule_eligible;
+      read_q.leaf <= rule_leaf;
+    end
+    if (read_valid_q) begin
+      read_data_q <= read_q;
+    end
+  end
+
+  cz_rule_directory u_directory (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_ready   (directory_read_ready),
+    .read         (directory_read && front_advance),
+    .read_id      (front_q.rule_id),
+    .read_valid   (directory_read_valid),
+    .read_entry   (directory_read_entry),
+    .write        (directory_write),
+    .write_id     (directory_write_id),
+    .write_entry  (directory_write_entry),
+    .init_done    (directory_init_done),
+    .scrub_enable (scrub_enable),
+    .scrub_allowed(scrub_allowed),
+    .fatal        (directory_fatal),
+    .inject       (inject),
+    .inject_taken (inject_taken),
+    .ecc_event    (ecc_event)
+  );
+
+  // Commands wait here with their directory entry until the back pipeline takes them
+  assign lookup_push = read_data_valid_q;
+  assign lookup_count = 2'(lookup_valid_q[0]) + 2'(lookup_valid_q[1]);
+  assign lookup_head = lookup_q[lookup_head_q];
+  assign lookup_valid = lookup_valid_q[lookup_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= '0;
+      lookup_head_q <= 1'b0;
+    end else begin
+      if (lookup_pop) begin
+        lookup_valid_q[lookup_head_q] <= 1'b0;
+        lookup_head_q <= !lookup_head_q;
+      end
+      if (lookup_push) begin
+        lookup_valid_q[lookup_head_q ^ lookup_valid_q[lookup_head_q]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_push) begin
+      lookup_q[lookup_head_q ^ lookup_valid_q[lookup_head_q]] <= '{
+        front: read_data_q,
+        entry: directory_read_valid ? directory_read_entry : '0
+      };
+    end
+  end
+
+  assign front_idle = !decode_valid_q && !front_valid_q && !read_valid_q && !read_data_valid_q &&
+                      lookup_valid_q == '0;
+
+endmodule

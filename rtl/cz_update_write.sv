@@ -1,0 +1,390 @@
+// Update engine state writes and completions
+
+module cz_update_write
+  import cz_acl_pkg::*;
+#(
+  parameter int unsigned TREES = TREES_DEFAULT,
+  parameter int unsigned SLOTS = SLOTS_DEFAULT,
+  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT,
+  parameter int unsigned BATCH_COUNT_W = 9,
+  parameter int unsigned COMPLETION_DEPTH = 8,
+  parameter type back_t = logic
+) (
+  input  logic                              clk,
+  input  logic                              rst_n,
+  input  logic                              fatal,               // engine stopped, including this cycle
+  input  logic [EPOCH_W-1:0]                epoch,
+
+  // Write stage and the placement decision
+  // The write stage record and the payload carry fields that earlier stages read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                              write_valid,
+  input  back_t                             write_stage,
+  input  logic                              decision_valid,
+  input  logic                              decision_full,
+  input  location_t                         decision_location,
+  input  command_t                          payload_head,        // payload of the oldest command
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [ACTION_INDEX_W-1:0]         free_head,           // next free action index
+  output logic                              payload_pop,
+
+  // Commit completion
+  input  logic                              commit_complete,
+  input  logic                              commit_ok,
+  input  logic [BATCH_COUNT_W-1:0]          commit_count,
+
+  // Shadow words and leaf counters
+  output logic [TREES-1:0]                  tree_word_write,
+  output logic [TREES-1:0][2*SLOTS-1:0]     tree_word,
+  output logic [1:0]                        adjust_valid,
+  output logic [1:0][TREE_W-1:0]            adjust_tree,
+  output logic [1:0][LEAF_W-1:0]            adjust_leaf,
+  output logic [1:0][2:0]                   adjust_delta,
+
+  // Lane and action writes
+  output logic [TREES-1:0]                  lane_push,
+  output tree_write_t [TREES-1:0]           lane_write,
+  output logic                              action_push,
+  output action_write_t                     action_write,
+  output logic                              free_take,
+
+  // Overflow writes, and the visibility the decision stage sees
+  output logic                              overflow_write_valid,
+  output overflow_write_t                   overflow_write,
+  input  logic [OVERFLOW-1:0][1:0]          overflow_visibility,
+  output logic                              overflow_pending,
+  output logic [OVERFLOW-1:0][1:0]          decide_visibility,
+
+  // Directory, batch log and live rules
+  output logic                              directory_write,
+  output logic [RULE_ID_W-1:0]              directory_write_id,
+  output directory_entry_t                  directory_write_entry,
+  output logic                              log_push,
+  output batch_record_t                     log_record,
+  output logic [RULE_ID_W:0]                live_rules,
+
+  // Completions
+  output logic                              completion_valid,
+  output completion_t                       completion,
+  input  logic                              completion_ready,
+  output logic [$clog2(COMPLETION_DEPTH):0] completion_count,
+  output logic                              completion_empty
+);
+
+  localparam int unsigned ENTRY_BITS = $clog2(OVERFLOW);
+
+  // The overflow clear record keeps only its location, and the FIFO reports status not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  overflow_write_t                   overflow_pending_q_write;
+  logic                              completion_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [RULE_ID_W:0]                live_q;
+  logic                              new_parity;
+  logic                              old_parity;
+  status_e                           write_status;
+  logic                              write_ok;
+  logic                              write_effect;
+  logic                              fill_ok;
+  logic                              clear_pass_ok_q;
+  location_t                         fill_location;
+  location_t                         old_location;
+  logic [ACTION_INDEX_W-1:0]         fill_action;
+  logic [2:0]                        fill_delta;
+  logic [2:0]                        freed_delta;
+  slot_word_t                        word_low;
+  slot_word_t                        word_high;
+
+  assign new_parity = !epoch[0];
+  assign old_parity = epoch[0];
+  assign fill_location = decision_location;
+  assign old_location = write_stage.old.location;
+  assign fill_action = free_head;
+  assign live_rules = live_q;
+
+  // Final status
+  always_comb begin
+    write_status = write_stage.status;
+    if (fatal && !write_stage.clear_pass) begin
+      write_status = STATUS_FATAL;
+    end else if (write_stage.active && write_stage.front.insert && live_q >= (RULE_ID_W + 1)'(RULES)) begin
+      write_status = STATUS_FULL;
+    end else if (write_stage.active && !write_stage.clear_pass &&
+                 (write_stage.front.insert || write_stage.front.modify) && (!decision_valid || decision_full)) begin
+      write_status = STATUS_FULL;
+    end
+    write_ok = write_valid && write_status == STATUS_OK;
+    write_effect = write_ok && write_stage.active && !write_stage.clear_pass;
+    fill_ok = write_effect && (write_stage.front.insert || write_stage.front.modify);
+  end
+
+  // Slot words of the rule
+  always_comb begin
+    word_low.profile = payload_head.rule.profile;
+    word_low.priority_level = payload_head.rule.priority_level;
+    word_low.rule_id = payload_head.rule.rule_id;
+    word_low.action_index = fill_action;
+    word_low.value = payload_head.rule.value[HALF_W-1:0];
+    word_low.mask = payload_head.rule.mask[HALF_W-1:0];
+    word_high = word_low;
+    word_high.value = payload_head.rule.value[KEY_W-1:HALF_W];
+    word_high.mask = payload_head.rule.mask[KEY_W-1:HALF_W];
+  end
+
+  // Set the being-built bit at the filled slots and clear it at the old ones
+  always_comb begin
+    logic [SLOT_W-1:0] slot;
+    logic [1:0]        freed;
+
+    slot = '0;
+    tree_word = write_stage.word;
+    tree_word_write = '0;
+    lane_push = '0;
+    fill_delta = '0;
+    freed_delta = '0;
+    freed = '0;
+    adjust_valid = '0;
+    adjust_tree = '0;
+    adjust_leaf = '0;
+    adjust_delta = '0;
+    for (int unsigned tree = 0; tree < TREES; tree++) begin
+      lane_write[tree] = '0;
+      lane_write[tree].leaf = write_stage.read_leaf[tree];
+    end
+
+    // Clear the old copy, in its own pass for a move between leaves of one tree
+    if ((write_effect && write_stage.front.remove) ||
+        (write_effect && write_stage.front.modify && !write_stage.dual) ||
+        (write_valid && write_stage.clear_pass && clear_pass_ok_q && !fatal)) begin
+      if (!old_location.overflow) begin
+        slot = old_location.slot[SLOT_W-1:0];
+        for (int unsigned tree = 0; tree < TREES; tree++) begin
+          if (write_stage.old_tree[tree]) begin
+            tree_word[tree][32'(new_parity) * SLOTS + 32'(slot)] = 1'b0;
+            freed[0] = !write_stage.word[tree][32'(old_parity) * SLOTS + 32'(slot)];
+            if (old_location.pair) begin
+              tree_word[tree][32'(new_parity) * SLOTS + 32'(slot) + 1] = 1'b0;
+              freed[1] = !write_stage.word[tree][32'(old_parity) * SLOTS + 32'(slot) + 1];
+            end
+            tree_word_write[tree] = 1'b1;
+            lane_push[tree] = 1'b1;
+          end
+        end
+        freed_delta = 3'(freed[0]) + 3'(freed[1]);
+        adjust_valid[1] = 1'b1;
+        adjust_tree[1] = old_location.tree;
+        adjust_leaf[1] = old_location.leaf;
+        adjust_delta[1] = -freed_delta;
+      end
+    end
+
+    // Fill the new location
+    if (fill_ok && !fill_location.overflow) begin
+      slot = fill_location.slot[SLOT_W-1:0];
+      for (int unsigned tree = 0; tree < TREES; tree++) begin
+        if (fill_location.tree == TREE_W'(tree)) begin
+          tree_word[tree][32'(new_parity) * SLOTS + 32'(slot)] = 1'b1;
+          if (fill_location.pair) begin
+            tree_word[tree][32'(new_parity) * SLOTS + 32'(slot) + 1] = 1'b1;
+          end
+          tree_word_write[tree] = 1'b1;
+          lane_push[tree] = 1'b1;
+          lane_write[tree].slot = slot;
+          lane_write[tree].slot_write = 1'b1;
+          lane_write[tree].pair = fill_location.pair;
+          lane_write[tree].word_low = word_low;
+          lane_write[tree].word_high = word_high;
+        end
+      end
+      fill_delta = fill_location.pair ? 3'd2 : 3'd1;
+      adjust_valid[0] = 1'b1;
+      adjust_tree[0] = fill_location.tree;
+      adjust_leaf[0] = fill_location.leaf;
+      adjust_delta[0] = fill_delta;
+
+      // Send both changes through one counter port when they hit one leaf
+      if (adjust_valid[1] && adjust_tree[1] == adjust_tree[0] && adjust_leaf[1] == adjust_leaf[0]) begin
+        adjust_valid[1] = 1'b0;
+        adjust_delta[0] = fill_delta - freed_delta;
+      end
+    end
+
+    for (int unsigned tree = 0; tree < TREES; tree++) begin
+      lane_write[tree].visibility = VIS_W'(tree_word[tree]);
+    end
+  end
+
+  // Remember whether the first pass of a move took effect
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_pass_ok_q <= 1'b0;
+    end else if (write_valid && !write_stage.clear_pass) begin
+      clear_pass_ok_q <= write_effect && write_stage.dual;
+    end
+  end
+
+  // Directory, live rules and batch log
+  assign directory_write = write_effect;
+  assign directory_write_id = write_stage.front.rule_id;
+
+  always_comb begin
+    directory_write_entry = '0;
+    if (write_stage.front.insert || write_stage.front.modify) begin
+      directory_write_entry.present = 1'b1;
+      directory_write_entry.profile = write_stage.front.profile;
+      directory_write_entry.location = fill_location;
+      directory_write_entry.action_index = fill_action;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+    end else if (write_effect && write_stage.front.insert) begin
+      live_q <= live_q + 1'b1;
+    end else if (write_effect && write_stage.front.remove) begin
+      live_q <= live_q - 1'b1;
+    end
+  end
+
+  assign log_push = write_effect;
+
+  always_comb begin
+    log_record = '0;
+    log_record.clear_valid = write_stage.front.remove || write_stage.front.modify;
+    log_record.clear_location = old_location;
+    log_record.fill_valid = write_stage.front.insert || write_stage.front.modify;
+    log_record.fill_location = log_record.fill_valid ? fill_location : '0;
+    log_record.free_valid = log_record.clear_valid;
+    log_record.free_index = write_stage.old.action_index;
+  end
+
+  // Overflow writes: the fill at stage 5, a clear in the same command one cycle later
+  logic                              overflow_fill;
+  logic                              overflow_clear;
+  logic                              overflow_pending_q;
+  overflow_write_t                   overflow_fill_write;
+  overflow_write_t                   overflow_clear_write;
+
+  function automatic logic [1:0] parity_bit(input logic parity);
+    return parity ? 2'b10 : 2'b01;
+  endfunction
+
+  assign overflow_fill = fill_ok && fill_location.overflow;
+  assign overflow_clear = old_location.overflow &&
+                          (write_effect && (write_stage.front.remove || write_stage.front.modify));
+
+  always_comb begin
+    overflow_fill_write = '0;
+    overflow_fill_write.entry = fill_location.slot;
+    overflow_fill_write.word_write = 1'b1;
+    overflow_fill_write.pair = fill_location.pair;
+    overflow_fill_write.word_low = word_low;
+    overflow_fill_write.word_high = word_high;
+    overflow_fill_write.visibility_low = parity_bit(new_parity);
+    overflow_fill_write.visibility_high = fill_location.pair ? parity_bit(new_parity) : 2'b00;
+
+    overflow_clear_write = '0;
+    overflow_clear_write.entry = overflow_pending_q ? overflow_pending_q_write.entry : old_location.slot;
+    overflow_clear_write.pair = overflow_pending_q ? overflow_pending_q_write.pair : old_location.pair;
+    overflow_clear_write.visibility_low = overflow_visibility[overflow_clear_write.entry[ENTRY_BITS-1:0]] &
+                                          ~parity_bit(new_parity);
+    overflow_clear_write.visibility_high = overflow_clear_write.pair ?
+        overflow_visibility[overflow_clear_write.entry[ENTRY_BITS-1:0] | ENTRY_BITS'(1)] & ~parity_bit(new_parity) :
+        2'b00;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_pending_q <= 1'b0;
+    end else begin
+      overflow_pending_q <= overflow_fill && overflow_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (overflow_fill && overflow_clear) begin
+      overflow_pending_q_write <= '0;
+      overflow_pending_q_write.entry <= old_location.slot;
+      overflow_pending_q_write.pair <= old_location.pair;
+    end
+  end
+
+  assign overflow_pending = overflow_pending_q;
+  assign overflow_write_valid = overflow_fill || overflow_clear || overflow_pending_q;
+  assign overflow_write = overflow_fill ? overflow_fill_write : overflow_clear_write;
+
+  // Apply the overflow writes still in flight to the decision's view
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [OVERFLOW-1:0][1:0] apply_overflow_write(input logic [OVERFLOW-1:0][1:0] visibility,
+                                                                    input logic valid,
+                                                                    input overflow_write_t write);
+    logic [OVERFLOW-1:0][1:0] result;
+    result = visibility;
+    if (valid) begin
+      result[write.entry[ENTRY_BITS-1:0]] = write.visibility_low;
+      if (write.pair) begin
+        result[write.entry[ENTRY_BITS-1:0] | ENTRY_BITS'(1)] = write.visibility_high;
+      end
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign decide_visibility = apply_overflow_write(apply_overflow_write(overflow_visibility, overflow_write_valid,
+                                                                      overflow_write),
+                                                 overflow_fill && overflow_clear, overflow_clear_write);
+
+  // Action entry of the filled rule
+  assign action_push = fill_ok;
+  assign action_write = '{index: fill_action,
+                          entry: '{action: payload_head.rule.action,
+                                   counter_index: payload_head.rule.counter_index}};
+  assign free_take = fill_ok;
+
+  // Completions in command order
+  logic                              completion_push;
+  completion_t                       completion_next;
+
+  always_comb begin
+    completion_next = '0;
+    if (commit_complete) begin
+      completion_next.ring_index = payload_head.ring_index;
+      completion_next.opcode = payload_head.opcode;
+      completion_next.status = commit_ok ? STATUS_OK : STATUS_FATAL;
+      completion_next.batch_count = commit_count;
+    end else begin
+      completion_next.ring_index = write_stage.front.ring_index;
+      completion_next.opcode = write_stage.front.opcode;
+      completion_next.status = write_status;
+      completion_next.rule_id = write_stage.front.counted ? write_stage.front.rule_id : '0;
+      completion_next.batch_count = write_stage.batch_count;
+      if (write_effect) begin
+        completion_next.placed = 1'b1;
+        completion_next.location = write_stage.front.remove ? old_location : fill_location;
+      end
+    end
+    completion_next.epoch = epoch;
+  end
+
+  assign completion_push = commit_complete || (write_valid && !write_stage.clear_pass);
+  assign payload_pop = completion_push;
+
+  cz_update_fifo #(
+    .WIDTH($bits(completion_t)),
+    .DEPTH(COMPLETION_DEPTH)
+  ) u_completion (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (completion_push),
+    .push_data(completion_next),
+    .pop      (completion_valid && completion_ready),
+    .head_data(completion),
+    .empty    (completion_empty),
+    .full     (completion_full),
+    .count    (completion_count)
+  );
+
+  assign completion_valid = !completion_empty;
+
+endmodule
