@@ -1,0 +1,164 @@
+// Hit counter sum and saturation testbench
+
+module tb_hit_counters;
+  import cz_acl_pkg::*;
+
+  localparam int unsigned COUNTER_W = PACKET_COUNT_W + BYTE_COUNT_W;
+  localparam int unsigned CHECK_W = secded_check_bits(COUNTER_W);
+  localparam logic [PACKET_COUNT_W-1:0] PACKETS_FULL = '1;
+  localparam logic [BYTE_COUNT_W-1:0] BYTES_FULL = '1;
+
+  logic                                  clk;
+  logic                                  rst_n;
+  logic [LANES-1:0]                      hit_valid;
+  logic [LANES-1:0][COUNTER_INDEX_W-1:0] hit_index;
+  logic [LANES-1:0][LENGTH_W-1:0]        hit_length;
+  logic                                  request_valid;
+  counter_request_t                      request;
+  logic                                  request_ready;
+  logic                                  response_valid;
+  counter_value_t                        response;
+  logic                                  init_done;
+  logic                                  inject_taken;
+  ecc_event_t                            ecc_event;
+  int unsigned                           cycle;
+  int unsigned                           failures;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+    if (cycle > 100000) $fatal(1, "hit_counters: FAIL, watchdog after %0d cycles", cycle);
+  end
+
+  cz_hit_counters u_dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .hit_valid     (hit_valid),
+    .hit_index     (hit_index),
+    .hit_length    (hit_length),
+    .request_valid (request_valid),
+    .request       (request),
+    .request_ready (request_ready),
+    .response_valid(response_valid),
+    .response      (response),
+    .scrub_enable  (1'b0),
+    .init_done     (init_done),
+    .inject        ('0),
+    .inject_taken  (inject_taken),
+    .ecc_event     (ecc_event)
+  );
+
+  // Independent encoder for preloading code words into the bank models
+  counter_value_t     preload_value;
+  logic [CHECK_W-1:0] preload_check;
+
+  cz_secded_encode #(
+    .DATA_W(COUNTER_W)
+  ) u_preload_encode (
+    .data (preload_value),
+    .check(preload_check)
+  );
+
+  // Write one bank word behind the design's back, as a long run of traffic would leave it
+  task automatic preload(input int unsigned lane, input int unsigned index, input counter_value_t value);
+    preload_value = value;
+    #1;
+    if (lane == 0) u_dut.g_bank[0].u_bank.u_ram.memory[index] = {preload_check, preload_value};
+    else u_dut.g_bank[1].u_bank.u_ram.memory[index] = {preload_check, preload_value};
+  endtask
+
+  // Read one index through the host port and compare with the expected sum
+  task automatic check_read(input int unsigned index, input logic clear, input counter_value_t expected,
+                            input string what);
+    @(negedge clk);
+    request_valid = 1'b1;
+    request.index = COUNTER_INDEX_W'(index);
+    request.clear = clear;
+    do @(posedge clk); while (!request_ready);
+    @(negedge clk);
+    request_valid = 1'b0;
+    while (!response_valid) @(posedge clk);
+    if (response !== expected) begin
+      $error("hit_counters: %s: read %0d packets %0d bytes, expected %0d packets %0d bytes", what,
+             response.packets, response.bytes, expected.packets, expected.bytes);
+      failures++;
+    end else begin
+      $display("hit_counters: %s: %0d packets, %0d bytes as expected", what, response.packets, response.bytes);
+    end
+  endtask
+
+  // Sum of two lane values saturated at the field widths, computed wide
+  function automatic counter_value_t saturated_sum(input counter_value_t first, input counter_value_t second);
+    longint unsigned packets;
+    longint unsigned bytes;
+    counter_value_t  total;
+    packets = longint'(first.packets) + longint'(second.packets);
+    bytes = longint'(first.bytes) + longint'(second.bytes);
+    total.packets = packets > longint'(PACKETS_FULL) ? PACKETS_FULL : PACKET_COUNT_W'(packets);
+    total.bytes = bytes > longint'(BYTES_FULL) ? BYTES_FULL : BYTE_COUNT_W'(bytes);
+    return total;
+  endfunction
+
+  initial begin
+    counter_value_t half;
+    counter_value_t small_first;
+    counter_value_t small_second;
+    counter_value_t expected;
+    int unsigned    seed;
+
+    failures = 0;
+    rst_n = 1'b0;
+    hit_valid = '0;
+    hit_index = '0;
+    hit_length = '0;
+    request_valid = 1'b0;
+    request = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    $display("hit_counters: waiting for the initialization sweep");
+    while (!init_done) @(posedge clk);
+
+    // Each bank at exactly half of the range: the sum needs one more bit
+    half.packets = PACKET_COUNT_W'(1) << (PACKET_COUNT_W - 1);
+    half.bytes = BYTE_COUNT_W'(1) << (BYTE_COUNT_W - 1);
+    preload(0, 5, half);
+    preload(1, 5, half);
+    check_read(5, 1'b0, saturated_sum(half, half), "two half-full banks saturate the sum");
+
+    // One bank full, one hit more on the other lane
+    preload(0, 9, '{packets: PACKETS_FULL, bytes: BYTES_FULL});
+    @(negedge clk);
+    hit_valid = 2'b10;
+    hit_index[1] = COUNTER_INDEX_W'(9);
+    hit_length[1] = LENGTH_W'(64);
+    @(negedge clk);
+    hit_valid = '0;
+    repeat (8) @(posedge clk);
+    expected = saturated_sum('{packets: PACKETS_FULL, bytes: BYTES_FULL}, '{packets: 1, bytes: 64});
+    check_read(9, 1'b1, expected, "a full bank plus a hit stays saturated, then clears");
+    check_read(9, 1'b0, '0, "the cleared index reads zero");
+
+    // Random values below the limits add exactly
+    for (int unsigned round = 0; round < 20; round++) begin
+      small_first.packets = PACKET_COUNT_W'({$urandom(), $urandom()} >> 25);
+      small_first.bytes = BYTE_COUNT_W'({$urandom(), $urandom()} >> 17);
+      small_second.packets = PACKET_COUNT_W'({$urandom(), $urandom()} >> 25);
+      small_second.bytes = BYTE_COUNT_W'({$urandom(), $urandom()} >> 17);
+      preload(0, 100 + round, small_first);
+      preload(1, 100 + round, small_second);
+      check_read(100 + round, 1'b0, saturated_sum(small_first, small_second), $sformatf("random pair %0d", round));
+    end
+
+    if (failures != 0) $fatal(1, "hit_counters: FAIL, %0d mismatches", failures);
+    $display("hit_counters: PASS");
+    $finish;
+  end
+
+endmodule
