@@ -23,6 +23,7 @@ class cz_host_driver;
   longint unsigned completion_cycle[int unsigned];
 
   bit              consume_enable = 1;
+  bit              stop_submit;
   bit              running;
   int unsigned     poll_interval = 4;
 
@@ -85,10 +86,11 @@ class cz_host_driver;
       command_t        command;
       logic [DESCRIPTOR_W-1:0] descriptor;
       longint unsigned address;
-      while (tail - executed >= command_entries()) begin
+      while (tail - executed >= command_entries() && !stop_submit) begin
         publish();
         @(negedge tb_vif.clk);
       end
+      if (stop_submit) return;
       command = commands[index];
       command.ring_index = tail[15:0];
       descriptor = cz_tb_stimulus::encode(command);
@@ -105,7 +107,7 @@ class cz_host_driver;
   endtask
 
   task publish();
-    if (published != tail) begin
+    if (published != tail && !stop_submit) begin
       published = tail;
       registers.write_checked(REG_CMD_TAIL, published & 16'hFFFF);
     end

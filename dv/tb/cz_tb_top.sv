@@ -103,8 +103,12 @@ module cz_tb_top;
     if (!$value$plusargs("CZ_WATCHDOG=%d", watchdog_limit)) watchdog_limit = 3_000_000;
   end
 
+  // Count edges here rather than trust the environment's own cycle count
+  longint unsigned clock_count = 0;
+
   always @(posedge clk) begin
-    if (tb_if.cycle > watchdog_limit) begin
+    clock_count <= clock_count + 1;
+    if (clock_count > watchdog_limit) begin
       $display("FAIL %s: cycle watchdog expired after %0d cycles", cz_tb_log::test_name, watchdog_limit);
       $fatal(1, "cycle watchdog");
     end

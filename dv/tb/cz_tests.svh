@@ -867,8 +867,10 @@ class cz_test_reset_mid extends cz_test;
       end else begin
         env.wait_cycles(cz_tb_log::range(300, 1500));
       end
-      disable fork;
+      // Stop the producer; a reset clears the rings it was filling
+      env.host.stop_submit = 1;
       env.reset_block(cz_tb_log::range(1, 6));
+      env.host.stop_submit = 0;
       env.wait_init();
       env.set_actions(64'hDEAD_0000_0000_0001 + round, 64'hFA11_0000_0000_0002);
       env.host.program_rings(1'b0);
