@@ -24,7 +24,7 @@ module cz_rule_directory
   output logic                     init_done,           // sweep finished
   input  logic                     scrub_enable,        // scrubbing enabled by the host
   input  logic                     scrub_allowed,       // engine and epoch controller idle
-  output logic                     fatal,               // uncorrectable word seen by any read
+  output logic                     fatal,               // uncorrectable word seen, one cycle after the data
   input  ecc_inject_t              inject,              // error injection request
   output logic                     inject_taken,        // injection made on this write
   output ecc_event_t               ecc_event            // corrected or uncorrectable event
@@ -156,7 +156,15 @@ module cz_rule_directory
 
   assign read_valid = engine_read_data_q && ram_read_valid;
   assign read_entry = ram_read_data;
-  assign fatal = ram_read_uncorrectable;
+
+  // Register the error flag to keep the SECDED decode off the engine's stage-5 path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal <= 1'b0;
+    end else begin
+      fatal <= ram_read_uncorrectable;
+    end
+  end
 
   // Report corrected and uncorrectable reads with the word address
   logic [ADDRESS_W-1:0] read_address_q;

@@ -247,6 +247,7 @@ module cz_update_engine
     .rst_n           (rst_n),
     .phase           (phase_q),
     .fatal           (fatal_q),
+    .directory_fatal (directory_fatal),
     .lookup_valid    (lookup_valid),
     .lookup_head     (lookup_head),
     .lookup_pop      (lookup_pop),

@@ -17,6 +17,7 @@ module cz_update_issue
   input  logic                              rst_n,
   input  logic                              phase,               // write cycle of the control RAMs
   input  logic                              fatal,               // engine stopped
+  input  logic                              directory_fatal,     // directory error, one cycle before fatal
 
   // Oldest command from the front end
   input  logic                              lookup_valid,
@@ -137,8 +138,10 @@ module cz_update_issue
 
     count_after = lookup_head.front.counted && batch_count_q != BATCH_COUNT_MAX ? batch_count_q + 1'b1 :
                                                                                   batch_count_q;
-    issue_batch_count = fatal ? batch_count_q : count_after;
-    if (fatal) begin
+    issue_batch_count = fatal || directory_fatal ? batch_count_q : count_after;
+
+    // The registered directory error arrives while the bad entry may be at the head
+    if (fatal || directory_fatal) begin
       issue_status = STATUS_FATAL;
     end else if (lookup_head.front.counted && batch_count_q >= BATCH_COUNT_W'(BATCH_MAX)) begin
       issue_status = STATUS_BATCH_FULL;
@@ -286,7 +289,7 @@ module cz_update_issue
       batch_count_q <= '0;
       cut_q <= '0;
     end else begin
-      if (commit_epoch_q) begin
+      if (commit_epoch_q && commit_done_seen_q) begin
         batch_count_q <= '0;
       end else if (issue) begin
         batch_count_q <= issue_batch_count;

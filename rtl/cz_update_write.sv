@@ -342,6 +342,19 @@ module cz_update_write
                                    counter_index: payload_head.rule.counter_index}};
   assign free_take = fill_ok;
 
+  // Batch count of the commands that took effect, which a FATAL completion reports
+  logic [BATCH_COUNT_W-1:0]          batch_retired_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_retired_q <= '0;
+    end else if (commit_complete && commit_ok) begin
+      batch_retired_q <= '0;
+    end else if (write_valid && !write_stage.clear_pass && write_status != STATUS_FATAL) begin
+      batch_retired_q <= write_stage.batch_count;
+    end
+  end
+
   // Completions in command order
   logic                              completion_push;
   completion_t                       completion_next;
@@ -358,7 +371,7 @@ module cz_update_write
       completion_next.opcode = write_stage.front.opcode;
       completion_next.status = write_status;
       completion_next.rule_id = write_stage.front.counted ? write_stage.front.rule_id : '0;
-      completion_next.batch_count = write_stage.batch_count;
+      completion_next.batch_count = write_status == STATUS_FATAL ? batch_retired_q : write_stage.batch_count;
       if (write_effect) begin
         completion_next.placed = 1'b1;
         completion_next.location = write_stage.front.remove ? old_location : fill_location;
