@@ -105,6 +105,28 @@ values back in order. The engine instantiates ``cz_placement`` and
 ``cz_rule_directory``, keeps the tree cut configuration in flops (output
 ``cut``), and starts a command at most every second cycle.
 
+The engine is split at its stage boundaries into three modules.
+
+=====================  ======================================================
+module                 work
+=====================  ======================================================
+``cz_update_front``    decode, the payload FIFO, the rule-ID interlock, the
+                       directory read and a two-entry queue of commands with
+                       their directory entries
+``cz_update_issue``    status before placement, the leaf interlock, queue
+                       credits, barriers, the commit handshake and the back
+                       pipeline registers (shadow read at entry, data at
+                       stage 2, placement decision at stages 3 and 4)
+``cz_update_write``    stage 5: final status, shadow, directory, overflow and
+                       lane writes, the batch log, the live-rule count and the
+                       completion FIFO
+=====================  ======================================================
+
+A command takes its tree-lane queue entries and its free action index as
+credits at issue, so stage 5 never waits. Credits are taken in every tree the
+rule is eligible for, because the tree is not known until stage 4. One full
+lane queue can therefore hold back an insert that another tree would take.
+
 The epoch controller owns the shadow visibility RAMs, one per tree, each
 ``LEAVES`` words of ``2 * SLOTS`` bits with parity 0 in the low half. The
 engine reads and writes them through per-tree ports with a read latency of
@@ -113,6 +135,20 @@ The engine uses these ports only while ``epoch_busy`` is low. The epoch
 controller also owns the action free list (a prefetched head in
 ``free_index`` while ``free_available`` is set, taken by ``free_pop``) and the
 batch log (one ``batch_record_t`` per ``log_push``).
+
+The engine prefetches up to four free action indices into its own buffer
+(``cz_update_lanes``), so up to four entries are outside the free list at any
+time. They are still free, because only the engine takes from the list. A
+check that counts the free list after cleanup must allow for them
+(``ACTION_ENTRIES`` minus live rules minus the buffer's count).
+
+An uncorrectable error in the directory or in any RAM of the epoch controller
+stops the engine (``engine_fatal``). A command at stage 5 in the cycle the
+error is reported, or later, completes FATAL with no effect, and so does
+every command behind it. Its completion reports the batch count of the
+commands that took effect before it. The engine relies on ``epoch_fatal``
+rising no later than the cycle a command with a bad shadow word reaches
+stage 5, which is three cycles after the shadow read data.
 
 A commit is a barrier. When the engine pipeline is empty and every earlier
 command has pushed its writes, the engine raises ``commit_request`` and holds
