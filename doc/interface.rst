@@ -410,8 +410,9 @@ A SLVERR or DECERR response on R or B stops the ring. STATUS.ring_stopped
 and BUS_ERROR are set (bit 0 read error, bit 1 write error, bits 3:2 the
 response), BUS_ERROR_ADDR holds the burst address, and IRQ cause 1 is set.
 The block issues no new bursts, drains the outstanding ones and discards
-their data. Descriptors not yet handed to the update engine are dropped, so
-CMD_HEAD stays at the first of them. Commands already in the engine finish,
+their data. A descriptor already offered to the update engine is still
+executed. Later descriptors are dropped, so CMD_HEAD stays at the first of
+them. Commands already in the engine finish,
 and their completions are written only if no write error occurred. To
 restart, clear BUS_ERROR by writing 1s and set ring_enable again (0, then 1).
 Fetching resumes at CMD_HEAD and completions at CPL_TAIL.

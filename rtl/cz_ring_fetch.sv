@@ -189,6 +189,7 @@ module cz_ring_fetch
 
   // Ring state
   logic                    running_q;
+  logic                    command_valid_q;
   logic                    stopped_q;
   logic                    restart_blocked_q;
   logic [3:0]              error_q;
@@ -199,10 +200,12 @@ module cz_ring_fetch
   logic [63:0]             read_error_address;
   logic [63:0]             write_error_address;
 
-  // Fetch starts afresh from CMD_HEAD once every earlier burst has drained.
+  // Fetch starts afresh from CMD_HEAD once every earlier burst has drained and
+  // the command on offer has been taken. A stop never withdraws that command,
+  // so the engine's handshake stays stable and CMD_HEAD counts it.
   // After a bus error the host must clear BUS_ERROR and toggle ring_enable.
   assign start = !running_q && ring_enable && init_done && !stopped_q && !restart_blocked_q &&
-                 reads_in_flight_q == '0;
+                 reads_in_flight_q == '0 && !command_valid_q;
   assign stop = running_q && (!ring_enable || read_error || write_error);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -370,7 +373,6 @@ module cz_ring_fetch
   end
 
   // Command register toward the engine
-  logic     command_valid_q;
   command_t command_q;
   logic [15:0] command_head_q;
 
@@ -384,7 +386,7 @@ module cz_ring_fetch
     end else begin
       if (descriptor_load) begin
         command_valid_q <= 1'b1;
-      end else if (command_taken || stop) begin
+      end else if (command_taken) begin
         command_valid_q <= 1'b0;
       end
       if (command_taken) begin
