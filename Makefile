@@ -40,8 +40,12 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 	@echo "lint: slang, build $*"
 	slang --max-constexpr-steps 100000000 --top cz_acl_top $(subst -G,-G ,$(call build_params,$*)) $(RTL_FILES)
 
-# Elaborate with Yosys and check for latches, loops and bad drivers
-elab: $(addprefix elab-,$(BUILDS))
+# Elaborate with Yosys and check for latches, loops and bad drivers. The
+# maximum build takes Yosys over a quarter of an hour, so CI elaborates the
+# default and minimum builds and make elab-max runs the third one.
+ELAB_BUILDS := default min
+
+elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: yosys read_slang, build $*"

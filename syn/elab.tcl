@@ -13,10 +13,11 @@ set sources [lrange $argv 5 end]
 set work [expr {[info exists ::env(ELAB_WORK)] ? $::env(ELAB_WORK) : "/tmp"}]
 file mkdir $work
 
-# Read and flatten the build. The package's SECDED tables need more constant
-# evaluation steps than slang allows by default.
+# Read and flatten the build. The SECDED tables need more constant evaluation
+# steps than slang allows by default, and the maximum build resets 32,768 leaf
+# counters in one loop, past the default unroll limit.
 puts "elab $build: reading [llength $sources] sources, TREES=$trees LEAVES=$leaves SLOTS=$slots OVERFLOW=$overflow"
-read_slang --top cz_acl_top --no-synthesis-define --max-constexpr-steps 100000000 \
+read_slang --top cz_acl_top --no-synthesis-define --max-constexpr-steps 100000000 --unroll-limit 1000000 \
   -G TREES=$trees -G LEAVES=$leaves -G SLOTS=$slots -G OVERFLOW=$overflow {*}$sources
 hierarchy -check -top cz_acl_top
 yosys proc
