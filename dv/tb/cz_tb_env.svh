@@ -167,10 +167,20 @@ class cz_tb_env;
     host.program_rings(scrub);
   endtask
 
+  // Lookups can see each half-written value, so the scoreboard learns every step
   task set_actions(logic [63:0] miss, logic [63:0] fail);
+    logic [63:0] miss_now;
+    logic [63:0] fail_now;
+    miss_now = scoreboard.action_at(cycle, 1'b0);
+    fail_now = scoreboard.action_at(cycle, 1'b1);
     registers.write_checked(REG_MISS_ACTION_LO, miss[31:0]);
+    miss_now[31:0] = miss[31:0];
+    scoreboard.set_actions(miss_now, fail_now, cycle);
     registers.write_checked(REG_MISS_ACTION_HI, miss[63:32]);
+    scoreboard.set_actions(miss, fail_now, cycle);
     registers.write_checked(REG_FAIL_ACTION_LO, fail[31:0]);
+    fail_now[31:0] = fail[31:0];
+    scoreboard.set_actions(miss, fail_now, cycle);
     registers.write_checked(REG_FAIL_ACTION_HI, fail[63:32]);
     scoreboard.set_actions(miss, fail, cycle);
   endtask
