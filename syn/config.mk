@@ -1,11 +1,11 @@
 # OpenROAD flow configuration for Chenzhou-ACL on ASAP7
 #
-# CZ_ROOT is the repository root and CZ_PARAMS the build's top-level
-# parameters; syn/syn.mk sets both.
+# CZ_ROOT is the repository root, CZ_TOP the layout top and CZ_PARAMS its
+# build parameters; syn/syn.mk sets all three.
 
 export PLATFORM = asap7
-export DESIGN_NAME = cz_acl_top
-export DESIGN_NICKNAME ?= cz_acl
+export DESIGN_NAME = $(CZ_TOP)
+export DESIGN_NICKNAME = $(CZ_TOP)
 
 export VERILOG_FILES = $(addprefix $(CZ_ROOT)/,$(shell cat $(CZ_ROOT)/rtl/cz_acl.f))
 export VERILOG_TOP_PARAMS = $(CZ_PARAMS)

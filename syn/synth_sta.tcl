@@ -1,6 +1,6 @@
 # Slow-corner timing of the synthesized netlist
 
-foreach variable {CZ_NETLIST CZ_SDC CZ_LIBS} {
+foreach variable {CZ_TOP CZ_NETLIST CZ_SDC CZ_LIBS} {
   if {![info exists ::env($variable)] || $::env($variable) eq ""} {
     puts "synth: FAIL, $variable is not set"
     exit 1
@@ -11,19 +11,38 @@ foreach library $::env(CZ_LIBS) {
   read_liberty $library
 }
 read_verilog $::env(CZ_NETLIST)
-link_design cz_acl_top
+link_design $::env(CZ_TOP)
 read_sdc $::env(CZ_SDC)
 
 # Before placement the reset tree is one unbuffered net, so leave the
-# asynchronous reset pins out of this report and time data pins only
-set reset_nets [get_nets -hierarchical rst_sync_n]
-if {[llength $reset_nets] == 0} {
-  puts "synth: FAIL, the internal reset net rst_sync_n is missing from the netlist"
-  exit 1
+# asynchronous reset pins out of this report and time data pins only. The
+# whole design resets from its synchronizer, a unit from its rst_n port.
+if {$::env(CZ_TOP) eq "cz_acl_top"} {
+  set reset_nets [get_nets -hierarchical rst_sync_n]
+  if {[llength $reset_nets] == 0} {
+    puts "synth: FAIL, the internal reset net rst_sync_n is missing from the netlist"
+    exit 1
+  }
+  set_false_path -through $reset_nets
+} else {
+  set reset_ports [get_ports -quiet rst_n]
+  if {[llength $reset_ports] == 0} {
+    puts "synth: FAIL, $::env(CZ_TOP) has no rst_n port"
+    exit 1
+  }
+  set_false_path -from $reset_ports
 }
-set_false_path -through $reset_nets
 
-report_checks -path_delay max -group_path_count 5 -fields {slew cap fanout} -digits 1
+# Report port paths apart from internal ones, because a unit's ports carry
+# the block's port budgets and not the budget of its neighbour units
+group_path -name feedthrough -from [all_inputs -no_clocks] -to [all_outputs]
+group_path -name inputs -from [all_inputs -no_clocks]
+group_path -name outputs -to [all_outputs]
+
+puts "synth: $::env(CZ_TOP) at the slow corner"
+
+report_checks -path_delay max -group_path_count 10 -format end -digits 1
+report_checks -path_delay max -group_path_count 3 -fields {slew cap fanout} -digits 1
 report_checks -path_delay min -digits 1
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
