@@ -41,8 +41,10 @@ R4   medium    A modify, or a delete and reinsert of one ID,   Kept as defined b
                stays visible until the commit. With the        returns FULL after its delete took effect.      placement cases of ``ref_model_first``
                rule's leaves and the overflow full it fails.   The specification states it.                    (reference model only)
 R5   low       "Each leaf counter equals its valid slots and   The counter equals the slots set in either      ``make model`` (leaf counter and
-               agrees with the directory" is false inside      plane, and the directory entries of a leaf      directory invariants); bound SVA checker
-               every batch with a delete, because the slot     cover its slots with the being-built bit set.   and SymbiYosys property not yet covered
+               agrees with the directory" is false inside      plane, and the directory entries of a leaf      directory invariants); the update
+               every batch with a delete, because the slot     cover its slots with the being-built bit set.   checker compares each written counter
+                                                                                                               with its shadow word in every top-level
+                                                                                                               test; SymbiYosys property not built
                stays occupied until cleanup.                   All three agree when no batch or cleanup is
                                                                open.
 R6   medium    Batches of one command cost a lane write, the   The drain is derived from the last              ``update_rate_mix_default_delta`` (the
@@ -93,7 +95,7 @@ S4   medium    A tree-cut right after a commit whose delete    A tree-cut waits 
 S5   medium    Lookups presented in the first cycles after     ``acl_parser_ready`` is low until the block     ``first_cycle_default_willow``
                ``rst_n`` rises, while the internal reset is    accepts lookups, and the first legal lookup is
                still asserted, are dropped without a result.   the first cycle it is high.
-S6   low       Each lane bank saturates on its own, so the     A host read returns the sum saturated at        not yet covered: reaching 2^40 packets
-               sum of the two banks can exceed the 40-bit      2^40 - 1 packets and 2^48 - 1 bytes.            takes too long at the top level, and no
-               packet or 48-bit byte width of the read.                                                        test presets a counter near saturation
+S6   low       Each lane bank saturates on its own, so the     A host read returns the sum saturated at        ``hit_counters_sum_saturation`` (unit
+               sum of the two banks can exceed the 40-bit      2^40 - 1 packets and 2^48 - 1 bytes.            bench, banks preloaded through the RAM
+               packet or 48-bit byte width of the read.                                                        model)
 ===  ========  ==============================================  ==============================================  ==========================================
