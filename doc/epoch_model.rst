@@ -109,12 +109,12 @@ These choices were made while writing the models, and the RTL follows them.
 Run times
 ---------
 
-=======================  ==============  ========  =====================
-model                    states          time      measured by
-=======================  ==============  ========  =====================
-``epoch_protocol``       2,098,284       69 s      ``make model``
-``update_pipeline``      3,208           under 1 s ``make model``
-=======================  ==============  ========  =====================
+=======================  ==============  ==========  =====================
+model                    states          time        measured by
+=======================  ==============  ==========  =====================
+``epoch_protocol``       2,098,284       69 s        ``make model``
+``update_pipeline``      3,208           under 1 s   ``make model``
+=======================  ==============  ==========  =====================
 
 Counterexamples
 ---------------
@@ -122,19 +122,19 @@ Counterexamples
 Each copy run by ``make model-hazards`` fails as listed. Each trace is a
 directed test case for the top-level testbench.
 
-===================  ==========================================  ====================================
-copy                 fix removed                                 failing case
-===================  ==========================================  ====================================
-``busy_early``       ``busy`` covers pushes not yet made          Insert into a leaf, commit, and
-                                                                 issue the next batch's insert into
-                                                                 the same leaf while the cleanup
-                                                                 push waits on a full queue.
-``cut_not_idle``     tree-cut waits for ``idle``                  Insert, commit, delete, commit,
-                                                                 then a tree-cut of that tree right
-                                                                 after the second commit.
-``commit_not_idle``  commit waits for ``idle``                    Insert, commit, and a second commit
-                                                                 at once, with lookups running.
-``no_drain``         cleanup and the next batch wait for the      Empty commit with a lookup in
-                     drain                                       flight, then an insert into the
-                                                                 overflow right after the flip.
-===================  ==========================================  ====================================
+===================  ===============================================  ====================================
+copy                 fix removed                                      failing case
+===================  ===============================================  ====================================
+``busy_early``       ``busy`` covers pushes not yet made              Insert into a leaf, commit, and
+                                                                      issue the next batch's insert into
+                                                                      the same leaf while the cleanup
+                                                                      push waits on a full queue.
+``cut_not_idle``     tree-cut waits for ``idle``                      Insert, commit, delete, commit,
+                                                                      then a tree-cut of that tree right
+                                                                      after the second commit.
+``commit_not_idle``  commit waits for ``idle``                        Insert, commit, and a second commit
+                                                                      at once, with lookups running.
+``no_drain``         cleanup and the next batch wait for the          Empty commit with a lookup in
+                     drain                                            flight, then an insert into the
+                                                                      overflow right after the flip.
+===================  ===============================================  ====================================
