@@ -18,9 +18,15 @@ build_params = -GTREES=$(word 1,$(BUILD_$(1))) -GLEAVES=$(word 2,$(BUILD_$(1))) 
 VERILATOR_FLAGS := -Wall --assert -Wno-fatal --timing -j $(JOBS) lint/verilator.vlt
 VERILATOR_BUILD_FLAGS := -O2 --x-assign unique --x-initial unique -CFLAGS -O1
 
-.PHONY: all lint elab test model synth pnr clean
+.PHONY: all ci lint elab test model synth pnr clean
 
 all: lint elab test
+
+# The per-landing checks, each target's independent parts in parallel
+ci:
+	$(MAKE) -j4 lint
+	$(MAKE) -j2 elab
+	$(MAKE) -j3 test
 
 clean:
 	rm -rf $(BUILD)
