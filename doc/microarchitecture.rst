@@ -96,6 +96,14 @@ The bucket match error flag is set when the lookup reads a visibility word
 with an uncorrectable error, or when a slot that is visible in the lookup's
 parity has one. Errors in invisible slots are counted but not flagged.
 
+The RAM port of a lane goes, in order of priority, to a lookup at stage 3,
+the initialization sweep, the write queue head and the scrubber. A bypass
+lookup reads no RAM, so it does not hold off the sweep. The scrubber reads a
+whole leaf, writes back one corrected word per read, and reads the leaf again
+until it comes back clean. A bucket reports one ECC event per cycle,
+uncorrectable before corrected, and holds one event over when both lanes
+report together.
+
 Update path
 -----------
 
@@ -174,8 +182,9 @@ Memories and protection
 ``cz_ecc_ram`` (one port) and ``cz_ecc_ram_1r1w`` wrap ``cz_ram_1p`` and
 ``cz_ram_1r1w`` with SECDED. Read data is valid two cycles after the
 address, already corrected, with ``read_corrected`` and
-``read_uncorrectable`` flags. Each instance has a ``MEMORY`` identifier built
-with ``memory_id()``. The register block broadcasts ``ecc_inject_t``. The
+``read_uncorrectable`` flags. Each instance has its memory identifier, built
+with ``memory_id()``, strapped on its ``memory`` port rather than set by a
+parameter, so that every RAM of one shape shares one simulation model. The register block broadcasts ``ecc_inject_t``. The
 instance whose identifier matches flips the chosen code-word bits on its next
 write and raises ``inject_taken`` for that cycle, which disarms the
 injection. Each unit reports at most one ``ecc_event_t`` per cycle.
