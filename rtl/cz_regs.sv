@@ -81,9 +81,6 @@ module cz_regs
   output logic                                 irq
 );
 
-  localparam logic [1:0] RESPONSE_OKAY = 2'b00;
-  localparam logic [1:0] RESPONSE_SLVERR = 2'b10;
-
   localparam int unsigned WORD_ADDRESS_W = 14;
   localparam int unsigned CUT_POSITIONS = CUT_BITS_MAX;
   localparam int unsigned ECC_COUNT_W = $clog2(ECC_SOURCES + 1);
@@ -120,60 +117,57 @@ module cz_regs
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
-  // Ports open one cycle after reset
-  logic port_open_q;
+  // Bus front end
+  logic                      axil_write_valid;
+  logic [WORD_ADDRESS_W-1:0] axil_write_word;
+  logic [31:0]               axil_write_data;
+  logic [3:0]                axil_write_strobe;
+  logic                      bank_write_error;
+  logic                      axil_read_valid;
+  logic [WORD_ADDRESS_W-1:0] axil_read_word;
+  logic [31:0]               bank_read_data;
+  logic                      bank_read_error;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_open_q <= 1'b0;
-    end else begin
-      port_open_q <= 1'b1;
-    end
-  end
+  cz_axil_subordinate #(
+    .ADDRESS_W(16),
+    .DATA_W   (32)
+  ) u_axil_subordinate (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awprot (s_axil_awprot),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arprot (s_axil_arprot),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .write_valid   (axil_write_valid),
+    .write_word    (axil_write_word),
+    .write_data    (axil_write_data),
+    .write_strobe  (axil_write_strobe),
+    .write_error   (bank_write_error),
+    .read_valid    (axil_read_valid),
+    .read_word     (axil_read_word),
+    .read_data     (bank_read_data),
+    .read_error    (bank_read_error)
+  );
 
-  // Write channel capture
-  logic                      write_address_held_q;
-  logic                      write_data_held_q;
-  logic [WORD_ADDRESS_W-1:0] write_word_q;
-  logic [31:0]               write_data_q;
-  logic [3:0]                write_strobe_q;
-  logic                      write_go;
-  logic                      write_mapped;
-  logic                      write_any_byte;
+  logic write_mapped;
+  logic write_any_byte;
 
-  assign s_axil_awready = port_open_q && !write_address_held_q;
-  assign s_axil_wready = port_open_q && !write_data_held_q;
-  assign write_go = write_address_held_q && write_data_held_q && !s_axil_bvalid;
-  assign write_any_byte = |write_strobe_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_address_held_q <= 1'b0;
-      write_data_held_q <= 1'b0;
-    end else begin
-      if (s_axil_awvalid && s_axil_awready) begin
-        write_address_held_q <= 1'b1;
-      end else if (write_go) begin
-        write_address_held_q <= 1'b0;
-      end
-      if (s_axil_wvalid && s_axil_wready) begin
-        write_data_held_q <= 1'b1;
-      end else if (write_go) begin
-        write_data_held_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) begin
-      write_word_q <= word_of(s_axil_awaddr);
-    end
-    if (s_axil_wvalid && s_axil_wready) begin
-      write_data_q <= s_axil_wdata;
-      write_strobe_q <= s_axil_wstrb;
-    end
-  end
-
+  assign write_any_byte = |axil_write_strobe;
   // Write decode
   logic                     write_control;
   logic                     write_cmd_base_low;
@@ -225,30 +219,30 @@ module cz_regs
     write_irq_enable = 1'b0;
     write_idle_violations = 1'b0;
     write_read_only = 1'b0;
-    unique case (write_word_q)
-      word_of(REG_CONTROL):           write_control = write_go;
-      word_of(REG_CMD_BASE_LO):       write_cmd_base_low = write_go;
-      word_of(REG_CMD_BASE_HI):       write_cmd_base_high = write_go;
-      word_of(REG_CMD_SIZE):          write_cmd_size = write_go;
-      word_of(REG_CMD_TAIL):          write_cmd_tail = write_go;
-      word_of(REG_CPL_BASE_LO):       write_cpl_base_low = write_go;
-      word_of(REG_CPL_BASE_HI):       write_cpl_base_high = write_go;
-      word_of(REG_CPL_SIZE):          write_cpl_size = write_go;
-      word_of(REG_CPL_HEAD):          write_cpl_head = write_go;
-      word_of(REG_BUS_ERROR):         write_bus_error = write_go;
-      word_of(REG_MISS_ACTION_LO):    write_miss_low = write_go;
-      word_of(REG_MISS_ACTION_HI):    write_miss_high = write_go;
-      word_of(REG_FAIL_ACTION_LO):    write_fail_low = write_go;
-      word_of(REG_FAIL_ACTION_HI):    write_fail_high = write_go;
-      word_of(REG_COUNTER_INDEX):     write_counter_index = write_go;
-      word_of(REG_ECC_CORRECTED):     write_ecc_corrected = write_go;
-      word_of(REG_ECC_UNCORRECTABLE): write_ecc_uncorrectable = write_go;
-      word_of(REG_ECC_INJECT):        write_ecc_inject = write_go;
-      word_of(REG_ECC_INJECT_BITS):   write_ecc_inject_bits = write_go;
-      word_of(REG_CUT_SELECT):        write_cut_select = write_go;
-      word_of(REG_IRQ_STATUS):        write_irq_status = write_go;
-      word_of(REG_IRQ_ENABLE):        write_irq_enable = write_go;
-      word_of(REG_IDLE_VIOLATIONS):   write_idle_violations = write_go;
+    unique case (axil_write_word)
+      word_of(REG_CONTROL):           write_control = axil_write_valid;
+      word_of(REG_CMD_BASE_LO):       write_cmd_base_low = axil_write_valid;
+      word_of(REG_CMD_BASE_HI):       write_cmd_base_high = axil_write_valid;
+      word_of(REG_CMD_SIZE):          write_cmd_size = axil_write_valid;
+      word_of(REG_CMD_TAIL):          write_cmd_tail = axil_write_valid;
+      word_of(REG_CPL_BASE_LO):       write_cpl_base_low = axil_write_valid;
+      word_of(REG_CPL_BASE_HI):       write_cpl_base_high = axil_write_valid;
+      word_of(REG_CPL_SIZE):          write_cpl_size = axil_write_valid;
+      word_of(REG_CPL_HEAD):          write_cpl_head = axil_write_valid;
+      word_of(REG_BUS_ERROR):         write_bus_error = axil_write_valid;
+      word_of(REG_MISS_ACTION_LO):    write_miss_low = axil_write_valid;
+      word_of(REG_MISS_ACTION_HI):    write_miss_high = axil_write_valid;
+      word_of(REG_FAIL_ACTION_LO):    write_fail_low = axil_write_valid;
+      word_of(REG_FAIL_ACTION_HI):    write_fail_high = axil_write_valid;
+      word_of(REG_COUNTER_INDEX):     write_counter_index = axil_write_valid;
+      word_of(REG_ECC_CORRECTED):     write_ecc_corrected = axil_write_valid;
+      word_of(REG_ECC_UNCORRECTABLE): write_ecc_uncorrectable = axil_write_valid;
+      word_of(REG_ECC_INJECT):        write_ecc_inject = axil_write_valid;
+      word_of(REG_ECC_INJECT_BITS):   write_ecc_inject_bits = axil_write_valid;
+      word_of(REG_CUT_SELECT):        write_cut_select = axil_write_valid;
+      word_of(REG_IRQ_STATUS):        write_irq_status = axil_write_valid;
+      word_of(REG_IRQ_ENABLE):        write_irq_enable = axil_write_valid;
+      word_of(REG_IDLE_VIOLATIONS):   write_idle_violations = axil_write_valid;
       word_of(REG_ID),
       word_of(REG_BUILD),
       word_of(REG_STATUS),
@@ -265,11 +259,11 @@ module cz_regs
       word_of(REG_COUNTER_BYTES_HI),
       word_of(REG_ECC_LAST_MEMORY),
       word_of(REG_ECC_LAST_ADDRESS),
-      word_of(REG_CUT_COUNT):         write_read_only = write_go;
+      word_of(REG_CUT_COUNT):         write_read_only = axil_write_valid;
       default: begin
-        if (write_word_q >= word_of(REG_CUT_POSITION_BASE) &&
-            write_word_q < word_of(REG_CUT_POSITION_BASE) + WORD_ADDRESS_W'(CUT_POSITIONS)) begin
-          write_read_only = write_go;
+        if (axil_write_word >= word_of(REG_CUT_POSITION_BASE) &&
+            axil_write_word < word_of(REG_CUT_POSITION_BASE) + WORD_ADDRESS_W'(CUT_POSITIONS)) begin
+          write_read_only = axil_write_valid;
         end
       end
     endcase
@@ -284,20 +278,8 @@ module cz_regs
                         write_ecc_inject_bits || write_cut_select || write_irq_status ||
                         write_irq_enable || write_idle_violations || write_read_only;
 
-  // Write response
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp <= RESPONSE_OKAY;
-    end else begin
-      if (write_go) begin
-        s_axil_bvalid <= 1'b1;
-        s_axil_bresp <= write_mapped ? RESPONSE_OKAY : RESPONSE_SLVERR;
-      end else if (s_axil_bready) begin
-        s_axil_bvalid <= 1'b0;
-      end
-    end
-  end
+  // Unmapped writes answer SLVERR
+  assign bank_write_error = !write_mapped;
 
   // Control and ring registers
   logic [31:0] control_q;
@@ -323,34 +305,34 @@ module cz_regs
       completion_head_q <= '0;
     end else begin
       if (write_control) begin
-        control_q <= byte_merge(control_q, write_data_q, write_strobe_q) &
+        control_q <= byte_merge(control_q, axil_write_data, axil_write_strobe) &
                      32'((1 << CONTROL_RING_ENABLE) | (1 << CONTROL_SCRUB_ENABLE));
       end
       if (write_cmd_base_low && ring_configurable) begin
-        command_base_q[31:0] <= byte_merge(command_base_q[31:0], write_data_q, write_strobe_q) &
+        command_base_q[31:0] <= byte_merge(command_base_q[31:0], axil_write_data, axil_write_strobe) &
                                 ~32'((1 << CMD_BASE_LSB) - 1);
       end
       if (write_cmd_base_high && ring_configurable) begin
-        command_base_q[63:32] <= byte_merge(command_base_q[63:32], write_data_q, write_strobe_q);
+        command_base_q[63:32] <= byte_merge(command_base_q[63:32], axil_write_data, axil_write_strobe);
       end
-      if (write_cmd_size && ring_configurable && write_strobe_q[0]) begin
-        command_size_q <= write_data_q[3:0];
+      if (write_cmd_size && ring_configurable && axil_write_strobe[0]) begin
+        command_size_q <= axil_write_data[3:0];
       end
       if (write_cmd_tail) begin
-        command_tail_q <= 16'(byte_merge({16'd0, command_tail_q}, write_data_q, write_strobe_q));
+        command_tail_q <= 16'(byte_merge({16'd0, command_tail_q}, axil_write_data, axil_write_strobe));
       end
       if (write_cpl_base_low && ring_configurable) begin
-        completion_base_q[31:0] <= byte_merge(completion_base_q[31:0], write_data_q, write_strobe_q) &
+        completion_base_q[31:0] <= byte_merge(completion_base_q[31:0], axil_write_data, axil_write_strobe) &
                                    ~32'((1 << CPL_BASE_LSB) - 1);
       end
       if (write_cpl_base_high && ring_configurable) begin
-        completion_base_q[63:32] <= byte_merge(completion_base_q[63:32], write_data_q, write_strobe_q);
+        completion_base_q[63:32] <= byte_merge(completion_base_q[63:32], axil_write_data, axil_write_strobe);
       end
-      if (write_cpl_size && ring_configurable && write_strobe_q[0]) begin
-        completion_size_q <= write_data_q[3:0];
+      if (write_cpl_size && ring_configurable && axil_write_strobe[0]) begin
+        completion_size_q <= axil_write_data[3:0];
       end
       if (write_cpl_head) begin
-        completion_head_q <= 16'(byte_merge({16'd0, completion_head_q}, write_data_q, write_strobe_q));
+        completion_head_q <= 16'(byte_merge({16'd0, completion_head_q}, axil_write_data, axil_write_strobe));
       end
     end
   end
@@ -367,7 +349,7 @@ module cz_regs
   // Bus error clear, one pulse per write of a one to any error bit
   logic [31:0] bus_error_written;
 
-  assign bus_error_written = byte_merge('0, write_data_q, write_strobe_q);
+  assign bus_error_written = byte_merge('0, axil_write_data, axil_write_strobe);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,16 +369,16 @@ module cz_regs
       fail_action_q <= '0;
     end else begin
       if (write_miss_low) begin
-        miss_action_q[31:0] <= byte_merge(miss_action_q[31:0], write_data_q, write_strobe_q);
+        miss_action_q[31:0] <= byte_merge(miss_action_q[31:0], axil_write_data, axil_write_strobe);
       end
       if (write_miss_high) begin
-        miss_action_q[63:32] <= byte_merge(miss_action_q[63:32], write_data_q, write_strobe_q);
+        miss_action_q[63:32] <= byte_merge(miss_action_q[63:32], axil_write_data, axil_write_strobe);
       end
       if (write_fail_low) begin
-        fail_action_q[31:0] <= byte_merge(fail_action_q[31:0], write_data_q, write_strobe_q);
+        fail_action_q[31:0] <= byte_merge(fail_action_q[31:0], axil_write_data, axil_write_strobe);
       end
       if (write_fail_high) begin
-        fail_action_q[63:32] <= byte_merge(fail_action_q[63:32], write_data_q, write_strobe_q);
+        fail_action_q[63:32] <= byte_merge(fail_action_q[63:32], axil_write_data, axil_write_strobe);
       end
     end
   end
@@ -414,7 +396,7 @@ module cz_regs
   logic                      counter_start;
 
   assign counter_index_written = byte_merge({counter_request_q.clear, 17'd0, counter_request_q.index},
-                                            write_data_q, write_strobe_q);
+                                            axil_write_data, axil_write_strobe);
   assign counter_start = write_counter_index && write_any_byte && !counter_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -461,9 +443,9 @@ module cz_regs
   logic [31:0]            inject_bits_written;
 
   assign inject_written = byte_merge({inject_armed_q, 14'd0, inject_double_q, 3'd0, inject_memory_q},
-                                     write_data_q, write_strobe_q);
+                                     axil_write_data, axil_write_strobe);
   assign inject_bits_written = byte_merge({6'd0, inject_bit_second_q, 6'd0, inject_bit_first_q},
-                                          write_data_q, write_strobe_q);
+                                          axil_write_data, axil_write_strobe);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -642,7 +624,7 @@ module cz_regs
     irq_raise[IRQ_IDLE_VIOLATION] = idle_violation_sum_q != '0;
   end
 
-  assign irq_status_written = byte_merge('0, write_data_q, write_strobe_q);
+  assign irq_status_written = byte_merge('0, axil_write_data, axil_write_strobe);
   assign irq_status_cleared = write_irq_status ? irq_status_written[IRQ_CAUSES-1:0] : '0;
 
   // A cause raised in the cycle of its clearing write stays set
@@ -654,7 +636,7 @@ module cz_regs
     end else begin
       irq_status_q <= (irq_status_q & ~irq_status_cleared) | irq_raise;
       if (write_irq_enable) begin
-        irq_enable_q <= IRQ_CAUSES'(byte_merge(32'(irq_enable_q), write_data_q, write_strobe_q));
+        irq_enable_q <= IRQ_CAUSES'(byte_merge(32'(irq_enable_q), axil_write_data, axil_write_strobe));
       end
       irq <= |(irq_status_q & irq_enable_q);
     end
@@ -666,8 +648,8 @@ module cz_regs
   cut_config_t       cut_selected_q;
   logic [31:0]       cut_select_written;
 
-  assign cut_select_written = byte_merge({23'd0, cut_profile_q, 5'd0, cut_tree_q}, write_data_q,
-                                         write_strobe_q);
+  assign cut_select_written = byte_merge({23'd0, cut_profile_q, 5'd0, cut_tree_q}, axil_write_data,
+                                         axil_write_strobe);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -688,36 +670,11 @@ module cz_regs
     end
   end
 
-  // Read channel
-  logic                      read_address_held_q;
-  logic [WORD_ADDRESS_W-1:0] read_word_q;
-  logic                      read_go;
-  logic [31:0]               read_value;
-  logic                      read_mapped;
-  logic [31:0]               status_value;
-  logic [31:0]               build_value;
-
-  assign s_axil_arready = port_open_q && !read_address_held_q;
-  assign read_go = read_address_held_q && !s_axil_rvalid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_address_held_q <= 1'b0;
-    end else begin
-      if (s_axil_arvalid && s_axil_arready) begin
-        read_address_held_q <= 1'b1;
-      end else if (read_go) begin
-        read_address_held_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_axil_arvalid && s_axil_arready) begin
-      read_word_q <= word_of(s_axil_araddr);
-    end
-  end
-
+  // Read values
+  logic [31:0] read_value;
+  logic        read_mapped;
+  logic [31:0] status_value;
+  logic [31:0] build_value;
   always_comb begin
     status_value = '0;
     status_value[STATUS_INIT_DONE] = init_done;
@@ -739,7 +696,7 @@ module cz_regs
   always_comb begin
     read_value = '0;
     read_mapped = 1'b1;
-    unique case (read_word_q)
+    unique case (axil_read_word)
       word_of(REG_ID):                 read_value = BLOCK_ID;
       word_of(REG_BUILD):              read_value = build_value;
       word_of(REG_CONTROL):            read_value = control_q;
@@ -783,7 +740,7 @@ module cz_regs
       default: begin
         read_mapped = 1'b0;
         for (int unsigned position = 0; position < CUT_POSITIONS; position++) begin
-          if (read_word_q == word_of(REG_CUT_POSITION_BASE) + WORD_ADDRESS_W'(position)) begin
+          if (axil_read_word == word_of(REG_CUT_POSITION_BASE) + WORD_ADDRESS_W'(position)) begin
             read_value = 32'(cut_selected_q.position[position]);
             read_mapped = 1'b1;
           end
@@ -792,31 +749,19 @@ module cz_regs
     endcase
   end
 
-  // Read response
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_axil_rvalid <= 1'b0;
-      s_axil_rresp <= RESPONSE_OKAY;
-      s_axil_rdata <= '0;
-    end else begin
-      if (read_go) begin
-        s_axil_rvalid <= 1'b1;
-        s_axil_rresp <= read_mapped ? RESPONSE_OKAY : RESPONSE_SLVERR;
-        s_axil_rdata <= read_mapped ? read_value : '0;
-      end else if (s_axil_rready) begin
-        s_axil_rvalid <= 1'b0;
-      end
-    end
-  end
+  // Read result toward the front end
+  assign bank_read_data = read_value;
+  assign bank_read_error = !read_mapped;
 
-  // Protection bits and unmapped register bits are ignored
+  // Ignore unmapped register bits, and the read strobe because no register
+  // changes on a read
   logic unused_bits;
 
-  assign unused_bits = ^{s_axil_awprot, s_axil_arprot, counter_index_written[30:COUNTER_INDEX_W],
-                                 inject_written[30:17], inject_written[15:MEMORY_ID_W],
-                                 inject_bits_written[31:16+CODE_BIT_W],
-                                 inject_bits_written[15:CODE_BIT_W], cut_select_written[31:9],
-                                 cut_select_written[7:TREE_W], bus_error_written[31:4],
-                                 irq_status_written[31:IRQ_CAUSES]};
+  assign unused_bits = ^{axil_read_valid, counter_index_written[30:COUNTER_INDEX_W],
+                         inject_written[30:17], inject_written[15:MEMORY_ID_W],
+                         inject_bits_written[31:16+CODE_BIT_W],
+                         inject_bits_written[15:CODE_BIT_W], cut_select_written[31:9],
+                         cut_select_written[7:TREE_W], bus_error_written[31:4],
+                         irq_status_written[31:IRQ_CAUSES]};
 
 endmodule

@@ -2,6 +2,9 @@
 +incdir+dv/tb
 dv/checkers/cz_bucket_match_checker.sv
 dv/checkers/cz_update_checker.sv
+dv/checkers/cz_axi_checker.sv
+dv/checkers/cz_axil_checker.sv
+dv/checkers/cz_ring_checker.sv
 dv/tb/cz_tb_if.sv
 dv/tb/cz_lookup_if.sv
 dv/tb/cz_axil_if.sv

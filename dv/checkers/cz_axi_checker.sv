@@ -1,0 +1,307 @@
+// AXI4 manager port checker
+
+module cz_axi_checker
+  import cz_acl_pkg::*;
+#(
+  // Limits of the ring fetch: descriptor buffer slots and completion writes
+  parameter int unsigned READS_MAX = 4,
+  parameter int unsigned WRITES_MAX = 4,
+  localparam int unsigned BEAT_BYTES = 16,
+  localparam int unsigned COUNT_W = 16
+) (
+  input logic         clk,
+  input logic         rst_n,
+  input logic         rst_sync_n,
+
+  // Ring configuration
+  input logic [63:0]  command_base,
+  input logic [3:0]   command_size,
+  input logic [63:0]  completion_base,
+  input logic [3:0]   completion_size,
+
+  // AXI4 manager
+  input logic [63:0]  m_axi_awaddr,
+  input logic [7:0]   m_axi_awlen,
+  input logic [2:0]   m_axi_awsize,
+  input logic [1:0]   m_axi_awburst,
+  input logic [3:0]   m_axi_awcache,
+  input logic [2:0]   m_axi_awprot,
+  input logic         m_axi_awvalid,
+  input logic         m_axi_awready,
+  input logic [127:0] m_axi_wdata,
+  input logic [15:0]  m_axi_wstrb,
+  input logic         m_axi_wlast,
+  input logic         m_axi_wvalid,
+  input logic         m_axi_wready,
+  input logic [1:0]   m_axi_bresp,
+  input logic         m_axi_bvalid,
+  input logic         m_axi_bready,
+  input logic [63:0]  m_axi_araddr,
+  input logic [7:0]   m_axi_arlen,
+  input logic [2:0]   m_axi_arsize,
+  input logic [1:0]   m_axi_arburst,
+  input logic [3:0]   m_axi_arcache,
+  input logic [2:0]   m_axi_arprot,
+  input logic         m_axi_arvalid,
+  input logic         m_axi_arready,
+  input logic [1:0]   m_axi_rresp,
+  input logic         m_axi_rlast,
+  input logic         m_axi_rvalid,
+  input logic         m_axi_rready
+);
+
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [2:0] SIZE_BEAT = 3'($clog2(BEAT_BYTES));
+  localparam int unsigned PAGE_BYTES = 4096;
+
+  default clocking @(posedge clk); endclocking
+
+  // Sampling the asynchronous reset in the properties is intended
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_sync_n);
+
+  // Keep every valid and ready low in reset, also in the cycle rst_n falls
+  assert_quiet_in_reset: assert property (disable iff (1'b0)
+    !(rst_n && rst_sync_n) |->
+    !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
+    else $error("AXI manager valid or ready high in reset");
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Hold each request with its payload until taken
+  assert_ar_held: assert property (
+    m_axi_arvalid && !m_axi_arready |=>
+    m_axi_arvalid && $stable({m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
+                              m_axi_arcache, m_axi_arprot}))
+    else $error("AR request changed or dropped before ARREADY");
+
+  assert_aw_held: assert property (
+    m_axi_awvalid && !m_axi_awready |=>
+    m_axi_awvalid && $stable({m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
+                              m_axi_awcache, m_axi_awprot}))
+    else $error("AW request changed or dropped before AWREADY");
+
+  assert_w_held: assert property (
+    m_axi_wvalid && !m_axi_wready |=>
+    m_axi_wvalid && $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}))
+    else $error("W beat changed or dropped before WREADY");
+
+  assert_request_known: assert property (
+    !$isunknown({m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready}))
+    else $error("AXI manager valid or ready unknown");
+
+  // Read bursts: INCR of full beats, inside one 4 KB page and the command ring
+  logic [64:0] read_end;
+  logic [64:0] command_ring_end;
+
+  assign read_end = {1'b0, m_axi_araddr} + 65'((32'(m_axi_arlen) + 1) * BEAT_BYTES);
+  assign command_ring_end = {1'b0, command_base} +
+                            (65'(DESCRIPTOR_BYTES) << command_size);
+
+  assert_ar_form: assert property (
+    m_axi_arvalid |-> m_axi_arburst == BURST_INCR && m_axi_arsize == SIZE_BEAT &&
+                      m_axi_araddr[$clog2(BEAT_BYTES)-1:0] == '0)
+    else $error("read burst at 0x%0h is not INCR of aligned 16-byte beats", m_axi_araddr);
+
+  assert_ar_page: assert property (
+    m_axi_arvalid |-> (read_end - 65'd1) / PAGE_BYTES == {1'b0, m_axi_araddr} / PAGE_BYTES)
+    else $error("read burst at 0x%0h of %0d beats crosses 4 KB", m_axi_araddr, m_axi_arlen + 1);
+
+  // The ring registers can change once the ring is disabled, so check a new
+  // request against the values of the cycle in which it was issued
+  logic ar_waiting_q;
+  logic aw_waiting_q;
+  logic ar_new;
+  logic aw_new;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ar_waiting_q <= 1'b0;
+      aw_waiting_q <= 1'b0;
+    end else begin
+      ar_waiting_q <= m_axi_arvalid && !m_axi_arready;
+      aw_waiting_q <= m_axi_awvalid && !m_axi_awready;
+    end
+  end
+
+  assign ar_new = m_axi_arvalid && !ar_waiting_q;
+  assign aw_new = m_axi_awvalid && !aw_waiting_q;
+
+  assert_ar_in_ring: assert property (
+    ar_new |-> m_axi_araddr >= $past(command_base) &&
+               read_end <= $past(command_ring_end) &&
+               m_axi_araddr[$clog2(DESCRIPTOR_BYTES)-1:0] == '0)
+    else $error("read burst at 0x%0h outside the command ring", m_axi_araddr);
+
+  // Write bursts: one 16-byte beat inside the completion ring
+  logic [64:0] completion_ring_end;
+
+  assign completion_ring_end = {1'b0, completion_base} +
+                               (65'(COMPLETION_BYTES) << completion_size);
+
+  assert_aw_form: assert property (
+    m_axi_awvalid |-> m_axi_awburst == BURST_INCR && m_axi_awsize == SIZE_BEAT &&
+                      m_axi_awlen == 8'd0 && m_axi_awaddr[$clog2(BEAT_BYTES)-1:0] == '0)
+    else $error("write burst at 0x%0h is not one aligned 16-byte beat", m_axi_awaddr);
+
+  assert_aw_in_ring: assert property (
+    aw_new |-> m_axi_awaddr >= $past(completion_base) &&
+               {1'b0, m_axi_awaddr} + 65'(COMPLETION_BYTES) <= $past(completion_ring_end))
+    else $error("write burst at 0x%0h outside the completion ring", m_axi_awaddr);
+
+  assert_w_full_strobe: assert property (m_axi_wvalid |-> m_axi_wstrb == '1)
+    else $error("completion beat with partial strobe 0x%0h", m_axi_wstrb);
+
+  // Transfer counts
+  logic ar_taken;
+  logic r_taken;
+  logic r_last_taken;
+  logic aw_taken;
+  logic w_taken;
+  logic w_last_taken;
+  logic b_taken;
+
+  assign ar_taken = m_axi_arvalid && m_axi_arready;
+  assign r_taken = m_axi_rvalid && m_axi_rready;
+  assign r_last_taken = r_taken && m_axi_rlast;
+  assign aw_taken = m_axi_awvalid && m_axi_awready;
+  assign w_taken = m_axi_wvalid && m_axi_wready;
+  assign w_last_taken = w_taken && m_axi_wlast;
+  assign b_taken = m_axi_bvalid && m_axi_bready;
+
+  logic [COUNT_W-1:0] reads_open_q;
+  logic [COUNT_W-1:0] writes_open_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      reads_open_q <= '0;
+      writes_open_q <= '0;
+    end else begin
+      reads_open_q <= reads_open_q + COUNT_W'(ar_taken) - COUNT_W'(r_last_taken);
+      writes_open_q <= writes_open_q + COUNT_W'(aw_taken) - COUNT_W'(b_taken);
+    end
+  end
+
+  assert_reads_limit: assert property (reads_open_q <= COUNT_W'(READS_MAX))
+    else $error("%0d read bursts outstanding, limit %0d", reads_open_q, READS_MAX);
+
+  assert_writes_limit: assert property (writes_open_q <= COUNT_W'(WRITES_MAX))
+    else $error("%0d write bursts outstanding, limit %0d", writes_open_q, WRITES_MAX);
+
+  // Match read beats to bursts, and write beats and responses to requests
+  logic [7:0] read_length[$];
+  logic [7:0] write_length[$];
+  int         write_beats_done[$];
+  int         read_beat;
+  int         write_beat;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      read_length.delete();
+      write_length.delete();
+      write_beats_done.delete();
+      read_beat <= 0;
+      write_beat <= 0;
+    end else begin
+      if (r_taken) begin
+        assert_r_requested: assert (read_length.size() != 0)
+          else $error("read beat with no read burst outstanding");
+        if (read_length.size() != 0) begin
+          assert_r_last: assert (m_axi_rlast == (read_beat == int'(read_length[0])))
+            else $error("RLAST %0b on beat %0d of a %0d-beat burst", m_axi_rlast, read_beat,
+                        read_length[0] + 1);
+          if (m_axi_rlast) begin
+            void'(read_length.pop_front());
+          end
+        end
+        read_beat <= m_axi_rlast ? 0 : read_beat + 1;
+      end
+      if (ar_taken) begin
+        read_length.push_back(m_axi_arlen);
+      end
+
+      // Check each W beat against its AW, whichever of the two came first
+      if (w_taken) begin
+        if (write_length.size() > write_beats_done.size()) begin
+          assert_w_last: assert (m_axi_wlast ==
+                                 (write_beat == int'(write_length[write_beats_done.size()])))
+            else $error("WLAST %0b on beat %0d of a %0d-beat burst", m_axi_wlast, write_beat,
+                        write_length[write_beats_done.size()] + 1);
+        end
+        write_beat <= m_axi_wlast ? 0 : write_beat + 1;
+      end
+      if (aw_taken && write_beats_done.size() > write_length.size()) begin
+        assert_w_count: assert (write_beats_done[write_length.size()] == int'(m_axi_awlen) + 1)
+          else $error("AWLEN %0d after a write burst of %0d beats", m_axi_awlen,
+                      write_beats_done[write_length.size()]);
+      end
+
+      // A response needs its AW and its last W beat in an earlier cycle
+      if (b_taken) begin
+        assert_b_requested: assert (write_length.size() != 0 && write_beats_done.size() != 0)
+          else $error("write response with no complete write outstanding");
+        if (write_length.size() != 0) begin
+          void'(write_length.pop_front());
+        end
+        if (write_beats_done.size() != 0) begin
+          void'(write_beats_done.pop_front());
+        end
+      end
+      if (aw_taken) begin
+        write_length.push_back(m_axi_awlen);
+      end
+      if (w_last_taken) begin
+        write_beats_done.push_back(write_beat + 1);
+      end
+    end
+  end
+
+  // Responses are bounded by requests
+  assert_no_read_without_request: assert property (m_axi_rvalid |-> reads_open_q != '0)
+    else $error("RVALID with no read burst outstanding");
+
+  assert_no_response_without_request: assert property (m_axi_bvalid |-> writes_open_q != '0)
+    else $error("BVALID with no write outstanding");
+
+  logic unused_signals;
+
+  assign unused_signals = ^{m_axi_bresp, m_axi_rresp};
+
+endmodule
+
+bind cz_acl_top cz_axi_checker u_axi_checker (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .rst_sync_n     (rst_sync_n),
+  .command_base   (regs_fetch_command_base),
+  .command_size   (regs_fetch_command_size),
+  .completion_base(regs_fetch_completion_base),
+  .completion_size(regs_fetch_completion_size),
+  .m_axi_awaddr   (m_axi_awaddr),
+  .m_axi_awlen    (m_axi_awlen),
+  .m_axi_awsize   (m_axi_awsize),
+  .m_axi_awburst  (m_axi_awburst),
+  .m_axi_awcache  (m_axi_awcache),
+  .m_axi_awprot   (m_axi_awprot),
+  .m_axi_awvalid  (m_axi_awvalid),
+  .m_axi_awready  (m_axi_awready),
+  .m_axi_wdata    (m_axi_wdata),
+  .m_axi_wstrb    (m_axi_wstrb),
+  .m_axi_wlast    (m_axi_wlast),
+  .m_axi_wvalid   (m_axi_wvalid),
+  .m_axi_wready   (m_axi_wready),
+  .m_axi_bresp    (m_axi_bresp),
+  .m_axi_bvalid   (m_axi_bvalid),
+  .m_axi_bready   (m_axi_bready),
+  .m_axi_araddr   (m_axi_araddr),
+  .m_axi_arlen    (m_axi_arlen),
+  .m_axi_arsize   (m_axi_arsize),
+  .m_axi_arburst  (m_axi_arburst),
+  .m_axi_arcache  (m_axi_arcache),
+  .m_axi_arprot   (m_axi_arprot),
+  .m_axi_arvalid  (m_axi_arvalid),
+  .m_axi_arready  (m_axi_arready),
+  .m_axi_rresp    (m_axi_rresp),
+  .m_axi_rlast    (m_axi_rlast),
+  .m_axi_rvalid   (m_axi_rvalid),
+  .m_axi_rready   (m_axi_rready)
+);
