@@ -390,6 +390,7 @@ module cz_acl_top
   logic [LEAF_W-1:0]                    epoch_engine_release_leaf;
   logic [SLOT_W:0]                      epoch_engine_release_count;
   logic                                 epoch_engine_fatal;
+  logic [TREES-1:0]                     epoch_engine_shadow_read_uncorrectable;
   logic                                 engine_regs_idle;
   logic                                 engine_regs_fatal;
   logic                                 engine_regs_batch_open;
@@ -441,6 +442,7 @@ module cz_acl_top
     .release_leaf        (epoch_engine_release_leaf),
     .release_count       (epoch_engine_release_count),
     .epoch_fatal         (epoch_engine_fatal),
+    .shadow_read_uncorrectable(epoch_engine_shadow_read_uncorrectable),
     .engine_idle         (engine_regs_idle),
     .engine_fatal        (engine_regs_fatal),
     .batch_open          (engine_regs_batch_open),
@@ -488,6 +490,7 @@ module cz_acl_top
     .release_count       (epoch_engine_release_count),
     .engine_idle         (engine_regs_idle),
     .fatal               (epoch_engine_fatal),
+    .shadow_read_uncorrectable(epoch_engine_shadow_read_uncorrectable),
     .init_done           (epoch_init_done),
     .scrub_enable        (regs_all_scrub_enable),
     .inject              (regs_all_inject),

@@ -57,6 +57,7 @@ module cz_epoch_ctrl
   // Protection and initialization
   input  logic                                 engine_idle,
   output logic                                 fatal,
+  output logic [TREES-1:0]                     shadow_read_uncorrectable,
   output logic                                 init_done,
   input  logic                                 scrub_enable,
   input  ecc_inject_t                          inject,
@@ -552,7 +553,8 @@ module cz_epoch_ctrl
 
   assign ecc_event = ecc_event_q;
 
-  // Raise fatal in the cycle the bad word is seen, so the engine never acts on it
-  assign fatal = fatal_q || (|target_uncorrectable);
+  // Register fatal; the engine holds its own stage 5 on a bad shadow word
+  assign fatal = fatal_q;
+  assign shadow_read_uncorrectable = target_uncorrectable[TREES-1:0];
 
 endmodule

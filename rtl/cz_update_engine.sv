@@ -55,6 +55,7 @@ module cz_update_engine
   input  logic [LEAF_W-1:0]                 release_leaf,
   input  logic [SLOT_W:0]                   release_count,
   input  logic                              epoch_fatal,
+  input  logic [TREES-1:0]                  shadow_read_uncorrectable,
 
   // Status
   output logic                              engine_idle,
@@ -115,6 +116,7 @@ module cz_update_engine
     logic [TREES-1:0][LEAF_W-1:0] read_leaf;
     logic [TREES-1:0][1:0]     lane_need;
     logic [TREES-1:0][2*SLOTS-1:0] word;
+    logic                      word_error;
   } back_t;
 
   // Engine state
@@ -131,8 +133,6 @@ module cz_update_engine
       phase_q <= !phase_q;
     end
   end
-
-  assign fatal_now = fatal_q || epoch_fatal || directory_fatal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,6 +265,7 @@ module cz_update_engine
     .commit_done     (commit_done),
     .commit_request  (commit_request),
     .shadow_read_data(shadow_read_data),
+    .shadow_read_uncorrectable(shadow_read_uncorrectable),
     .back_enter      (back_enter),
     .back_entry      (back_entry),
     .decide_valid    (decide_valid),
@@ -283,6 +284,9 @@ module cz_update_engine
   );
 
   assign batch_open = batch_count != '0;
+
+  // Stop on a bad shadow word at its own stage 5, whatever the epoch controller's flag timing
+  assign fatal_now = fatal_q || epoch_fatal || directory_fatal || (write_valid && write_stage.word_error);
 
   // Placement: eligibility at decode, decision at stages 3 and 4, leaf counters
   logic [TREES-1:0][VIS_W-1:0]       decide_occupancy;

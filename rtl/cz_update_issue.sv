@@ -44,6 +44,7 @@ module cz_update_issue
   input  logic                              commit_done,
   output logic                              commit_request,
   input  logic [TREES-1:0][VIS_W-1:0]       shadow_read_data,
+  input  logic [TREES-1:0]                  shadow_read_uncorrectable,
 
   // Back pipeline entry, read stage, decision stage and write stage
   output logic                              back_enter,
@@ -258,6 +259,7 @@ module cz_update_issue
     issue_stage.read_leaf = issue_read_leaf;
     issue_stage.lane_need = issue_lane_need;
     issue_stage.word = '0;
+    issue_stage.word_error = 1'b0;
   end
 
   // A modify that moves between leaves of one tree reads the old leaf in a second slot
@@ -350,6 +352,7 @@ module cz_update_issue
       end
     end
     if (back_valid_q[2]) begin
+      back_q[3].word_error <= |(back_q[2].read_tree & shadow_read_uncorrectable);
       for (int unsigned tree = 0; tree < TREES; tree++) begin
         back_q[3].word[tree] <= back_q[2].read_tree[tree] ? shadow_read_data[tree][2*SLOTS-1:0] : '0;
       end
