@@ -35,6 +35,23 @@ include dv/dv.mk
 include syn/syn.mk
 include model/model.mk
 
+# Format the RTL with Verible. The two RAM wrappers carry preprocessor
+# branches inside generate blocks, which Verible cannot parse, so they are
+# formatted by hand to the same rules.
+FORMAT_FLAGS := --column_limit=120 --indentation_spaces=2 \
+  --port_declarations_indentation=indent --formal_parameters_indentation=indent \
+  --named_port_indentation=indent --named_parameter_indentation=indent \
+  --port_declarations_alignment=align --named_port_alignment=align \
+  --formal_parameters_alignment=align --named_parameter_alignment=align \
+  --module_net_variable_alignment=align --assignment_statement_alignment=preserve \
+  --struct_union_members_alignment=align --enum_assignment_statement_alignment=align \
+  --case_items_alignment=align
+FORMAT_FILES := $(filter-out rtl/cz_ram_1p.sv rtl/cz_ram_1r1w.sv,$(RTL_FILES))
+
+.PHONY: format
+format:
+	verible-verilog-format --inplace $(FORMAT_FLAGS) $(FORMAT_FILES)
+
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 

@@ -179,17 +179,17 @@ package cz_acl_pkg;
 
   // Tree cut configuration for one tree and one profile
   typedef struct packed {
-    logic [CUT_COUNT_W-1:0]                         count;
-    logic [CUT_BITS_MAX-1:0][CUT_POSITION_W-1:0]    position;
+    logic [CUT_COUNT_W-1:0]                      count;
+    logic [CUT_BITS_MAX-1:0][CUT_POSITION_W-1:0] position;
   } cut_config_t;
 
   // Rule location
   typedef struct packed {
-    logic                overflow;
-    logic                pair;
-    logic [TREE_W-1:0]   tree;
-    logic [LEAF_W-1:0]   leaf;
-    logic [ENTRY_W-1:0]  slot;
+    logic               overflow;
+    logic               pair;
+    logic [TREE_W-1:0]  tree;
+    logic [LEAF_W-1:0]  leaf;
+    logic [ENTRY_W-1:0] slot;
   } location_t;
 
   // Rule directory entry
@@ -328,14 +328,14 @@ package cz_acl_pkg;
   localparam int unsigned DESCRIPTOR_BEATS = DESCRIPTOR_BYTES / 16;
 
   typedef struct packed {
-    logic [7:0]                                   opcode;
-    logic [15:0]                                  ring_index;
-    rule_t                                        rule;
-    logic [TREE_W-1:0]                            cut_tree;
-    logic                                         cut_profile;
-    logic [CUT_COUNT_W-1:0]                       cut_count;
-    logic [CUT_BITS_MAX-1:0][CUT_POSITION_W-1:0]  cut_position;
-    logic                                         reserved_nonzero;
+    logic [7:0]                                  opcode;
+    logic [15:0]                                 ring_index;
+    rule_t                                       rule;
+    logic [TREE_W-1:0]                           cut_tree;
+    logic                                        cut_profile;
+    logic [CUT_COUNT_W-1:0]                      cut_count;
+    logic [CUT_BITS_MAX-1:0][CUT_POSITION_W-1:0] cut_position;
+    logic                                        reserved_nonzero;
   } command_t;
 
   // Completion record: 16 bytes, little-endian 32-bit words
@@ -376,46 +376,46 @@ package cz_acl_pkg;
   endfunction
 
   // Register map, byte offsets on the AXI4-Lite port
-  localparam logic [15:0] REG_ID               = 16'h0000;
-  localparam logic [15:0] REG_BUILD            = 16'h0004;
-  localparam logic [15:0] REG_CONTROL          = 16'h0008;
-  localparam logic [15:0] REG_STATUS           = 16'h000C;
-  localparam logic [15:0] REG_EPOCH            = 16'h0010;
-  localparam logic [15:0] REG_LIVE_RULES       = 16'h0014;
-  localparam logic [15:0] REG_CMD_BASE_LO      = 16'h0020;
-  localparam logic [15:0] REG_CMD_BASE_HI      = 16'h0024;
-  localparam logic [15:0] REG_CMD_SIZE         = 16'h0028;
-  localparam logic [15:0] REG_CMD_TAIL         = 16'h002C;
-  localparam logic [15:0] REG_CMD_HEAD         = 16'h0030;
-  localparam logic [15:0] REG_CPL_BASE_LO      = 16'h0040;
-  localparam logic [15:0] REG_CPL_BASE_HI      = 16'h0044;
-  localparam logic [15:0] REG_CPL_SIZE         = 16'h0048;
-  localparam logic [15:0] REG_CPL_HEAD         = 16'h004C;
-  localparam logic [15:0] REG_CPL_TAIL         = 16'h0050;
-  localparam logic [15:0] REG_BUS_ERROR        = 16'h0058;
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_BUILD = 16'h0004;
+  localparam logic [15:0] REG_CONTROL = 16'h0008;
+  localparam logic [15:0] REG_STATUS = 16'h000C;
+  localparam logic [15:0] REG_EPOCH = 16'h0010;
+  localparam logic [15:0] REG_LIVE_RULES = 16'h0014;
+  localparam logic [15:0] REG_CMD_BASE_LO = 16'h0020;
+  localparam logic [15:0] REG_CMD_BASE_HI = 16'h0024;
+  localparam logic [15:0] REG_CMD_SIZE = 16'h0028;
+  localparam logic [15:0] REG_CMD_TAIL = 16'h002C;
+  localparam logic [15:0] REG_CMD_HEAD = 16'h0030;
+  localparam logic [15:0] REG_CPL_BASE_LO = 16'h0040;
+  localparam logic [15:0] REG_CPL_BASE_HI = 16'h0044;
+  localparam logic [15:0] REG_CPL_SIZE = 16'h0048;
+  localparam logic [15:0] REG_CPL_HEAD = 16'h004C;
+  localparam logic [15:0] REG_CPL_TAIL = 16'h0050;
+  localparam logic [15:0] REG_BUS_ERROR = 16'h0058;
   localparam logic [15:0] REG_BUS_ERROR_ADDR_LO = 16'h005C;
   localparam logic [15:0] REG_BUS_ERROR_ADDR_HI = 16'h0060;
-  localparam logic [15:0] REG_MISS_ACTION_LO   = 16'h0070;
-  localparam logic [15:0] REG_MISS_ACTION_HI   = 16'h0074;
-  localparam logic [15:0] REG_FAIL_ACTION_LO   = 16'h0078;
-  localparam logic [15:0] REG_FAIL_ACTION_HI   = 16'h007C;
-  localparam logic [15:0] REG_COUNTER_INDEX    = 16'h0080;
-  localparam logic [15:0] REG_COUNTER_STATUS   = 16'h0084;
+  localparam logic [15:0] REG_MISS_ACTION_LO = 16'h0070;
+  localparam logic [15:0] REG_MISS_ACTION_HI = 16'h0074;
+  localparam logic [15:0] REG_FAIL_ACTION_LO = 16'h0078;
+  localparam logic [15:0] REG_FAIL_ACTION_HI = 16'h007C;
+  localparam logic [15:0] REG_COUNTER_INDEX = 16'h0080;
+  localparam logic [15:0] REG_COUNTER_STATUS = 16'h0084;
   localparam logic [15:0] REG_COUNTER_PACKETS_LO = 16'h0088;
   localparam logic [15:0] REG_COUNTER_PACKETS_HI = 16'h008C;
   localparam logic [15:0] REG_COUNTER_BYTES_LO = 16'h0090;
   localparam logic [15:0] REG_COUNTER_BYTES_HI = 16'h0094;
-  localparam logic [15:0] REG_ECC_CORRECTED    = 16'h00A0;
+  localparam logic [15:0] REG_ECC_CORRECTED = 16'h00A0;
   localparam logic [15:0] REG_ECC_UNCORRECTABLE = 16'h00A4;
-  localparam logic [15:0] REG_ECC_LAST_MEMORY  = 16'h00A8;
+  localparam logic [15:0] REG_ECC_LAST_MEMORY = 16'h00A8;
   localparam logic [15:0] REG_ECC_LAST_ADDRESS = 16'h00AC;
-  localparam logic [15:0] REG_ECC_INJECT       = 16'h00B0;
-  localparam logic [15:0] REG_ECC_INJECT_BITS  = 16'h00B4;
-  localparam logic [15:0] REG_CUT_SELECT       = 16'h00C0;
-  localparam logic [15:0] REG_CUT_COUNT        = 16'h00C4;
-  localparam logic [15:0] REG_IRQ_STATUS       = 16'h00E0;
-  localparam logic [15:0] REG_IRQ_ENABLE       = 16'h00E4;
-  localparam logic [15:0] REG_IDLE_VIOLATIONS  = 16'h00E8;
+  localparam logic [15:0] REG_ECC_INJECT = 16'h00B0;
+  localparam logic [15:0] REG_ECC_INJECT_BITS = 16'h00B4;
+  localparam logic [15:0] REG_CUT_SELECT = 16'h00C0;
+  localparam logic [15:0] REG_CUT_COUNT = 16'h00C4;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h00E0;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h00E4;
+  localparam logic [15:0] REG_IDLE_VIOLATIONS = 16'h00E8;
   localparam logic [15:0] REG_CUT_POSITION_BASE = 16'h0100;
 
   localparam logic [31:0] BLOCK_ID = 32'h435A_4143;
@@ -459,10 +459,8 @@ package cz_acl_pkg;
   localparam int unsigned MEMORY_ID_W = 13;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [MEMORY_ID_W-1:0] memory_id(input memory_class_e memory_class,
-                                                       input int unsigned lane,
-                                                       input int unsigned tree,
-                                                       input int unsigned bank);
+  function automatic logic [MEMORY_ID_W-1:0] memory_id(input memory_class_e memory_class, input int unsigned lane,
+                                                       input int unsigned tree, input int unsigned bank);
     logic [MEMORY_ID_W-1:0] id;
     id[12:9] = memory_class;
     id[8] = lane[0];

@@ -3,84 +3,84 @@
 module cz_acl_top
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LEAVES = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT,
+  parameter int unsigned TREES    = TREES_DEFAULT,
+  parameter int unsigned LEAVES   = LEAVES_DEFAULT,
+  parameter int unsigned SLOTS    = SLOTS_DEFAULT,
   parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Lookup lanes from the parser
-  output logic                                   acl_parser_ready,
-  input  logic [LANES-1:0]                       parser_acl_valid,
-  input  logic [LANES-1:0][KEY_W-1:0]            parser_acl_key,
-  input  logic [LANES-1:0]                       parser_acl_profile,
-  input  logic [LANES-1:0][LENGTH_W-1:0]         parser_acl_length,
-  input  logic [LANES-1:0][TAG_W-1:0]            parser_acl_tag,
+  output logic                           acl_parser_ready,
+  input  logic [LANES-1:0]               parser_acl_valid,
+  input  logic [LANES-1:0][   KEY_W-1:0] parser_acl_key,
+  input  logic [LANES-1:0]               parser_acl_profile,
+  input  logic [LANES-1:0][LENGTH_W-1:0] parser_acl_length,
+  input  logic [LANES-1:0][   TAG_W-1:0] parser_acl_tag,
 
   // Result lanes to the action logic
-  output logic [LANES-1:0]                       acl_action_valid,
-  output logic [LANES-1:0][TAG_W-1:0]            acl_action_tag,
-  output logic [LANES-1:0]                       acl_action_hit,
-  output logic [LANES-1:0][RULE_ID_W-1:0]        acl_action_rule_id,
-  output logic [LANES-1:0][ACTION_W-1:0]         acl_action_action,
-  output logic [LANES-1:0]                       acl_action_error,
-  output logic [EPOCH_W-1:0]                     acl_action_epoch,
+  output logic [  LANES-1:0]                acl_action_valid,
+  output logic [  LANES-1:0][    TAG_W-1:0] acl_action_tag,
+  output logic [  LANES-1:0]                acl_action_hit,
+  output logic [  LANES-1:0][RULE_ID_W-1:0] acl_action_rule_id,
+  output logic [  LANES-1:0][ ACTION_W-1:0] acl_action_action,
+  output logic [  LANES-1:0]                acl_action_error,
+  output logic [EPOCH_W-1:0]                acl_action_epoch,
 
   // Register port, AXI4-Lite subordinate
-  input  logic [15:0]                            s_axil_awaddr,
-  input  logic [2:0]                             s_axil_awprot,
-  input  logic                                   s_axil_awvalid,
-  output logic                                   s_axil_awready,
-  input  logic [31:0]                            s_axil_wdata,
-  input  logic [3:0]                             s_axil_wstrb,
-  input  logic                                   s_axil_wvalid,
-  output logic                                   s_axil_wready,
-  output logic [1:0]                             s_axil_bresp,
-  output logic                                   s_axil_bvalid,
-  input  logic                                   s_axil_bready,
-  input  logic [15:0]                            s_axil_araddr,
-  input  logic [2:0]                             s_axil_arprot,
-  input  logic                                   s_axil_arvalid,
-  output logic                                   s_axil_arready,
-  output logic [31:0]                            s_axil_rdata,
-  output logic [1:0]                             s_axil_rresp,
-  output logic                                   s_axil_rvalid,
-  input  logic                                   s_axil_rready,
+  input  logic [15:0] s_axil_awaddr,
+  input  logic [ 2:0] s_axil_awprot,
+  input  logic        s_axil_awvalid,
+  output logic        s_axil_awready,
+  input  logic [31:0] s_axil_wdata,
+  input  logic [ 3:0] s_axil_wstrb,
+  input  logic        s_axil_wvalid,
+  output logic        s_axil_wready,
+  output logic [ 1:0] s_axil_bresp,
+  output logic        s_axil_bvalid,
+  input  logic        s_axil_bready,
+  input  logic [15:0] s_axil_araddr,
+  input  logic [ 2:0] s_axil_arprot,
+  input  logic        s_axil_arvalid,
+  output logic        s_axil_arready,
+  output logic [31:0] s_axil_rdata,
+  output logic [ 1:0] s_axil_rresp,
+  output logic        s_axil_rvalid,
+  input  logic        s_axil_rready,
 
   // Memory port, AXI4 manager
-  output logic [63:0]                            m_axi_awaddr,
-  output logic [7:0]                             m_axi_awlen,
-  output logic [2:0]                             m_axi_awsize,
-  output logic [1:0]                             m_axi_awburst,
-  output logic [3:0]                             m_axi_awcache,
-  output logic [2:0]                             m_axi_awprot,
-  output logic                                   m_axi_awvalid,
-  input  logic                                   m_axi_awready,
-  output logic [127:0]                           m_axi_wdata,
-  output logic [15:0]                            m_axi_wstrb,
-  output logic                                   m_axi_wlast,
-  output logic                                   m_axi_wvalid,
-  input  logic                                   m_axi_wready,
-  input  logic [1:0]                             m_axi_bresp,
-  input  logic                                   m_axi_bvalid,
-  output logic                                   m_axi_bready,
-  output logic [63:0]                            m_axi_araddr,
-  output logic [7:0]                             m_axi_arlen,
-  output logic [2:0]                             m_axi_arsize,
-  output logic [1:0]                             m_axi_arburst,
-  output logic [3:0]                             m_axi_arcache,
-  output logic [2:0]                             m_axi_arprot,
-  output logic                                   m_axi_arvalid,
-  input  logic                                   m_axi_arready,
-  input  logic [127:0]                           m_axi_rdata,
-  input  logic [1:0]                             m_axi_rresp,
-  input  logic                                   m_axi_rlast,
-  input  logic                                   m_axi_rvalid,
-  output logic                                   m_axi_rready,
+  output logic [ 63:0] m_axi_awaddr,
+  output logic [  7:0] m_axi_awlen,
+  output logic [  2:0] m_axi_awsize,
+  output logic [  1:0] m_axi_awburst,
+  output logic [  3:0] m_axi_awcache,
+  output logic [  2:0] m_axi_awprot,
+  output logic         m_axi_awvalid,
+  input  logic         m_axi_awready,
+  output logic [127:0] m_axi_wdata,
+  output logic [ 15:0] m_axi_wstrb,
+  output logic         m_axi_wlast,
+  output logic         m_axi_wvalid,
+  input  logic         m_axi_wready,
+  input  logic [  1:0] m_axi_bresp,
+  input  logic         m_axi_bvalid,
+  output logic         m_axi_bready,
+  output logic [ 63:0] m_axi_araddr,
+  output logic [  7:0] m_axi_arlen,
+  output logic [  2:0] m_axi_arsize,
+  output logic [  1:0] m_axi_arburst,
+  output logic [  3:0] m_axi_arcache,
+  output logic [  2:0] m_axi_arprot,
+  output logic         m_axi_arvalid,
+  input  logic         m_axi_arready,
+  input  logic [127:0] m_axi_rdata,
+  input  logic [  1:0] m_axi_rresp,
+  input  logic         m_axi_rlast,
+  input  logic         m_axi_rvalid,
+  output logic         m_axi_rready,
 
-  output logic                                   irq
+  output logic irq
 );
 
   // Units that report ECC events and take injections
@@ -123,28 +123,28 @@ module cz_acl_top
   end
 
   // Shared state between units
-  logic [EPOCH_W-1:0]                   epoch_active;
-  logic                                 init_done;
-  logic                                 bucket_init_done_all;
-  logic [TREES-1:0]                     bucket_init_done;
-  logic [LANES-1:0]                     resolver_init_done;
-  logic                                 counters_init_done;
-  logic                                 engine_init_done;
-  logic                                 epoch_init_done;
-  cut_config_t [TREES-1:0][1:0]         engine_index_cut;
-  logic [63:0]                          regs_resolver_miss_action;
-  logic [63:0]                          regs_resolver_fail_action;
-  logic                                 regs_all_scrub_enable;
-  ecc_inject_t                          regs_all_inject;
-  logic [ECC_SOURCES-1:0]               all_regs_inject_taken;
-  ecc_event_t [ECC_SOURCES-1:0]         all_regs_ecc_event;
+  logic        [    EPOCH_W-1:0]      epoch_active;
+  logic                               init_done;
+  logic                               bucket_init_done_all;
+  logic        [      TREES-1:0]      bucket_init_done;
+  logic        [      LANES-1:0]      resolver_init_done;
+  logic                               counters_init_done;
+  logic                               engine_init_done;
+  logic                               epoch_init_done;
+  cut_config_t [      TREES-1:0][1:0] engine_index_cut;
+  logic        [           63:0]      regs_resolver_miss_action;
+  logic        [           63:0]      regs_resolver_fail_action;
+  logic                               regs_all_scrub_enable;
+  ecc_inject_t                        regs_all_inject;
+  logic        [ECC_SOURCES-1:0]      all_regs_inject_taken;
+  ecc_event_t  [ECC_SOURCES-1:0]      all_regs_ecc_event;
 
   assign bucket_init_done_all = &bucket_init_done;
   assign init_done = bucket_init_done_all && (&resolver_init_done) && counters_init_done &&
                      engine_init_done && epoch_init_done;
 
   // Lookup input register, stage 0
-  logic [LANES-1:0] lookup_valid_s1;
+  logic    [LANES-1:0] lookup_valid_s1;
   lookup_t [LANES-1:0] lookup_s1;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -171,22 +171,22 @@ module cz_acl_top
   assign acl_action_epoch = epoch_active;
 
   // Per-lane front end
-  logic [LANES-1:0]                     intake_index_valid_s2;
-  lookup_t [LANES-1:0]                  intake_index_lookup_s2;
-  logic [LANES-1:0]                     intake_regs_idle_violation;
-  logic [LANES-1:0]                     index_match_valid_s3;
-  lookup_t [LANES-1:0]                  index_match_lookup_s3;
-  logic [LANES-1:0][TREES-1:0][LEAF_W-1:0] index_match_leaf_s3;
+  logic    [LANES-1:0]                        intake_index_valid_s2;
+  lookup_t [LANES-1:0]                        intake_index_lookup_s2;
+  logic    [LANES-1:0]                        intake_regs_idle_violation;
+  logic    [LANES-1:0]                        index_match_valid_s3;
+  lookup_t [LANES-1:0]                        index_match_lookup_s3;
+  logic    [LANES-1:0][TREES-1:0][LEAF_W-1:0] index_match_leaf_s3;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_front
     cz_key_intake u_key_intake (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .in_valid_s1       (lookup_valid_s1[lane]),
-      .in_lookup_s1      (lookup_s1[lane]),
-      .out_valid_s2      (intake_index_valid_s2[lane]),
-      .out_lookup_s2     (intake_index_lookup_s2[lane]),
-      .idle_violation    (intake_regs_idle_violation[lane])
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .in_valid_s1   (lookup_valid_s1[lane]),
+      .in_lookup_s1  (lookup_s1[lane]),
+      .out_valid_s2  (intake_index_valid_s2[lane]),
+      .out_lookup_s2 (intake_index_lookup_s2[lane]),
+      .idle_violation(intake_regs_idle_violation[lane])
     );
 
     cz_tree_index #(
@@ -205,19 +205,19 @@ module cz_acl_top
   end
 
   // Lane write pushes from the update engine or the cleanup
-  logic [TREES-1:0]                     engine_match_push;
-  tree_write_t                          engine_match_write;
-  logic [TREES-1:0]                     epoch_match_push;
-  tree_write_t                          epoch_match_write;
-  logic [TREES-1:0]                     match_push;
-  tree_write_t                          match_write;
-  logic [TREES-1:0]                     match_push_full;
-  logic [TREES-1:0]                     match_queues_empty;
-  logic                                 engine_resolver_push;
-  action_write_t                        engine_resolver_write;
-  logic [LANES-1:0]                     resolver_push_full;
-  logic [LANES-1:0]                     resolver_queue_empty;
-  logic                                 queues_empty;
+  logic          [TREES-1:0] engine_match_push;
+  tree_write_t               engine_match_write;
+  logic          [TREES-1:0] epoch_match_push;
+  tree_write_t               epoch_match_write;
+  logic          [TREES-1:0] match_push;
+  tree_write_t               match_write;
+  logic          [TREES-1:0] match_push_full;
+  logic          [TREES-1:0] match_queues_empty;
+  logic                      engine_resolver_push;
+  action_write_t             engine_resolver_write;
+  logic          [LANES-1:0] resolver_push_full;
+  logic          [LANES-1:0] resolver_queue_empty;
+  logic                      queues_empty;
 
   // The epoch controller owns the queues only while the engine is held off
   assign match_push = (|epoch_match_push) ? epoch_match_push : engine_match_push;
@@ -225,9 +225,9 @@ module cz_acl_top
   assign queues_empty = (&match_queues_empty) && (&resolver_queue_empty);
 
   // Bucket match, one per tree
-  logic [TREES-1:0][LANES-1:0]          match_resolver_valid;
-  candidate_t [TREES-1:0][LANES-1:0]    match_resolver_candidate;
-  logic [TREES-1:0][LANES-1:0]          match_resolver_error;
+  logic       [TREES-1:0][LANES-1:0] match_resolver_valid;
+  candidate_t [TREES-1:0][LANES-1:0] match_resolver_candidate;
+  logic       [TREES-1:0][LANES-1:0] match_resolver_error;
 
   for (genvar tree = 0; tree < TREES; tree++) begin : g_tree
     logic [LANES-1:0][LEAF_W-1:0] leaf_s3;
@@ -262,13 +262,13 @@ module cz_acl_top
   end
 
   // Overflow array, shared by both lanes
-  logic                                 engine_overflow_write_valid;
-  overflow_write_t                      engine_overflow_write;
-  logic                                 epoch_overflow_write_valid;
-  overflow_write_t                      epoch_overflow_write;
-  logic [OVERFLOW-1:0][1:0]             overflow_all_visibility;
-  logic [LANES-1:0]                     overflow_resolver_valid;
-  candidate_t [LANES-1:0]               overflow_resolver_candidate;
+  logic                                engine_overflow_write_valid;
+  overflow_write_t                     engine_overflow_write;
+  logic                                epoch_overflow_write_valid;
+  overflow_write_t                     epoch_overflow_write;
+  logic            [OVERFLOW-1:0][1:0] overflow_all_visibility;
+  logic            [   LANES-1:0]      overflow_resolver_valid;
+  candidate_t      [   LANES-1:0]      overflow_resolver_candidate;
 
   cz_overflow_array #(
     .OVERFLOW(OVERFLOW)
@@ -285,14 +285,14 @@ module cz_acl_top
   );
 
   // Result resolver and action fetch, one per lane
-  logic [LANES-1:0]                       resolver_counters_valid;
-  logic [LANES-1:0][COUNTER_INDEX_W-1:0]  resolver_counters_index;
-  logic [LANES-1:0][LENGTH_W-1:0]         resolver_counters_length;
+  logic [LANES-1:0]                      resolver_counters_valid;
+  logic [LANES-1:0][COUNTER_INDEX_W-1:0] resolver_counters_index;
+  logic [LANES-1:0][       LENGTH_W-1:0] resolver_counters_length;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_back
-    logic [TREES-1:0]       bucket_valid;
+    logic       [TREES-1:0] bucket_valid;
     candidate_t [TREES-1:0] bucket_candidate;
-    logic [TREES-1:0]       bucket_error;
+    logic       [TREES-1:0] bucket_error;
     result_t                result;
 
     for (genvar tree = 0; tree < TREES; tree++) begin : g_tree_result
@@ -305,31 +305,31 @@ module cz_acl_top
       .TREES(TREES),
       .LANE (lane)
     ) u_result_resolver (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .in_valid_s3        (index_match_valid_s3[lane]),
-      .in_lookup_s3       (index_match_lookup_s3[lane]),
-      .bucket_valid       (bucket_valid),
-      .bucket_candidate   (bucket_candidate),
-      .bucket_error       (bucket_error),
-      .overflow_valid     (overflow_resolver_valid[lane]),
-      .overflow_candidate (overflow_resolver_candidate[lane]),
-      .miss_action        (regs_resolver_miss_action),
-      .fail_action        (regs_resolver_fail_action),
-      .push               (engine_resolver_push),
-      .push_write         (engine_resolver_write),
-      .push_full          (resolver_push_full[lane]),
-      .queue_empty        (resolver_queue_empty[lane]),
-      .scrub_enable       (regs_all_scrub_enable),
-      .init_done          (resolver_init_done[lane]),
-      .counter_valid      (resolver_counters_valid[lane]),
-      .counter_index      (resolver_counters_index[lane]),
-      .counter_length     (resolver_counters_length[lane]),
-      .out_valid          (acl_action_valid[lane]),
-      .out_result         (result),
-      .inject             (regs_all_inject),
-      .inject_taken       (all_regs_inject_taken[ECC_SOURCE_RESOLVER+lane]),
-      .ecc_event          (all_regs_ecc_event[ECC_SOURCE_RESOLVER+lane])
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .in_valid_s3       (index_match_valid_s3[lane]),
+      .in_lookup_s3      (index_match_lookup_s3[lane]),
+      .bucket_valid      (bucket_valid),
+      .bucket_candidate  (bucket_candidate),
+      .bucket_error      (bucket_error),
+      .overflow_valid    (overflow_resolver_valid[lane]),
+      .overflow_candidate(overflow_resolver_candidate[lane]),
+      .miss_action       (regs_resolver_miss_action),
+      .fail_action       (regs_resolver_fail_action),
+      .push              (engine_resolver_push),
+      .push_write        (engine_resolver_write),
+      .push_full         (resolver_push_full[lane]),
+      .queue_empty       (resolver_queue_empty[lane]),
+      .scrub_enable      (regs_all_scrub_enable),
+      .init_done         (resolver_init_done[lane]),
+      .counter_valid     (resolver_counters_valid[lane]),
+      .counter_index     (resolver_counters_index[lane]),
+      .counter_length    (resolver_counters_length[lane]),
+      .out_valid         (acl_action_valid[lane]),
+      .out_result        (result),
+      .inject            (regs_all_inject),
+      .inject_taken      (all_regs_inject_taken[ECC_SOURCE_RESOLVER+lane]),
+      .ecc_event         (all_regs_ecc_event[ECC_SOURCE_RESOLVER+lane])
     );
 
     assign acl_action_tag[lane] = result.tag;
@@ -340,62 +340,62 @@ module cz_acl_top
   end
 
   // Hit counters
-  logic                                 regs_counters_request_valid;
-  counter_request_t                     regs_counters_request;
-  logic                                 counters_regs_request_ready;
-  logic                                 counters_regs_response_valid;
-  counter_value_t                       counters_regs_response;
+  logic             regs_counters_request_valid;
+  counter_request_t regs_counters_request;
+  logic             counters_regs_request_ready;
+  logic             counters_regs_response_valid;
+  counter_value_t   counters_regs_response;
 
   cz_hit_counters u_hit_counters (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .hit_valid       (resolver_counters_valid),
-    .hit_index       (resolver_counters_index),
-    .hit_length      (resolver_counters_length),
-    .request_valid   (regs_counters_request_valid),
-    .request         (regs_counters_request),
-    .request_ready   (counters_regs_request_ready),
-    .response_valid  (counters_regs_response_valid),
-    .response        (counters_regs_response),
-    .scrub_enable    (regs_all_scrub_enable),
-    .init_done       (counters_init_done),
-    .inject          (regs_all_inject),
-    .inject_taken    (all_regs_inject_taken[ECC_SOURCE_COUNTERS]),
-    .ecc_event       (all_regs_ecc_event[ECC_SOURCE_COUNTERS])
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .hit_valid     (resolver_counters_valid),
+    .hit_index     (resolver_counters_index),
+    .hit_length    (resolver_counters_length),
+    .request_valid (regs_counters_request_valid),
+    .request       (regs_counters_request),
+    .request_ready (counters_regs_request_ready),
+    .response_valid(counters_regs_response_valid),
+    .response      (counters_regs_response),
+    .scrub_enable  (regs_all_scrub_enable),
+    .init_done     (counters_init_done),
+    .inject        (regs_all_inject),
+    .inject_taken  (all_regs_inject_taken[ECC_SOURCE_COUNTERS]),
+    .ecc_event     (all_regs_ecc_event[ECC_SOURCE_COUNTERS])
   );
 
   // Update path
-  logic                                 fetch_engine_valid;
-  command_t                             fetch_engine_command;
-  logic                                 engine_fetch_ready;
-  logic                                 engine_fetch_valid;
-  completion_t                          engine_fetch_completion;
-  logic                                 fetch_engine_ready;
-  logic [TREES-1:0]                     engine_epoch_shadow_read;
-  logic [TREES-1:0]                     engine_epoch_shadow_write;
-  logic [TREES-1:0][LEAF_W-1:0]         engine_epoch_shadow_leaf;
-  logic [TREES-1:0][VIS_W-1:0]          engine_epoch_shadow_write_data;
-  logic [TREES-1:0][VIS_W-1:0]          epoch_engine_shadow_read_data;
-  logic                                 epoch_engine_free_available;
-  logic [ACTION_INDEX_W-1:0]            epoch_engine_free_index;
-  logic                                 engine_epoch_free_pop;
-  logic                                 engine_epoch_log_push;
-  batch_record_t                        engine_epoch_log_record;
-  logic                                 engine_epoch_commit_request;
-  logic                                 epoch_engine_commit_done;
-  logic                                 epoch_engine_busy;
-  logic                                 epoch_engine_idle;
-  logic                                 epoch_engine_release_valid;
-  logic [TREE_W-1:0]                    epoch_engine_release_tree;
-  logic [LEAF_W-1:0]                    epoch_engine_release_leaf;
-  logic [SLOT_W:0]                      epoch_engine_release_count;
-  logic                                 epoch_engine_fatal;
-  logic [TREES-1:0]                     epoch_engine_shadow_read_uncorrectable;
-  logic                                 engine_regs_idle;
-  logic                                 engine_regs_fatal;
-  logic                                 engine_regs_batch_open;
-  logic [RULE_ID_W:0]                   engine_regs_live_rules;
-  logic                                 epoch_regs_idle;
+  logic                                           fetch_engine_valid;
+  command_t                                       fetch_engine_command;
+  logic                                           engine_fetch_ready;
+  logic                                           engine_fetch_valid;
+  completion_t                                    engine_fetch_completion;
+  logic                                           fetch_engine_ready;
+  logic          [         TREES-1:0]             engine_epoch_shadow_read;
+  logic          [         TREES-1:0]             engine_epoch_shadow_write;
+  logic          [         TREES-1:0][LEAF_W-1:0] engine_epoch_shadow_leaf;
+  logic          [         TREES-1:0][ VIS_W-1:0] engine_epoch_shadow_write_data;
+  logic          [         TREES-1:0][ VIS_W-1:0] epoch_engine_shadow_read_data;
+  logic                                           epoch_engine_free_available;
+  logic          [ACTION_INDEX_W-1:0]             epoch_engine_free_index;
+  logic                                           engine_epoch_free_pop;
+  logic                                           engine_epoch_log_push;
+  batch_record_t                                  engine_epoch_log_record;
+  logic                                           engine_epoch_commit_request;
+  logic                                           epoch_engine_commit_done;
+  logic                                           epoch_engine_busy;
+  logic                                           epoch_engine_idle;
+  logic                                           epoch_engine_release_valid;
+  logic          [        TREE_W-1:0]             epoch_engine_release_tree;
+  logic          [        LEAF_W-1:0]             epoch_engine_release_leaf;
+  logic          [          SLOT_W:0]             epoch_engine_release_count;
+  logic                                           epoch_engine_fatal;
+  logic          [         TREES-1:0]             epoch_engine_shadow_read_uncorrectable;
+  logic                                           engine_regs_idle;
+  logic                                           engine_regs_fatal;
+  logic                                           engine_regs_batch_open;
+  logic          [       RULE_ID_W:0]             engine_regs_live_rules;
+  logic                                           epoch_regs_idle;
 
   cz_update_engine #(
     .TREES   (TREES),
@@ -403,55 +403,55 @@ module cz_acl_top
     .SLOTS   (SLOTS),
     .OVERFLOW(OVERFLOW)
   ) u_update_engine (
-    .clk                 (clk),
-    .rst_n               (rst_sync_n),
-    .init_done           (init_done),
-    .command_valid       (fetch_engine_valid),
-    .command             (fetch_engine_command),
-    .command_ready       (engine_fetch_ready),
-    .completion_valid    (engine_fetch_valid),
-    .completion          (engine_fetch_completion),
-    .completion_ready    (fetch_engine_ready),
-    .cut                 (engine_index_cut),
-    .match_push          (engine_match_push),
-    .match_write         (engine_match_write),
-    .match_push_full     (match_push_full),
-    .resolver_push       (engine_resolver_push),
-    .resolver_write      (engine_resolver_write),
-    .resolver_push_full  (|resolver_push_full),
-    .overflow_write_valid(engine_overflow_write_valid),
-    .overflow_write      (engine_overflow_write),
-    .overflow_visibility (overflow_all_visibility),
-    .shadow_read         (engine_epoch_shadow_read),
-    .shadow_write        (engine_epoch_shadow_write),
-    .shadow_leaf         (engine_epoch_shadow_leaf),
-    .shadow_write_data   (engine_epoch_shadow_write_data),
-    .shadow_read_data    (epoch_engine_shadow_read_data),
-    .free_available      (epoch_engine_free_available),
-    .free_index          (epoch_engine_free_index),
-    .free_pop            (engine_epoch_free_pop),
-    .log_push            (engine_epoch_log_push),
-    .log_record          (engine_epoch_log_record),
-    .commit_request      (engine_epoch_commit_request),
-    .commit_done         (epoch_engine_commit_done),
-    .epoch               (epoch_active),
-    .epoch_busy          (epoch_engine_busy),
-    .epoch_idle          (epoch_engine_idle),
-    .release_valid       (epoch_engine_release_valid),
-    .release_tree        (epoch_engine_release_tree),
-    .release_leaf        (epoch_engine_release_leaf),
-    .release_count       (epoch_engine_release_count),
-    .epoch_fatal         (epoch_engine_fatal),
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .init_done                (init_done),
+    .command_valid            (fetch_engine_valid),
+    .command                  (fetch_engine_command),
+    .command_ready            (engine_fetch_ready),
+    .completion_valid         (engine_fetch_valid),
+    .completion               (engine_fetch_completion),
+    .completion_ready         (fetch_engine_ready),
+    .cut                      (engine_index_cut),
+    .match_push               (engine_match_push),
+    .match_write              (engine_match_write),
+    .match_push_full          (match_push_full),
+    .resolver_push            (engine_resolver_push),
+    .resolver_write           (engine_resolver_write),
+    .resolver_push_full       (|resolver_push_full),
+    .overflow_write_valid     (engine_overflow_write_valid),
+    .overflow_write           (engine_overflow_write),
+    .overflow_visibility      (overflow_all_visibility),
+    .shadow_read              (engine_epoch_shadow_read),
+    .shadow_write             (engine_epoch_shadow_write),
+    .shadow_leaf              (engine_epoch_shadow_leaf),
+    .shadow_write_data        (engine_epoch_shadow_write_data),
+    .shadow_read_data         (epoch_engine_shadow_read_data),
+    .free_available           (epoch_engine_free_available),
+    .free_index               (epoch_engine_free_index),
+    .free_pop                 (engine_epoch_free_pop),
+    .log_push                 (engine_epoch_log_push),
+    .log_record               (engine_epoch_log_record),
+    .commit_request           (engine_epoch_commit_request),
+    .commit_done              (epoch_engine_commit_done),
+    .epoch                    (epoch_active),
+    .epoch_busy               (epoch_engine_busy),
+    .epoch_idle               (epoch_engine_idle),
+    .release_valid            (epoch_engine_release_valid),
+    .release_tree             (epoch_engine_release_tree),
+    .release_leaf             (epoch_engine_release_leaf),
+    .release_count            (epoch_engine_release_count),
+    .epoch_fatal              (epoch_engine_fatal),
     .shadow_read_uncorrectable(epoch_engine_shadow_read_uncorrectable),
-    .engine_idle         (engine_regs_idle),
-    .engine_fatal        (engine_regs_fatal),
-    .batch_open          (engine_regs_batch_open),
-    .live_rules          (engine_regs_live_rules),
-    .engine_init_done    (engine_init_done),
-    .scrub_enable        (regs_all_scrub_enable),
-    .inject              (regs_all_inject),
-    .inject_taken        (all_regs_inject_taken[ECC_SOURCE_ENGINE]),
-    .ecc_event           (all_regs_ecc_event[ECC_SOURCE_ENGINE])
+    .engine_idle              (engine_regs_idle),
+    .engine_fatal             (engine_regs_fatal),
+    .batch_open               (engine_regs_batch_open),
+    .live_rules               (engine_regs_live_rules),
+    .engine_init_done         (engine_init_done),
+    .scrub_enable             (regs_all_scrub_enable),
+    .inject                   (regs_all_inject),
+    .inject_taken             (all_regs_inject_taken[ECC_SOURCE_ENGINE]),
+    .ecc_event                (all_regs_ecc_event[ECC_SOURCE_ENGINE])
   );
 
   cz_epoch_ctrl #(
@@ -460,117 +460,117 @@ module cz_acl_top
     .SLOTS   (SLOTS),
     .OVERFLOW(OVERFLOW)
   ) u_epoch_ctrl (
-    .clk                 (clk),
-    .rst_n               (rst_sync_n),
-    .epoch               (epoch_active),
-    .commit_request      (engine_epoch_commit_request),
-    .commit_done         (epoch_engine_commit_done),
-    .queues_empty        (queues_empty),
-    .busy                (epoch_engine_busy),
-    .idle                (epoch_engine_idle),
-    .shadow_read         (engine_epoch_shadow_read),
-    .shadow_write        (engine_epoch_shadow_write),
-    .shadow_leaf         (engine_epoch_shadow_leaf),
-    .shadow_write_data   (engine_epoch_shadow_write_data),
-    .shadow_read_data    (epoch_engine_shadow_read_data),
-    .free_available      (epoch_engine_free_available),
-    .free_index          (epoch_engine_free_index),
-    .free_pop            (engine_epoch_free_pop),
-    .log_push            (engine_epoch_log_push),
-    .log_record          (engine_epoch_log_record),
-    .match_push          (epoch_match_push),
-    .match_write         (epoch_match_write),
-    .match_push_full     (match_push_full),
-    .overflow_write_valid(epoch_overflow_write_valid),
-    .overflow_write      (epoch_overflow_write),
-    .overflow_visibility (overflow_all_visibility),
-    .release_valid       (epoch_engine_release_valid),
-    .release_tree        (epoch_engine_release_tree),
-    .release_leaf        (epoch_engine_release_leaf),
-    .release_count       (epoch_engine_release_count),
-    .engine_idle         (engine_regs_idle),
-    .fatal               (epoch_engine_fatal),
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .epoch                    (epoch_active),
+    .commit_request           (engine_epoch_commit_request),
+    .commit_done              (epoch_engine_commit_done),
+    .queues_empty             (queues_empty),
+    .busy                     (epoch_engine_busy),
+    .idle                     (epoch_engine_idle),
+    .shadow_read              (engine_epoch_shadow_read),
+    .shadow_write             (engine_epoch_shadow_write),
+    .shadow_leaf              (engine_epoch_shadow_leaf),
+    .shadow_write_data        (engine_epoch_shadow_write_data),
+    .shadow_read_data         (epoch_engine_shadow_read_data),
+    .free_available           (epoch_engine_free_available),
+    .free_index               (epoch_engine_free_index),
+    .free_pop                 (engine_epoch_free_pop),
+    .log_push                 (engine_epoch_log_push),
+    .log_record               (engine_epoch_log_record),
+    .match_push               (epoch_match_push),
+    .match_write              (epoch_match_write),
+    .match_push_full          (match_push_full),
+    .overflow_write_valid     (epoch_overflow_write_valid),
+    .overflow_write           (epoch_overflow_write),
+    .overflow_visibility      (overflow_all_visibility),
+    .release_valid            (epoch_engine_release_valid),
+    .release_tree             (epoch_engine_release_tree),
+    .release_leaf             (epoch_engine_release_leaf),
+    .release_count            (epoch_engine_release_count),
+    .engine_idle              (engine_regs_idle),
+    .fatal                    (epoch_engine_fatal),
     .shadow_read_uncorrectable(epoch_engine_shadow_read_uncorrectable),
-    .init_done           (epoch_init_done),
-    .scrub_enable        (regs_all_scrub_enable),
-    .inject              (regs_all_inject),
-    .inject_taken        (all_regs_inject_taken[ECC_SOURCE_EPOCH]),
-    .ecc_event           (all_regs_ecc_event[ECC_SOURCE_EPOCH])
+    .init_done                (epoch_init_done),
+    .scrub_enable             (regs_all_scrub_enable),
+    .inject                   (regs_all_inject),
+    .inject_taken             (all_regs_inject_taken[ECC_SOURCE_EPOCH]),
+    .ecc_event                (all_regs_ecc_event[ECC_SOURCE_EPOCH])
   );
 
   assign epoch_regs_idle = epoch_engine_idle;
 
   // Ring fetch and registers
-  logic                                 regs_fetch_ring_enable;
-  logic [63:0]                          regs_fetch_command_base;
-  logic [3:0]                           regs_fetch_command_size;
-  logic [15:0]                          regs_fetch_command_tail;
-  logic [63:0]                          regs_fetch_completion_base;
-  logic [3:0]                           regs_fetch_completion_size;
-  logic [15:0]                          regs_fetch_completion_head;
-  logic                                 regs_fetch_error_clear;
-  logic [15:0]                          fetch_regs_command_head;
-  logic [15:0]                          fetch_regs_completion_tail;
-  logic                                 fetch_regs_running;
-  logic                                 fetch_regs_stopped;
-  logic [3:0]                           fetch_regs_error;
-  logic [63:0]                          fetch_regs_error_address;
-  logic                                 fetch_regs_completion_written;
+  logic        regs_fetch_ring_enable;
+  logic [63:0] regs_fetch_command_base;
+  logic [ 3:0] regs_fetch_command_size;
+  logic [15:0] regs_fetch_command_tail;
+  logic [63:0] regs_fetch_completion_base;
+  logic [ 3:0] regs_fetch_completion_size;
+  logic [15:0] regs_fetch_completion_head;
+  logic        regs_fetch_error_clear;
+  logic [15:0] fetch_regs_command_head;
+  logic [15:0] fetch_regs_completion_tail;
+  logic        fetch_regs_running;
+  logic        fetch_regs_stopped;
+  logic [ 3:0] fetch_regs_error;
+  logic [63:0] fetch_regs_error_address;
+  logic        fetch_regs_completion_written;
 
   cz_ring_fetch u_ring_fetch (
-    .clk                  (clk),
-    .rst_n                (rst_sync_n),
-    .init_done            (init_done),
-    .ring_enable          (regs_fetch_ring_enable),
-    .command_base         (regs_fetch_command_base),
-    .command_size         (regs_fetch_command_size),
-    .command_tail         (regs_fetch_command_tail),
-    .completion_base      (regs_fetch_completion_base),
-    .completion_size      (regs_fetch_completion_size),
-    .completion_head      (regs_fetch_completion_head),
-    .error_clear          (regs_fetch_error_clear),
-    .command_head         (fetch_regs_command_head),
-    .completion_tail      (fetch_regs_completion_tail),
-    .running              (fetch_regs_running),
-    .stopped              (fetch_regs_stopped),
-    .error                (fetch_regs_error),
-    .error_address        (fetch_regs_error_address),
-    .completion_written   (fetch_regs_completion_written),
-    .command_valid        (fetch_engine_valid),
-    .command              (fetch_engine_command),
-    .command_ready        (engine_fetch_ready),
-    .completion_valid     (engine_fetch_valid),
-    .completion           (engine_fetch_completion),
-    .completion_ready     (fetch_engine_ready),
-    .m_axi_awaddr         (m_axi_awaddr),
-    .m_axi_awlen          (m_axi_awlen),
-    .m_axi_awsize         (m_axi_awsize),
-    .m_axi_awburst        (m_axi_awburst),
-    .m_axi_awcache        (m_axi_awcache),
-    .m_axi_awprot         (m_axi_awprot),
-    .m_axi_awvalid        (m_axi_awvalid),
-    .m_axi_awready        (m_axi_awready),
-    .m_axi_wdata          (m_axi_wdata),
-    .m_axi_wstrb          (m_axi_wstrb),
-    .m_axi_wlast          (m_axi_wlast),
-    .m_axi_wvalid         (m_axi_wvalid),
-    .m_axi_wready         (m_axi_wready),
-    .m_axi_bresp          (m_axi_bresp),
-    .m_axi_bvalid         (m_axi_bvalid),
-    .m_axi_bready         (m_axi_bready),
-    .m_axi_araddr         (m_axi_araddr),
-    .m_axi_arlen          (m_axi_arlen),
-    .m_axi_arsize         (m_axi_arsize),
-    .m_axi_arburst        (m_axi_arburst),
-    .m_axi_arcache        (m_axi_arcache),
-    .m_axi_arprot         (m_axi_arprot),
-    .m_axi_arvalid        (m_axi_arvalid),
-    .m_axi_arready        (m_axi_arready),
-    .m_axi_rdata          (m_axi_rdata),
-    .m_axi_rresp          (m_axi_rresp),
-    .m_axi_rlast          (m_axi_rlast),
-    .m_axi_rvalid         (m_axi_rvalid),
-    .m_axi_rready         (m_axi_rready)
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .init_done         (init_done),
+    .ring_enable       (regs_fetch_ring_enable),
+    .command_base      (regs_fetch_command_base),
+    .command_size      (regs_fetch_command_size),
+    .command_tail      (regs_fetch_command_tail),
+    .completion_base   (regs_fetch_completion_base),
+    .completion_size   (regs_fetch_completion_size),
+    .completion_head   (regs_fetch_completion_head),
+    .error_clear       (regs_fetch_error_clear),
+    .command_head      (fetch_regs_command_head),
+    .completion_tail   (fetch_regs_completion_tail),
+    .running           (fetch_regs_running),
+    .stopped           (fetch_regs_stopped),
+    .error             (fetch_regs_error),
+    .error_address     (fetch_regs_error_address),
+    .completion_written(fetch_regs_completion_written),
+    .command_valid     (fetch_engine_valid),
+    .command           (fetch_engine_command),
+    .command_ready     (engine_fetch_ready),
+    .completion_valid  (engine_fetch_valid),
+    .completion        (engine_fetch_completion),
+    .completion_ready  (fetch_engine_ready),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awlen       (m_axi_awlen),
+    .m_axi_awsize      (m_axi_awsize),
+    .m_axi_awburst     (m_axi_awburst),
+    .m_axi_awcache     (m_axi_awcache),
+    .m_axi_awprot      (m_axi_awprot),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_bresp       (m_axi_bresp),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .m_axi_araddr      (m_axi_araddr),
+    .m_axi_arlen       (m_axi_arlen),
+    .m_axi_arsize      (m_axi_arsize),
+    .m_axi_arburst     (m_axi_arburst),
+    .m_axi_arcache     (m_axi_arcache),
+    .m_axi_arprot      (m_axi_arprot),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .m_axi_rdata       (m_axi_rdata),
+    .m_axi_rresp       (m_axi_rresp),
+    .m_axi_rlast       (m_axi_rlast),
+    .m_axi_rvalid      (m_axi_rvalid),
+    .m_axi_rready      (m_axi_rready)
   );
 
   cz_regs #(
@@ -580,63 +580,63 @@ module cz_acl_top
     .OVERFLOW   (OVERFLOW),
     .ECC_SOURCES(ECC_SOURCES)
   ) u_regs (
-    .clk                  (clk),
-    .rst_n                (rst_sync_n),
-    .s_axil_awaddr        (s_axil_awaddr),
-    .s_axil_awprot        (s_axil_awprot),
-    .s_axil_awvalid       (s_axil_awvalid),
-    .s_axil_awready       (s_axil_awready),
-    .s_axil_wdata         (s_axil_wdata),
-    .s_axil_wstrb         (s_axil_wstrb),
-    .s_axil_wvalid        (s_axil_wvalid),
-    .s_axil_wready        (s_axil_wready),
-    .s_axil_bresp         (s_axil_bresp),
-    .s_axil_bvalid        (s_axil_bvalid),
-    .s_axil_bready        (s_axil_bready),
-    .s_axil_araddr        (s_axil_araddr),
-    .s_axil_arprot        (s_axil_arprot),
-    .s_axil_arvalid       (s_axil_arvalid),
-    .s_axil_arready       (s_axil_arready),
-    .s_axil_rdata         (s_axil_rdata),
-    .s_axil_rresp         (s_axil_rresp),
-    .s_axil_rvalid        (s_axil_rvalid),
-    .s_axil_rready        (s_axil_rready),
-    .init_done            (init_done),
-    .epoch                (epoch_active),
-    .live_rules           (engine_regs_live_rules),
-    .engine_idle          (engine_regs_idle),
-    .engine_fatal         (engine_regs_fatal),
-    .batch_open           (engine_regs_batch_open),
-    .epoch_idle           (epoch_regs_idle),
-    .cut                  (engine_index_cut),
-    .idle_violation       (intake_regs_idle_violation),
-    .ring_enable          (regs_fetch_ring_enable),
-    .command_base         (regs_fetch_command_base),
-    .command_size         (regs_fetch_command_size),
-    .command_tail         (regs_fetch_command_tail),
-    .completion_base      (regs_fetch_completion_base),
-    .completion_size      (regs_fetch_completion_size),
-    .completion_head      (regs_fetch_completion_head),
-    .error_clear          (regs_fetch_error_clear),
-    .command_head         (fetch_regs_command_head),
-    .completion_tail      (fetch_regs_completion_tail),
-    .ring_running         (fetch_regs_running),
-    .ring_stopped         (fetch_regs_stopped),
-    .bus_error            (fetch_regs_error),
-    .bus_error_address    (fetch_regs_error_address),
-    .completion_written   (fetch_regs_completion_written),
-    .miss_action          (regs_resolver_miss_action),
-    .fail_action          (regs_resolver_fail_action),
-    .scrub_enable         (regs_all_scrub_enable),
-    .counter_request_valid(regs_counters_request_valid),
-    .counter_request      (regs_counters_request),
-    .counter_request_ready(counters_regs_request_ready),
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .s_axil_awaddr         (s_axil_awaddr),
+    .s_axil_awprot         (s_axil_awprot),
+    .s_axil_awvalid        (s_axil_awvalid),
+    .s_axil_awready        (s_axil_awready),
+    .s_axil_wdata          (s_axil_wdata),
+    .s_axil_wstrb          (s_axil_wstrb),
+    .s_axil_wvalid         (s_axil_wvalid),
+    .s_axil_wready         (s_axil_wready),
+    .s_axil_bresp          (s_axil_bresp),
+    .s_axil_bvalid         (s_axil_bvalid),
+    .s_axil_bready         (s_axil_bready),
+    .s_axil_araddr         (s_axil_araddr),
+    .s_axil_arprot         (s_axil_arprot),
+    .s_axil_arvalid        (s_axil_arvalid),
+    .s_axil_arready        (s_axil_arready),
+    .s_axil_rdata          (s_axil_rdata),
+    .s_axil_rresp          (s_axil_rresp),
+    .s_axil_rvalid         (s_axil_rvalid),
+    .s_axil_rready         (s_axil_rready),
+    .init_done             (init_done),
+    .epoch                 (epoch_active),
+    .live_rules            (engine_regs_live_rules),
+    .engine_idle           (engine_regs_idle),
+    .engine_fatal          (engine_regs_fatal),
+    .batch_open            (engine_regs_batch_open),
+    .epoch_idle            (epoch_regs_idle),
+    .cut                   (engine_index_cut),
+    .idle_violation        (intake_regs_idle_violation),
+    .ring_enable           (regs_fetch_ring_enable),
+    .command_base          (regs_fetch_command_base),
+    .command_size          (regs_fetch_command_size),
+    .command_tail          (regs_fetch_command_tail),
+    .completion_base       (regs_fetch_completion_base),
+    .completion_size       (regs_fetch_completion_size),
+    .completion_head       (regs_fetch_completion_head),
+    .error_clear           (regs_fetch_error_clear),
+    .command_head          (fetch_regs_command_head),
+    .completion_tail       (fetch_regs_completion_tail),
+    .ring_running          (fetch_regs_running),
+    .ring_stopped          (fetch_regs_stopped),
+    .bus_error             (fetch_regs_error),
+    .bus_error_address     (fetch_regs_error_address),
+    .completion_written    (fetch_regs_completion_written),
+    .miss_action           (regs_resolver_miss_action),
+    .fail_action           (regs_resolver_fail_action),
+    .scrub_enable          (regs_all_scrub_enable),
+    .counter_request_valid (regs_counters_request_valid),
+    .counter_request       (regs_counters_request),
+    .counter_request_ready (counters_regs_request_ready),
     .counter_response_valid(counters_regs_response_valid),
-    .counter_response     (counters_regs_response),
-    .inject               (regs_all_inject),
-    .inject_taken         (|all_regs_inject_taken),
-    .ecc_event            (all_regs_ecc_event),
-    .irq                  (irq)
+    .counter_response      (counters_regs_response),
+    .inject                (regs_all_inject),
+    .inject_taken          (|all_regs_inject_taken),
+    .ecc_event             (all_regs_ecc_event),
+    .irq                   (irq)
   );
 
 endmodule

@@ -1,45 +1,45 @@
 // AXI4-Lite subordinate front end
 
 module cz_axil_subordinate #(
-  parameter int unsigned ADDRESS_W = 16,
-  parameter int unsigned DATA_W = 32,
-  localparam int unsigned STROBE_W = DATA_W / 8,
-  localparam int unsigned WORD_W = ADDRESS_W - $clog2(STROBE_W)
+  parameter  int unsigned ADDRESS_W = 16,
+  parameter  int unsigned DATA_W    = 32,
+  localparam int unsigned STROBE_W  = DATA_W / 8,
+  localparam int unsigned WORD_W    = ADDRESS_W - $clog2(STROBE_W)
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // AXI4-Lite subordinate
   input  logic [ADDRESS_W-1:0] s_axil_awaddr,
-  input  logic [2:0]           s_axil_awprot,
+  input  logic [          2:0] s_axil_awprot,
   input  logic                 s_axil_awvalid,
   output logic                 s_axil_awready,
-  input  logic [DATA_W-1:0]    s_axil_wdata,
-  input  logic [STROBE_W-1:0]  s_axil_wstrb,
+  input  logic [   DATA_W-1:0] s_axil_wdata,
+  input  logic [ STROBE_W-1:0] s_axil_wstrb,
   input  logic                 s_axil_wvalid,
   output logic                 s_axil_wready,
-  output logic [1:0]           s_axil_bresp,
+  output logic [          1:0] s_axil_bresp,
   output logic                 s_axil_bvalid,
   input  logic                 s_axil_bready,
   input  logic [ADDRESS_W-1:0] s_axil_araddr,
-  input  logic [2:0]           s_axil_arprot,
+  input  logic [          2:0] s_axil_arprot,
   input  logic                 s_axil_arvalid,
   output logic                 s_axil_arready,
-  output logic [DATA_W-1:0]    s_axil_rdata,
-  output logic [1:0]           s_axil_rresp,
+  output logic [   DATA_W-1:0] s_axil_rdata,
+  output logic [          1:0] s_axil_rresp,
   output logic                 s_axil_rvalid,
   input  logic                 s_axil_rready,
 
   // Register bank
-  output logic                 write_valid,
-  output logic [WORD_W-1:0]    write_word,
-  output logic [DATA_W-1:0]    write_data,
-  output logic [STROBE_W-1:0]  write_strobe,
-  input  logic                 write_error,
-  output logic                 read_valid,
-  output logic [WORD_W-1:0]    read_word,
-  input  logic [DATA_W-1:0]    read_data,
-  input  logic                 read_error
+  output logic                write_valid,
+  output logic [  WORD_W-1:0] write_word,
+  output logic [  DATA_W-1:0] write_data,
+  output logic [STROBE_W-1:0] write_strobe,
+  input  logic                write_error,
+  output logic                read_valid,
+  output logic [  WORD_W-1:0] read_word,
+  input  logic [  DATA_W-1:0] read_data,
+  input  logic                read_error
 );
 
   localparam int unsigned BYTE_OFFSET_W = ADDRESS_W - WORD_W;
@@ -61,8 +61,8 @@ module cz_axil_subordinate #(
   // Capture the write address and data
   logic                write_address_held_q;
   logic                write_data_held_q;
-  logic [WORD_W-1:0]   write_word_q;
-  logic [DATA_W-1:0]   write_data_q;
+  logic [  WORD_W-1:0] write_word_q;
+  logic [  DATA_W-1:0] write_data_q;
   logic [STROBE_W-1:0] write_strobe_q;
   logic                write_address_taken;
   logic                write_data_taken;

@@ -3,29 +3,29 @@
 module cz_bucket_compare
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned SLOTS = SLOTS_DEFAULT,
-  parameter int unsigned KEY_COPIES = 2,
+  parameter  int unsigned SLOTS        = SLOTS_DEFAULT,
+  parameter  int unsigned KEY_COPIES   = 2,
   localparam int unsigned VISIBILITY_W = 2 * SLOTS
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Lookup and bucket contents after correction
-  input  logic                                 in_valid_s6,
-  input  logic                                 in_read_s6,
-  input  logic                                 in_parity_s6,
-  input  logic [KEY_COPIES-1:0]                in_profile_s6,
-  input  logic [KEY_COPIES-1:0][HALF_W-1:0]    in_even_half_s6,
-  input  logic [KEY_COPIES-1:0][HALF_W-1:0]    in_odd_half_s6,
-  input  slot_word_t [SLOTS-1:0]               in_word_s6,
-  input  logic [SLOTS-1:0]                     in_word_uncorrectable_s6,
-  input  logic [VISIBILITY_W-1:0]              in_visibility_s6,
-  input  logic                                 in_visibility_uncorrectable_s6,
+  input logic                                      in_valid_s6,
+  input logic                                      in_read_s6,
+  input logic                                      in_parity_s6,
+  input logic       [  KEY_COPIES-1:0]             in_profile_s6,
+  input logic       [  KEY_COPIES-1:0][HALF_W-1:0] in_even_half_s6,
+  input logic       [  KEY_COPIES-1:0][HALF_W-1:0] in_odd_half_s6,
+  input slot_word_t [       SLOTS-1:0]             in_word_s6,
+  input logic       [       SLOTS-1:0]             in_word_uncorrectable_s6,
+  input logic       [VISIBILITY_W-1:0]             in_visibility_s6,
+  input logic                                      in_visibility_uncorrectable_s6,
 
   // One candidate and error flag per slot
-  output logic                                 out_valid_s7,
-  output candidate_t [SLOTS-1:0]               out_candidate_s7,
-  output logic [SLOTS-1:0]                     out_error_s7
+  output logic                   out_valid_s7,
+  output candidate_t [SLOTS-1:0] out_candidate_s7,
+  output logic       [SLOTS-1:0] out_error_s7
 );
 
   localparam int unsigned SLOTS_PER_COPY = SLOTS / KEY_COPIES;
@@ -35,31 +35,31 @@ module cz_bucket_compare
   localparam logic [HALF_W-1:0] FIELD_V6_HALF0 = FIELD_V6[HALF_W-1:0];
   localparam logic [HALF_W-1:0] FIELD_V6_HALF1 = FIELD_V6[KEY_W-1:HALF_W];
 
-  logic [SLOTS-1:0]      slot_match;
-  logic [SLOTS-1:0]      slot_visible;
-  logic [SLOTS-1:0]      slot_v4_hit;
-  logic [SLOTS-1:0]      slot_v6_hit;
+  logic       [SLOTS-1:0] slot_match;
+  logic       [SLOTS-1:0] slot_visible;
+  logic       [SLOTS-1:0] slot_v4_hit;
+  logic       [SLOTS-1:0] slot_v6_hit;
   candidate_t [SLOTS-1:0] candidate;
-  logic [SLOTS-1:0]      error;
+  logic       [SLOTS-1:0] error;
 
   // Compare each slot with its half of the key
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     localparam int unsigned COPY = slot / SLOTS_PER_COPY;
     localparam bit ODD = (slot % 2) == 1;
 
-    slot_word_t        word;
-    logic              profile;
-    logic [HALF_W-1:0] key_half;
-    logic [HALF_W-1:0] field_bits;
-    logic              fields_equal;
-    logic [PORT_W-1:0] source_key;
-    logic [PORT_W-1:0] source_low;
-    logic [PORT_W-1:0] source_high;
-    logic [PORT_W-1:0] destination_key;
-    logic [PORT_W-1:0] destination_low;
-    logic [PORT_W-1:0] destination_high;
-    logic              ports_present;
-    logic              ports_in_range;
+    slot_word_t              word;
+    logic                    profile;
+    logic       [HALF_W-1:0] key_half;
+    logic       [HALF_W-1:0] field_bits;
+    logic                    fields_equal;
+    logic       [PORT_W-1:0] source_key;
+    logic       [PORT_W-1:0] source_low;
+    logic       [PORT_W-1:0] source_high;
+    logic       [PORT_W-1:0] destination_key;
+    logic       [PORT_W-1:0] destination_low;
+    logic       [PORT_W-1:0] destination_high;
+    logic                    ports_present;
+    logic                    ports_in_range;
 
     assign word = in_word_s6[slot];
     assign profile = in_profile_s6[COPY];

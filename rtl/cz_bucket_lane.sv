@@ -3,39 +3,39 @@
 module cz_bucket_lane
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREE = 0,
-  parameter int unsigned LANE = 0,
+  parameter int unsigned TREE   = 0,
+  parameter int unsigned LANE   = 0,
   parameter int unsigned LEAVES = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT
+  parameter int unsigned SLOTS  = SLOTS_DEFAULT
 ) (
-  input  logic              clk,
-  input  logic              rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Lookup at the RAM read stage
-  input  logic              in_valid_s3,
-  input  lookup_t           in_lookup_s3,
-  input  logic [LEAF_W-1:0] in_leaf_s3,
+  input logic                 in_valid_s3,
+  input lookup_t              in_lookup_s3,
+  input logic    [LEAF_W-1:0] in_leaf_s3,
 
   // Best candidate, stage 13
-  output logic              out_valid,
-  output candidate_t        out_candidate,
-  output logic              out_error,
+  output logic       out_valid,
+  output candidate_t out_candidate,
+  output logic       out_error,
 
   // Table writes
-  input  logic              push,
-  input  tree_write_t       push_write,
-  output logic              queue_full,
-  output logic              queue_empty,
+  input  logic        push,
+  input  tree_write_t push_write,
+  output logic        queue_full,
+  output logic        queue_empty,
 
   // Port activity, for the bound checker
-  output logic              ram_write,
+  output logic ram_write,
 
   // Scrubbing, initialization and error injection
-  input  logic              scrub_enable,
-  output logic              init_done,
-  input  ecc_inject_t       inject,
-  output logic              inject_taken,
-  output ecc_event_t        ecc_event
+  input  logic        scrub_enable,
+  output logic        init_done,
+  input  ecc_inject_t inject,
+  output logic        inject_taken,
+  output ecc_event_t  ecc_event
 );
 
   localparam int unsigned ADDRESS_W = $clog2(LEAVES);
@@ -95,20 +95,20 @@ module cz_bucket_lane
   // always takes the port. A bypass lookup reads nothing, so the sweep can run
   // under the lookups of the initialization. The queue head comes next, then
   // the scrubber.
-  logic                 lookup_read_s3;
-  logic                 port_free;
-  logic                 init_done_q;
-  logic [ADDRESS_W-1:0] walk_leaf_q;
-  scrub_state_e         scrub_state_q;
-  logic                 scrub_stale_q;
-  logic                 scrub_retry_q;
-  slot_word_t           hold_word_q;
-  logic [BANK_W-1:0]    hold_bank_q;
-  logic                 sweep_write;
-  logic                 queue_write;
-  logic                 scrub_write;
-  logic                 scrub_read;
-  logic [ADDRESS_W-1:0] ram_address;
+  logic                         lookup_read_s3;
+  logic                         port_free;
+  logic                         init_done_q;
+  logic         [ADDRESS_W-1:0] walk_leaf_q;
+  scrub_state_e                 scrub_state_q;
+  logic                         scrub_stale_q;
+  logic                         scrub_retry_q;
+  slot_word_t                   hold_word_q;
+  logic         [   BANK_W-1:0] hold_bank_q;
+  logic                         sweep_write;
+  logic                         queue_write;
+  logic                         scrub_write;
+  logic                         scrub_read;
+  logic         [ADDRESS_W-1:0] ram_address;
 
   assign lookup_read_s3 = in_valid_s3 && !in_lookup_s3.bypass;
   assign port_free = !lookup_read_s3;
@@ -132,15 +132,15 @@ module cz_bucket_lane
   end
 
   // Slot banks and the visibility RAM
-  logic [SLOTS-1:0]              bank_enable;
-  slot_word_t [SLOTS-1:0]        bank_write_data;
-  slot_word_t [SLOTS-1:0]        bank_read_data;
-  logic [BANKS-1:0]              ram_corrected;
-  logic [BANKS-1:0]              ram_uncorrectable;
-  logic [BANKS-1:0]              ram_inject_taken;
+  logic       [       SLOTS-1:0] bank_enable;
+  slot_word_t [       SLOTS-1:0] bank_write_data;
+  slot_word_t [       SLOTS-1:0] bank_read_data;
+  logic       [       BANKS-1:0] ram_corrected;
+  logic       [       BANKS-1:0] ram_uncorrectable;
+  logic       [       BANKS-1:0] ram_inject_taken;
   logic                          visibility_enable;
-  logic [VISIBILITY_W-1:0]       visibility_write_data;
-  logic [VISIBILITY_W-1:0]       visibility_read_data;
+  logic       [VISIBILITY_W-1:0] visibility_write_data;
+  logic       [VISIBILITY_W-1:0] visibility_read_data;
 
   for (genvar bank = 0; bank < SLOTS; bank++) begin : g_bank
     logic queue_low;
@@ -149,8 +149,7 @@ module cz_bucket_lane
     // Match the queue head's slot, or the odd half of its pair
     assign queue_low = queue_head.slot_write && queue_head.slot == SLOT_W'(bank);
     if ((bank % 2) == 1) begin : g_odd
-      assign queue_high = queue_head.slot_write && queue_head.pair &&
-                          queue_head.slot == SLOT_W'(bank - 1);
+      assign queue_high = queue_head.slot_write && queue_head.pair && queue_head.slot == SLOT_W'(bank - 1);
     end else begin : g_even
       assign queue_high = 1'b0;
     end
@@ -238,14 +237,14 @@ module cz_bucket_lane
   logic [ADDRESS_W-1:0] leaf_s4;
   logic                 profile_s4;
   logic                 parity_s4;
-  logic [KEY_W-1:0]     key_s4;
+  logic [    KEY_W-1:0] key_s4;
   logic                 valid_s5;
   logic                 lookup_read_s5;
   logic                 scrub_read_s5;
   logic [ADDRESS_W-1:0] leaf_s5;
   logic                 profile_s5;
   logic                 parity_s5;
-  logic [KEY_W-1:0]     key_s5;
+  logic [    KEY_W-1:0] key_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,18 +284,18 @@ module cz_bucket_lane
   end
 
   // Register the corrected bucket for the compare stage
-  logic                                 valid_s6;
-  logic                                 lookup_read_s6;
-  logic                                 scrub_read_s6;
-  logic [ADDRESS_W-1:0]                 leaf_s6;
-  logic                                 parity_s6;
-  logic [KEY_COPIES-1:0]                profile_s6;
-  logic [KEY_COPIES-1:0][HALF_W-1:0]    even_half_s6;
-  logic [KEY_COPIES-1:0][HALF_W-1:0]    odd_half_s6;
-  slot_word_t [SLOTS-1:0]               word_s6;
-  logic [VISIBILITY_W-1:0]              visibility_s6;
-  logic [BANKS-1:0]                     corrected_s6;
-  logic [BANKS-1:0]                     uncorrectable_s6;
+  logic                                      valid_s6;
+  logic                                      lookup_read_s6;
+  logic                                      scrub_read_s6;
+  logic       [   ADDRESS_W-1:0]             leaf_s6;
+  logic                                      parity_s6;
+  logic       [  KEY_COPIES-1:0]             profile_s6;
+  logic       [  KEY_COPIES-1:0][HALF_W-1:0] even_half_s6;
+  logic       [  KEY_COPIES-1:0][HALF_W-1:0] odd_half_s6;
+  slot_word_t [       SLOTS-1:0]             word_s6;
+  logic       [VISIBILITY_W-1:0]             visibility_s6;
+  logic       [       BANKS-1:0]             corrected_s6;
+  logic       [       BANKS-1:0]             uncorrectable_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,7 +338,7 @@ module cz_bucket_lane
   // Field compare, stage 6
   logic                   compare_valid_s7;
   candidate_t [SLOTS-1:0] compare_candidate_s7;
-  logic [SLOTS-1:0]       compare_error_s7;
+  logic       [SLOTS-1:0] compare_error_s7;
 
   cz_bucket_compare #(
     .SLOTS     (SLOTS),
@@ -378,10 +377,10 @@ module cz_bucket_lane
   );
 
   // Report one error per read, uncorrectable first, lowest bank first
-  logic [BANKS-1:0]       event_source;
-  logic [BANKS-1:0]       event_first;
-  logic [MEMORY_ID_W-1:0] event_memory;
-  ecc_event_t             ecc_event_q;
+  logic       [      BANKS-1:0] event_source;
+  logic       [      BANKS-1:0] event_first;
+  logic       [MEMORY_ID_W-1:0] event_memory;
+  ecc_event_t                   ecc_event_q;
 
   assign event_source = |uncorrectable_s6 ? uncorrectable_s6 : corrected_s6;
   assign event_first = event_source & (~event_source + 1'b1);
@@ -409,10 +408,10 @@ module cz_bucket_lane
   assign ecc_event = ecc_event_q;
 
   // Pick the lowest corrected word of a scrub read for the write-back
-  logic [BANKS-1:0]  corrected_first;
-  slot_word_t        hold_word;
-  logic [BANK_W-1:0] hold_bank;
-  logic              scrub_corrected_s6;
+  logic       [ BANKS-1:0] corrected_first;
+  slot_word_t              hold_word;
+  logic       [BANK_W-1:0] hold_bank;
+  logic                    scrub_corrected_s6;
 
   assign corrected_first = corrected_s6 & (~corrected_s6 + 1'b1);
   assign scrub_corrected_s6 = scrub_read_s6 && |corrected_s6;

@@ -3,35 +3,35 @@
 module cz_bucket_match
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREE = 0,
+  parameter int unsigned TREE   = 0,
   parameter int unsigned LEAVES = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT
+  parameter int unsigned SLOTS  = SLOTS_DEFAULT
 ) (
-  input  logic                         clk,
-  input  logic                         rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Lookups at the RAM read stage, both lanes
-  input  logic [LANES-1:0]             in_valid_s3,
-  input  lookup_t [LANES-1:0]          in_lookup_s3,
-  input  logic [LANES-1:0][LEAF_W-1:0] in_leaf_s3,
+  input logic    [LANES-1:0]             in_valid_s3,
+  input lookup_t [LANES-1:0]             in_lookup_s3,
+  input logic    [LANES-1:0][LEAF_W-1:0] in_leaf_s3,
 
   // Best candidate of the bucket, stage 13
-  output logic [LANES-1:0]             out_valid,
-  output candidate_t [LANES-1:0]       out_candidate,
-  output logic [LANES-1:0]             out_error,
+  output logic       [LANES-1:0] out_valid,
+  output candidate_t [LANES-1:0] out_candidate,
+  output logic       [LANES-1:0] out_error,
 
   // Table writes, pushed to both lanes at once
-  input  logic                         push,
-  input  tree_write_t                  push_write,
-  output logic                         push_full,
-  output logic                         queues_empty,
+  input  logic        push,
+  input  tree_write_t push_write,
+  output logic        push_full,
+  output logic        queues_empty,
 
   // Scrubbing, initialization and error injection
-  input  logic                         scrub_enable,
-  output logic                         init_done,
-  input  ecc_inject_t                  inject,
-  output logic                         inject_taken,
-  output ecc_event_t                   ecc_event
+  input  logic        scrub_enable,
+  output logic        init_done,
+  input  ecc_inject_t inject,
+  output logic        inject_taken,
+  output ecc_event_t  ecc_event
 );
 
   // Build limits of the specification
@@ -42,11 +42,11 @@ module cz_bucket_match
     $error("LEAVES must be a power of two from 64 to 4096");
   end
 
-  logic [LANES-1:0]       lane_queue_full;
-  logic [LANES-1:0]       lane_queue_empty;
-  logic [LANES-1:0]       lane_ram_write;
-  logic [LANES-1:0]       lane_init_done;
-  logic [LANES-1:0]       lane_inject_taken;
+  logic       [LANES-1:0] lane_queue_full;
+  logic       [LANES-1:0] lane_queue_empty;
+  logic       [LANES-1:0] lane_ram_write;
+  logic       [LANES-1:0] lane_init_done;
+  logic       [LANES-1:0] lane_inject_taken;
   ecc_event_t [LANES-1:0] lane_ecc_event;
 
   // One copy of the bucket memories per lane
@@ -103,11 +103,11 @@ module cz_bucket_match
   localparam int unsigned EVENT_SOURCES = LANES + 1;
 
   ecc_event_t [EVENT_SOURCES-1:0] event_source;
-  logic [EVENT_SOURCES-1:0]       event_present;
-  logic [EVENT_SOURCES-1:0]       event_severe;
-  logic [EVENT_SOURCES-1:0]       event_pick;
-  logic [EVENT_SOURCES-1:0]       event_rest;
-  logic [EVENT_SOURCES-1:0]       event_keep;
+  logic       [EVENT_SOURCES-1:0] event_present;
+  logic       [EVENT_SOURCES-1:0] event_severe;
+  logic       [EVENT_SOURCES-1:0] event_pick;
+  logic       [EVENT_SOURCES-1:0] event_rest;
+  logic       [EVENT_SOURCES-1:0] event_keep;
   ecc_event_t                     event_out;
   ecc_event_t                     event_held;
   ecc_event_t                     event_held_q;

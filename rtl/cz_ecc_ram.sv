@@ -3,23 +3,23 @@
 module cz_ecc_ram
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned DATA_W = 64,
-  parameter int unsigned DEPTH = 512,
+  parameter  int unsigned DATA_W    = 64,
+  parameter  int unsigned DEPTH     = 512,
   localparam int unsigned ADDRESS_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic [MEMORY_ID_W-1:0] memory,
-  input  logic                 enable,
-  input  logic                 write,
-  input  logic [ADDRESS_W-1:0] address,
-  input  logic [DATA_W-1:0]    write_data,
-  output logic                 read_valid,
-  output logic [DATA_W-1:0]    read_data,
-  output logic                 read_corrected,
-  output logic                 read_uncorrectable,
-  input  ecc_inject_t          inject,
-  output logic                 inject_taken
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  logic        [MEMORY_ID_W-1:0] memory,
+  input  logic                          enable,
+  input  logic                          write,
+  input  logic        [  ADDRESS_W-1:0] address,
+  input  logic        [     DATA_W-1:0] write_data,
+  output logic                          read_valid,
+  output logic        [     DATA_W-1:0] read_data,
+  output logic                          read_corrected,
+  output logic                          read_uncorrectable,
+  input  ecc_inject_t                   inject,
+  output logic                          inject_taken
 );
 
   localparam int unsigned CODE_W = DATA_W + secded_check_bits(DATA_W);
@@ -30,12 +30,12 @@ module cz_ecc_ram
   cz_ecc_encode_inject #(
     .DATA_W(DATA_W)
   ) u_encode (
-    .write       (enable && write),
-    .write_data  (write_data),
+    .write          (enable && write),
+    .write_data     (write_data),
     .inject_selected(inject.memory == memory),
-    .inject      (inject),
-    .inject_taken(inject_taken),
-    .write_code  (write_code)
+    .inject         (inject),
+    .inject_taken   (inject_taken),
+    .write_code     (write_code)
   );
 
   cz_ram_1p #(

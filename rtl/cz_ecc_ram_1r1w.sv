@@ -3,24 +3,24 @@
 module cz_ecc_ram_1r1w
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned DATA_W = 64,
-  parameter int unsigned DEPTH = 512,
+  parameter  int unsigned DATA_W    = 64,
+  parameter  int unsigned DEPTH     = 512,
   localparam int unsigned ADDRESS_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic [MEMORY_ID_W-1:0] memory,
-  input  logic                 read_enable,
-  input  logic [ADDRESS_W-1:0] read_address,
-  output logic                 read_valid,
-  output logic [DATA_W-1:0]    read_data,
-  output logic                 read_corrected,
-  output logic                 read_uncorrectable,
-  input  logic                 write_enable,
-  input  logic [ADDRESS_W-1:0] write_address,
-  input  logic [DATA_W-1:0]    write_data,
-  input  ecc_inject_t          inject,
-  output logic                 inject_taken
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  logic        [MEMORY_ID_W-1:0] memory,
+  input  logic                          read_enable,
+  input  logic        [  ADDRESS_W-1:0] read_address,
+  output logic                          read_valid,
+  output logic        [     DATA_W-1:0] read_data,
+  output logic                          read_corrected,
+  output logic                          read_uncorrectable,
+  input  logic                          write_enable,
+  input  logic        [  ADDRESS_W-1:0] write_address,
+  input  logic        [     DATA_W-1:0] write_data,
+  input  ecc_inject_t                   inject,
+  output logic                          inject_taken
 );
 
   localparam int unsigned CODE_W = DATA_W + secded_check_bits(DATA_W);
@@ -31,12 +31,12 @@ module cz_ecc_ram_1r1w
   cz_ecc_encode_inject #(
     .DATA_W(DATA_W)
   ) u_encode (
-    .write       (write_enable),
-    .write_data  (write_data),
+    .write          (write_enable),
+    .write_data     (write_data),
     .inject_selected(inject.memory == memory),
-    .inject      (inject),
-    .inject_taken(inject_taken),
-    .write_code  (write_code)
+    .inject         (inject),
+    .inject_taken   (inject_taken),
+    .write_code     (write_code)
   );
 
   cz_ram_1r1w #(

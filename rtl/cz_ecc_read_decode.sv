@@ -1,7 +1,7 @@
 // SECDED read register and decoder
 
 module cz_ecc_read_decode #(
-  parameter int unsigned DATA_W = 64,
+  parameter  int unsigned DATA_W = 64,
   localparam int unsigned CODE_W = DATA_W + cz_acl_pkg::secded_check_bits(DATA_W)
 ) (
   input  logic              clk,

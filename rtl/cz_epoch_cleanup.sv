@@ -3,59 +3,59 @@
 module cz_epoch_cleanup
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LEAVES = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT,
-  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT,
+  parameter  int unsigned TREES          = TREES_DEFAULT,
+  parameter  int unsigned LEAVES         = LEAVES_DEFAULT,
+  parameter  int unsigned SLOTS          = SLOTS_DEFAULT,
+  parameter  int unsigned OVERFLOW       = OVERFLOW_DEFAULT,
   localparam int unsigned LEAF_ADDRESS_W = $clog2(LEAVES),
-  localparam int unsigned LOG_ADDRESS_W = $clog2(BATCH_MAX),
-  localparam int unsigned LOG_COUNT_W = $clog2(BATCH_MAX + 1),
-  localparam int unsigned PLANE_W = 2 * SLOTS
+  localparam int unsigned LOG_ADDRESS_W  = $clog2(BATCH_MAX),
+  localparam int unsigned LOG_COUNT_W    = $clog2(BATCH_MAX + 1),
+  localparam int unsigned PLANE_W        = 2 * SLOTS
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Walk control
-  input  logic                                 start,
-  input  logic [LOG_COUNT_W-1:0]               record_count,
-  input  logic                                 parity,
-  input  logic                                 drain_done,
-  output logic                                 active,
+  input  logic                   start,
+  input  logic [LOG_COUNT_W-1:0] record_count,
+  input  logic                   parity,
+  input  logic                   drain_done,
+  output logic                   active,
 
   // Batch log reads
-  output logic                                 log_read,
-  output logic [LOG_ADDRESS_W-1:0]             log_read_address,
-  input  batch_record_t                        log_read_data,
-  input  logic                                 log_read_uncorrectable,
+  output logic                              log_read,
+  output logic          [LOG_ADDRESS_W-1:0] log_read_address,
+  input  batch_record_t                     log_read_data,
+  input  logic                              log_read_uncorrectable,
 
   // Shadow visibility read-modify-write
-  output logic [TREES-1:0]                     shadow_read,
-  output logic [LEAF_ADDRESS_W-1:0]            shadow_read_leaf,
-  output logic [TREES-1:0]                     shadow_write,
-  output logic [LEAF_ADDRESS_W-1:0]            shadow_write_leaf,
-  output logic [PLANE_W-1:0]                   shadow_write_data,
-  input  logic [TREES-1:0][PLANE_W-1:0]        shadow_read_data,
-  input  logic [TREES-1:0]                     shadow_read_uncorrectable,
+  output logic [         TREES-1:0]              shadow_read,
+  output logic [LEAF_ADDRESS_W-1:0]              shadow_read_leaf,
+  output logic [         TREES-1:0]              shadow_write,
+  output logic [LEAF_ADDRESS_W-1:0]              shadow_write_leaf,
+  output logic [       PLANE_W-1:0]              shadow_write_data,
+  input  logic [         TREES-1:0][PLANE_W-1:0] shadow_read_data,
+  input  logic [         TREES-1:0]              shadow_read_uncorrectable,
 
   // Lane write queues
-  output logic [TREES-1:0]                     match_push,
-  output tree_write_t                          match_write,
-  input  logic [TREES-1:0]                     match_push_full,
+  output logic        [TREES-1:0] match_push,
+  output tree_write_t             match_write,
+  input  logic        [TREES-1:0] match_push_full,
 
   // Overflow visibility
-  output logic                                 overflow_write_valid,
-  output overflow_write_t                      overflow_write,
-  input  logic [OVERFLOW-1:0][1:0]             overflow_visibility,
+  output logic                                overflow_write_valid,
+  output overflow_write_t                     overflow_write,
+  input  logic            [OVERFLOW-1:0][1:0] overflow_visibility,
 
   // Freed slots for the placement counters
-  output logic                                 release_valid,
-  output logic [TREE_W-1:0]                    release_tree,
-  output logic [LEAF_W-1:0]                    release_leaf,
-  output logic [SLOT_W:0]                      release_count,
+  output logic              release_valid,
+  output logic [TREE_W-1:0] release_tree,
+  output logic [LEAF_W-1:0] release_leaf,
+  output logic [  SLOT_W:0] release_count,
 
   // Action entries back to the free list
-  output logic                                 free_push,
-  output logic [ACTION_INDEX_W-1:0]            free_push_index
+  output logic                      free_push,
+  output logic [ACTION_INDEX_W-1:0] free_push_index
 );
 
   localparam int unsigned RECORD_DEPTH = 4;
@@ -80,80 +80,80 @@ module cz_epoch_cleanup
     logic [LEAF_ADDRESS_W-1:0] leaf;
   } shadow_stage_t;
 
-  logic                         active_q;
-  logic [LOG_COUNT_W-1:0]       record_total_q;
-  logic [LOG_COUNT_W-1:0]       read_next_q;
-  logic [1:0]                   read_pending_q;
-  logic                         log_read_issue;
-  logic [RECORD_COUNT_W-1:0]    reads_outstanding;
+  logic                                                       active_q;
+  logic            [     LOG_COUNT_W-1:0]                     record_total_q;
+  logic            [     LOG_COUNT_W-1:0]                     read_next_q;
+  logic            [                 1:0]                     read_pending_q;
+  logic                                                       log_read_issue;
+  logic            [  RECORD_COUNT_W-1:0]                     reads_outstanding;
 
-  batch_record_t [RECORD_DEPTH-1:0] record_q;
-  logic [RECORD_POINTER_W-1:0]  record_head_q;
-  logic [RECORD_POINTER_W-1:0]  record_tail_q;
-  logic [RECORD_COUNT_W-1:0]    record_used_q;
-  logic                         record_push;
-  logic                         record_pop;
-  batch_record_t                record_arrived;
-  batch_record_t                record_head;
-  logic                         record_valid;
+  batch_record_t   [    RECORD_DEPTH-1:0]                     record_q;
+  logic            [RECORD_POINTER_W-1:0]                     record_head_q;
+  logic            [RECORD_POINTER_W-1:0]                     record_tail_q;
+  logic            [  RECORD_COUNT_W-1:0]                     record_used_q;
+  logic                                                       record_push;
+  logic                                                       record_pop;
+  batch_record_t                                              record_arrived;
+  batch_record_t                                              record_head;
+  logic                                                       record_valid;
 
-  logic [2:0]                   part_done_q;
-  logic                         clear_pending;
-  logic                         fill_pending;
-  logic                         free_pending;
-  location_t                    location;
-  logic                         location_pending;
-  logic                         location_ready;
-  logic                         location_take;
-  logic                         free_take;
-  logic                         next_clear_pending;
-  logic                         next_fill_pending;
-  logic                         next_free_pending;
+  logic            [                 2:0]                     part_done_q;
+  logic                                                       clear_pending;
+  logic                                                       fill_pending;
+  logic                                                       free_pending;
+  location_t                                                  location;
+  logic                                                       location_pending;
+  logic                                                       location_ready;
+  logic                                                       location_take;
+  logic                                                       free_take;
+  logic                                                       next_clear_pending;
+  logic                                                       next_fill_pending;
+  logic                                                       next_free_pending;
 
-  logic [TREE_W-1:0]            op_tree;
-  logic [LEAF_ADDRESS_W-1:0]    op_leaf;
-  logic                         op_tree_in_range;
-  logic                         op_duplicate;
-  logic                         op_port_busy;
-  logic                         op_credit;
-  logic                         shadow_issue;
+  logic            [          TREE_W-1:0]                     op_tree;
+  logic            [  LEAF_ADDRESS_W-1:0]                     op_leaf;
+  logic                                                       op_tree_in_range;
+  logic                                                       op_duplicate;
+  logic                                                       op_port_busy;
+  logic                                                       op_credit;
+  logic                                                       shadow_issue;
 
-  shadow_stage_t                stage1_q;
-  shadow_stage_t                stage2_q;
-  shadow_stage_t                stage3_q;
-  logic [PLANE_W-1:0]           stage2_word;
-  logic                         stage2_bad;
-  logic [PLANE_W-1:0]           stage3_word_q;
-  logic                         stage3_bad_q;
-  logic                         stage3_store;
-  logic [SLOTS-1:0]             stage3_old_plane;
-  logic [SLOTS-1:0]             stage3_new_plane;
-  logic [PLANE_W-1:0]           stage3_word_new;
-  logic [SLOT_W:0]              stage3_freed;
+  shadow_stage_t                                              stage1_q;
+  shadow_stage_t                                              stage2_q;
+  shadow_stage_t                                              stage3_q;
+  logic            [         PLANE_W-1:0]                     stage2_word;
+  logic                                                       stage2_bad;
+  logic            [         PLANE_W-1:0]                     stage3_word_q;
+  logic                                                       stage3_bad_q;
+  logic                                                       stage3_store;
+  logic            [           SLOTS-1:0]                     stage3_old_plane;
+  logic            [           SLOTS-1:0]                     stage3_new_plane;
+  logic            [         PLANE_W-1:0]                     stage3_word_new;
+  logic            [            SLOT_W:0]                     stage3_freed;
 
-  logic [TREES-1:0][INFLIGHT_W-1:0]   inflight_count;
-  push_entry_t [TREES-1:0][PUSH_DEPTH-1:0] push_entry_q;
-  logic [TREES-1:0][PUSH_POINTER_W-1:0]    push_head_q;
-  logic [TREES-1:0][PUSH_POINTER_W-1:0]    push_tail_q;
-  logic [TREES-1:0][PUSH_COUNT_W-1:0]      push_used_q;
-  logic [TREES-1:0]                        push_enqueue;
-  logic [TREES-1:0]                        push_eligible;
-  logic [TREES-1:0]                        push_grant;
-  logic                                    push_buffers_empty;
-  push_entry_t                             push_selected;
+  logic            [           TREES-1:0][    INFLIGHT_W-1:0] inflight_count;
+  push_entry_t     [           TREES-1:0][    PUSH_DEPTH-1:0] push_entry_q;
+  logic            [           TREES-1:0][PUSH_POINTER_W-1:0] push_head_q;
+  logic            [           TREES-1:0][PUSH_POINTER_W-1:0] push_tail_q;
+  logic            [           TREES-1:0][  PUSH_COUNT_W-1:0] push_used_q;
+  logic            [           TREES-1:0]                     push_enqueue;
+  logic            [           TREES-1:0]                     push_eligible;
+  logic            [           TREES-1:0]                     push_grant;
+  logic                                                       push_buffers_empty;
+  push_entry_t                                                push_selected;
 
-  logic                         overflow_take;
-  logic [OVERFLOW_INDEX_W-1:0]  overflow_entry_low;
-  logic [OVERFLOW_INDEX_W-1:0]  overflow_entry_high;
-  logic                         overflow_valid_q;
-  overflow_write_t              overflow_write_q;
+  logic                                                       overflow_take;
+  logic            [OVERFLOW_INDEX_W-1:0]                     overflow_entry_low;
+  logic            [OVERFLOW_INDEX_W-1:0]                     overflow_entry_high;
+  logic                                                       overflow_valid_q;
+  overflow_write_t                                            overflow_write_q;
 
-  logic                         release_valid_q;
-  logic [TREE_W-1:0]            release_tree_q;
-  logic [LEAF_ADDRESS_W-1:0]    release_leaf_q;
-  logic [SLOT_W:0]              release_count_q;
+  logic                                                       release_valid_q;
+  logic            [          TREE_W-1:0]                     release_tree_q;
+  logic            [  LEAF_ADDRESS_W-1:0]                     release_leaf_q;
+  logic            [            SLOT_W:0]                     release_count_q;
 
-  logic                         walk_done;
+  logic                                                       walk_done;
 
   // Log reads, bounded by free record buffer space
   assign reads_outstanding = RECORD_COUNT_W'(read_pending_q[0]) + RECORD_COUNT_W'(read_pending_q[1]);
@@ -425,8 +425,7 @@ module cz_epoch_cleanup
         if (push_grant[tree]) begin
           push_head_q[tree] <= push_head_q[tree] + 1'b1;
         end
-        push_used_q[tree] <= push_used_q[tree] + PUSH_COUNT_W'(push_enqueue[tree]) -
-                             PUSH_COUNT_W'(push_grant[tree]);
+        push_used_q[tree] <= push_used_q[tree] + PUSH_COUNT_W'(push_enqueue[tree]) - PUSH_COUNT_W'(push_grant[tree]);
       end
     end
 

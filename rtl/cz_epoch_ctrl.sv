@@ -3,66 +3,66 @@
 module cz_epoch_ctrl
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LEAVES = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT,
+  parameter int unsigned TREES    = TREES_DEFAULT,
+  parameter int unsigned LEAVES   = LEAVES_DEFAULT,
+  parameter int unsigned SLOTS    = SLOTS_DEFAULT,
   parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Active epoch and commit handshake
-  output logic [EPOCH_W-1:0]                   epoch,
-  input  logic                                 commit_request,
-  output logic                                 commit_done,
-  input  logic                                 queues_empty,
-  output logic                                 busy,
-  output logic                                 idle,
+  output logic [EPOCH_W-1:0] epoch,
+  input  logic               commit_request,
+  output logic               commit_done,
+  input  logic               queues_empty,
+  output logic               busy,
+  output logic               idle,
 
   // Shadow visibility port of the update engine
-  input  logic [TREES-1:0]                     shadow_read,
-  input  logic [TREES-1:0]                     shadow_write,
+  input  logic [TREES-1:0]             shadow_read,
+  input  logic [TREES-1:0]             shadow_write,
   // Leaf bits above log2(LEAVES) and visibility bits above 2 * SLOTS are zero in a smaller build
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [TREES-1:0][LEAF_W-1:0]         shadow_leaf,
-  input  logic [TREES-1:0][VIS_W-1:0]          shadow_write_data,
+  input  logic [TREES-1:0][LEAF_W-1:0] shadow_leaf,
+  input  logic [TREES-1:0][ VIS_W-1:0] shadow_write_data,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic [TREES-1:0][VIS_W-1:0]          shadow_read_data,
+  output logic [TREES-1:0][ VIS_W-1:0] shadow_read_data,
 
   // Action free list
-  output logic                                 free_available,
-  output logic [ACTION_INDEX_W-1:0]            free_index,
-  input  logic                                 free_pop,
+  output logic                      free_available,
+  output logic [ACTION_INDEX_W-1:0] free_index,
+  input  logic                      free_pop,
 
   // Batch log
-  input  logic                                 log_push,
-  input  batch_record_t                        log_record,
+  input logic          log_push,
+  input batch_record_t log_record,
 
   // Cleanup lane writes
-  output logic [TREES-1:0]                     match_push,
-  output tree_write_t                          match_write,
-  input  logic [TREES-1:0]                     match_push_full,
+  output logic        [TREES-1:0] match_push,
+  output tree_write_t             match_write,
+  input  logic        [TREES-1:0] match_push_full,
 
   // Cleanup overflow writes
-  output logic                                 overflow_write_valid,
-  output overflow_write_t                      overflow_write,
-  input  logic [OVERFLOW-1:0][1:0]             overflow_visibility,
+  output logic                                overflow_write_valid,
+  output overflow_write_t                     overflow_write,
+  input  logic            [OVERFLOW-1:0][1:0] overflow_visibility,
 
   // Freed slots
-  output logic                                 release_valid,
-  output logic [TREE_W-1:0]                    release_tree,
-  output logic [LEAF_W-1:0]                    release_leaf,
-  output logic [SLOT_W:0]                      release_count,
+  output logic              release_valid,
+  output logic [TREE_W-1:0] release_tree,
+  output logic [LEAF_W-1:0] release_leaf,
+  output logic [  SLOT_W:0] release_count,
 
   // Protection and initialization
-  input  logic                                 engine_idle,
-  output logic                                 fatal,
-  output logic [TREES-1:0]                     shadow_read_uncorrectable,
-  output logic                                 init_done,
-  input  logic                                 scrub_enable,
-  input  ecc_inject_t                          inject,
-  output logic                                 inject_taken,
-  output ecc_event_t                           ecc_event
+  input  logic                    engine_idle,
+  output logic                    fatal,
+  output logic        [TREES-1:0] shadow_read_uncorrectable,
+  output logic                    init_done,
+  input  logic                    scrub_enable,
+  input  ecc_inject_t             inject,
+  output logic                    inject_taken,
+  output ecc_event_t              ecc_event
 );
 
   localparam int unsigned LEAF_ADDRESS_W = $clog2(LEAVES);
@@ -89,84 +89,84 @@ module cz_epoch_ctrl
     STATE_RUN   = 1'b1
   } state_e;
 
-  state_e                            state_q;
-  logic [SWEEP_W-1:0]                sweep_address_q;
-  logic                              sweep;
+  state_e                                                state_q;
+  logic          [        SWEEP_W-1:0]                   sweep_address_q;
+  logic                                                  sweep;
 
-  logic [EPOCH_W-1:0]                epoch_q;
-  logic                              commit_done_q;
-  logic                              commit_accept;
-  logic [DRAIN_COUNT_W-1:0]          drain_count_q;
-  logic                              drain_done;
-  logic                              cleanup_active;
-  logic                              idle_now;
-  logic                              engine_allowed;
+  logic          [        EPOCH_W-1:0]                   epoch_q;
+  logic                                                  commit_done_q;
+  logic                                                  commit_accept;
+  logic          [  DRAIN_COUNT_W-1:0]                   drain_count_q;
+  logic                                                  drain_done;
+  logic                                                  cleanup_active;
+  logic                                                  idle_now;
+  logic                                                  engine_allowed;
 
-  logic [LOG_COUNT_W-1:0]            log_count_q;
-  logic                              log_accept;
+  logic          [    LOG_COUNT_W-1:0]                   log_count_q;
+  logic                                                  log_accept;
 
-  logic                              fatal_q;
-  logic [TARGETS-1:0]                target_uncorrectable;
-  logic [TARGETS-1:0]                target_corrected;
-  logic [TARGETS-1:0]                target_access;
-  logic [TARGETS-1:0]                target_write;
-  logic [TARGETS-1:0][15:0]          target_address;
-  logic [TARGETS-1:0][15:0]          target_address_d1_q;
-  logic [TARGETS-1:0][15:0]          target_address_d2_q;
-  logic [TARGETS-1:0][SCRUB_DATA_W-1:0] target_read_data;
-  logic [TARGETS-1:0][MEMORY_ID_W-1:0]  target_memory;
-  logic [TARGETS-1:0]                target_inject_taken;
-  ecc_event_t                        ecc_event_q;
-  ecc_event_t                        ecc_event_next;
+  logic                                                  fatal_q;
+  logic          [        TARGETS-1:0]                   target_uncorrectable;
+  logic          [        TARGETS-1:0]                   target_corrected;
+  logic          [        TARGETS-1:0]                   target_access;
+  logic          [        TARGETS-1:0]                   target_write;
+  logic          [        TARGETS-1:0][            15:0] target_address;
+  logic          [        TARGETS-1:0][            15:0] target_address_d1_q;
+  logic          [        TARGETS-1:0][            15:0] target_address_d2_q;
+  logic          [        TARGETS-1:0][SCRUB_DATA_W-1:0] target_read_data;
+  logic          [        TARGETS-1:0][ MEMORY_ID_W-1:0] target_memory;
+  logic          [        TARGETS-1:0]                   target_inject_taken;
+  ecc_event_t                                            ecc_event_q;
+  ecc_event_t                                            ecc_event_next;
 
   // Scrub sequencer
-  logic                              scrub_allowed;
-  logic [TARGET_W-1:0]               scrub_target_q;
-  logic [SCRUB_ADDRESS_W-1:0]        scrub_address_q;
-  logic [1:0]                        scrub_pending_q;
-  logic                              scrub_writeback_q;
-  logic                              scrub_dirty_q;
-  logic [SCRUB_DATA_W-1:0]           scrub_data_q;
-  logic                              scrub_issue;
-  logic                              scrub_store;
-  logic                              scrub_advance;
-  logic [SCRUB_ADDRESS_W-1:0]        scrub_last;
-  logic [TARGETS-1:0]                scrub_read;
-  logic [TARGETS-1:0]                scrub_write;
+  logic                                                  scrub_allowed;
+  logic          [       TARGET_W-1:0]                   scrub_target_q;
+  logic          [SCRUB_ADDRESS_W-1:0]                   scrub_address_q;
+  logic          [                1:0]                   scrub_pending_q;
+  logic                                                  scrub_writeback_q;
+  logic                                                  scrub_dirty_q;
+  logic          [   SCRUB_DATA_W-1:0]                   scrub_data_q;
+  logic                                                  scrub_issue;
+  logic                                                  scrub_store;
+  logic                                                  scrub_advance;
+  logic          [SCRUB_ADDRESS_W-1:0]                   scrub_last;
+  logic          [        TARGETS-1:0]                   scrub_read;
+  logic          [        TARGETS-1:0]                   scrub_write;
 
   // Cleanup walk signals
-  logic                              cleanup_log_read;
-  logic [LOG_ADDRESS_W-1:0]          cleanup_log_address;
-  logic [TREES-1:0]                  cleanup_shadow_read;
-  logic [LEAF_ADDRESS_W-1:0]         cleanup_shadow_read_leaf;
-  logic [TREES-1:0]                  cleanup_shadow_write;
-  logic [LEAF_ADDRESS_W-1:0]         cleanup_shadow_write_leaf;
-  logic [PLANE_W-1:0]                cleanup_shadow_write_data;
-  logic [TREES-1:0][PLANE_W-1:0]     shadow_ram_read_data;
-  logic                              cleanup_free_push;
-  logic [ACTION_INDEX_W-1:0]         cleanup_free_index;
+  logic                                                  cleanup_log_read;
+  logic          [  LOG_ADDRESS_W-1:0]                   cleanup_log_address;
+  logic          [          TREES-1:0]                   cleanup_shadow_read;
+  logic          [ LEAF_ADDRESS_W-1:0]                   cleanup_shadow_read_leaf;
+  logic          [          TREES-1:0]                   cleanup_shadow_write;
+  logic          [ LEAF_ADDRESS_W-1:0]                   cleanup_shadow_write_leaf;
+  logic          [        PLANE_W-1:0]                   cleanup_shadow_write_data;
+  logic          [          TREES-1:0][     PLANE_W-1:0] shadow_ram_read_data;
+  logic                                                  cleanup_free_push;
+  logic          [ ACTION_INDEX_W-1:0]                   cleanup_free_index;
 
   // Free list RAM
-  logic                              list_ram_enable;
-  logic                              list_ram_write;
-  logic [FREE_ADDRESS_W-1:0]         list_ram_address;
-  logic [ACTION_INDEX_W-1:0]         list_ram_write_data;
-  logic                              free_ram_enable;
-  logic                              free_ram_write;
-  logic [FREE_ADDRESS_W-1:0]         free_ram_address;
-  logic [ACTION_INDEX_W-1:0]         free_ram_write_data;
-  logic [ACTION_INDEX_W-1:0]         free_ram_read_data;
+  logic                                                  list_ram_enable;
+  logic                                                  list_ram_write;
+  logic          [ FREE_ADDRESS_W-1:0]                   list_ram_address;
+  logic          [ ACTION_INDEX_W-1:0]                   list_ram_write_data;
+  logic                                                  free_ram_enable;
+  logic                                                  free_ram_write;
+  logic          [ FREE_ADDRESS_W-1:0]                   free_ram_address;
+  logic          [ ACTION_INDEX_W-1:0]                   free_ram_write_data;
+  logic          [ ACTION_INDEX_W-1:0]                   free_ram_read_data;
 
   // Batch log RAM
-  logic                              log_ram_enable;
-  logic                              log_ram_write;
-  logic [LOG_ADDRESS_W-1:0]          log_ram_address;
-  batch_record_t                     log_ram_write_data;
-  batch_record_t                     log_ram_read_data;
+  logic                                                  log_ram_enable;
+  logic                                                  log_ram_write;
+  logic          [  LOG_ADDRESS_W-1:0]                   log_ram_address;
+  batch_record_t                                         log_ram_write_data;
+  batch_record_t                                         log_ram_read_data;
 
   // Each reader follows its own reads with a tag pipeline, so the wrappers' valid is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TARGETS-1:0]                target_read_valid;
+  logic          [        TARGETS-1:0]                   target_read_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Initialization sweep
@@ -271,7 +271,7 @@ module cz_epoch_ctrl
     logic                      ram_enable;
     logic                      ram_write;
     logic [LEAF_ADDRESS_W-1:0] ram_address;
-    logic [PLANE_W-1:0]        ram_write_data;
+    logic [       PLANE_W-1:0] ram_write_data;
     logic                      engine_access;
     logic                      other_access;
 

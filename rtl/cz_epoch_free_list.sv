@@ -4,17 +4,17 @@ module cz_epoch_free_list
   import cz_acl_pkg::*;
 #(
   localparam int unsigned FREE_ADDRESS_W = $clog2(ACTION_ENTRIES),
-  localparam int unsigned FREE_COUNT_W = $clog2(ACTION_ENTRIES + 1)
+  localparam int unsigned FREE_COUNT_W   = $clog2(ACTION_ENTRIES + 1)
 ) (
-  input  logic                      clk,
-  input  logic                      rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Every entry is on the list once the sweep has written it
-  input  logic                      fill,
+  input logic fill,
 
   // Returned entries
-  input  logic                      push,
-  input  logic [ACTION_INDEX_W-1:0] push_index,
+  input logic                      push,
+  input logic [ACTION_INDEX_W-1:0] push_index,
 
   // Prefetched head for the update engine
   output logic                      free_available,
@@ -35,20 +35,20 @@ module cz_epoch_free_list
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam logic [FREE_ADDRESS_W-1:0] LAST_ADDRESS = FREE_ADDRESS_W'(ACTION_ENTRIES - 1);
 
-  logic                          filled_q;
-  logic [FREE_ADDRESS_W-1:0]     head_q;
-  logic [FREE_ADDRESS_W-1:0]     tail_q;
-  logic [FREE_COUNT_W-1:0]       stored_q;
-  logic [1:0]                    read_pending_q;
-  logic                          read_issue;
-  logic [PREFETCH_COUNT_W-1:0]   reads_outstanding;
+  logic                                              filled_q;
+  logic [    FREE_ADDRESS_W-1:0]                     head_q;
+  logic [    FREE_ADDRESS_W-1:0]                     tail_q;
+  logic [      FREE_COUNT_W-1:0]                     stored_q;
+  logic [                   1:0]                     read_pending_q;
+  logic                                              read_issue;
+  logic [  PREFETCH_COUNT_W-1:0]                     reads_outstanding;
 
-  logic [PREFETCH_DEPTH-1:0][ACTION_INDEX_W-1:0] prefetch_q;
-  logic [PREFETCH_POINTER_W-1:0] prefetch_head_q;
-  logic [PREFETCH_POINTER_W-1:0] prefetch_tail_q;
-  logic [PREFETCH_COUNT_W-1:0]   prefetch_used_q;
-  logic                          prefetch_push;
-  logic                          prefetch_pop;
+  logic [    PREFETCH_DEPTH-1:0][ACTION_INDEX_W-1:0] prefetch_q;
+  logic [PREFETCH_POINTER_W-1:0]                     prefetch_head_q;
+  logic [PREFETCH_POINTER_W-1:0]                     prefetch_tail_q;
+  logic [  PREFETCH_COUNT_W-1:0]                     prefetch_used_q;
+  logic                                              prefetch_push;
+  logic                                              prefetch_pop;
 
   // Returns win the port; prefetch reads wait a cycle
   assign reads_outstanding = PREFETCH_COUNT_W'(read_pending_q[0]) + PREFETCH_COUNT_W'(read_pending_q[1]);
@@ -102,8 +102,7 @@ module cz_epoch_free_list
       if (prefetch_pop) begin
         prefetch_head_q <= prefetch_head_q + 1'b1;
       end
-      prefetch_used_q <= prefetch_used_q + PREFETCH_COUNT_W'(prefetch_push) -
-                         PREFETCH_COUNT_W'(prefetch_pop);
+      prefetch_used_q <= prefetch_used_q + PREFETCH_COUNT_W'(prefetch_push) - PREFETCH_COUNT_W'(prefetch_pop);
     end
   end
 

@@ -3,27 +3,27 @@
 module cz_hit_counters
   import cz_acl_pkg::*;
 (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Hits from the resolvers at stage 20
-  input  logic [LANES-1:0]                      hit_valid,
-  input  logic [LANES-1:0][COUNTER_INDEX_W-1:0] hit_index,
-  input  logic [LANES-1:0][LENGTH_W-1:0]        hit_length,
+  input logic [LANES-1:0]                      hit_valid,
+  input logic [LANES-1:0][COUNTER_INDEX_W-1:0] hit_index,
+  input logic [LANES-1:0][       LENGTH_W-1:0] hit_length,
 
   // Host read and clear
-  input  logic                                  request_valid,
-  input  counter_request_t                      request,
-  output logic                                  request_ready,
-  output logic                                  response_valid,
-  output counter_value_t                        response,
+  input  logic             request_valid,
+  input  counter_request_t request,
+  output logic             request_ready,
+  output logic             response_valid,
+  output counter_value_t   response,
 
-  input  logic                                  scrub_enable,
-  output logic                                  init_done,
+  input  logic scrub_enable,
+  output logic init_done,
 
-  input  ecc_inject_t                           inject,
-  output logic                                  inject_taken,
-  output ecc_event_t                            ecc_event
+  input  ecc_inject_t inject,
+  output logic        inject_taken,
+  output ecc_event_t  ecc_event
 );
 
   localparam int unsigned COUNTER_W = $bits(counter_value_t);
@@ -53,12 +53,11 @@ module cz_hit_counters
   } update_t;
 
   // Add with saturation at the field widths
-  function automatic counter_value_t counter_add(input counter_value_t base,
-                                                 input logic [PACKET_COUNT_W-1:0] packets,
+  function automatic counter_value_t counter_add(input counter_value_t base, input logic [PACKET_COUNT_W-1:0] packets,
                                                  input logic [BYTE_COUNT_W-1:0] bytes);
-    logic [PACKET_COUNT_W:0] packet_sum;
-    logic [BYTE_COUNT_W:0]   byte_sum;
-    counter_value_t          total;
+    logic           [PACKET_COUNT_W:0] packet_sum;
+    logic           [  BYTE_COUNT_W:0] byte_sum;
+    counter_value_t                    total;
     packet_sum = {1'b0, base.packets} + {1'b0, packets};
     byte_sum = {1'b0, base.bytes} + {1'b0, bytes};
     total.packets = packet_sum[PACKET_COUNT_W] ? '1 : packet_sum[PACKET_COUNT_W-1:0];
@@ -85,16 +84,16 @@ module cz_hit_counters
   assign init_done = init_done_q;
 
   // Host request, one at a time
-  logic                       request_busy_q;
-  counter_request_t           request_q;
-  logic [LANES-1:0]           request_pending_q;
-  logic [LANES-1:0]           request_captured_q;
-  counter_value_t [LANES-1:0] request_value_q;
-  logic [LANES-1:0]           request_issue;
-  logic [LANES-1:0]           request_capture;
-  counter_value_t [LANES-1:0] request_capture_value;
-  logic                       request_accept;
-  logic                       request_complete;
+  logic                         request_busy_q;
+  counter_request_t             request_q;
+  logic             [LANES-1:0] request_pending_q;
+  logic             [LANES-1:0] request_captured_q;
+  counter_value_t   [LANES-1:0] request_value_q;
+  logic             [LANES-1:0] request_issue;
+  logic             [LANES-1:0] request_capture;
+  counter_value_t   [LANES-1:0] request_capture_value;
+  logic                         request_accept;
+  logic                         request_complete;
 
   assign request_ready = init_done_q && !request_busy_q;
   assign request_accept = request_valid && request_ready;
@@ -136,8 +135,7 @@ module cz_hit_counters
   counter_value_t response_q;
   counter_value_t response_sum;
 
-  assign response_sum = counter_add(request_value_q[0], request_value_q[1].packets,
-                                    request_value_q[1].bytes);
+  assign response_sum = counter_add(request_value_q[0], request_value_q[1].packets, request_value_q[1].bytes);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,22 +155,22 @@ module cz_hit_counters
   assign response = response_q;
 
   // Read-modify-write pipeline, one per lane bank
-  logic [LANES-1:0]       bank_inject_taken;
+  logic       [LANES-1:0] bank_inject_taken;
   ecc_event_t [LANES-1:0] bank_event;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_bank
     localparam logic [MEMORY_ID_W-1:0] BANK_MEMORY = memory_id(MEMORY_COUNTER, lane, 0, 0);
 
-    logic                       valid_p0;
-    operation_t                 operation_p0;
-    logic                       valid_p1;
-    operation_t                 operation_p1;
-    logic                       valid_p2;
-    operation_t                 operation_p2;
-    logic                       valid_p3;
-    operation_t                 operation_p3;
-    logic [COUNTER_INDEX_W-1:0] scrub_address_q;
-    logic                       scrub_issue;
+    logic                             valid_p0;
+    operation_t                       operation_p0;
+    logic                             valid_p1;
+    operation_t                       operation_p1;
+    logic                             valid_p2;
+    operation_t                       operation_p2;
+    logic                             valid_p3;
+    operation_t                       operation_p3;
+    logic       [COUNTER_INDEX_W-1:0] scrub_address_q;
+    logic                             scrub_issue;
 
     // Pick this cycle's operation: hit, then host request, then scrub
     assign request_issue[lane] = init_done_q && !hit_valid[lane] && request_pending_q[lane];
@@ -234,15 +232,15 @@ module cz_hit_counters
     end
 
     // Counter bank
-    logic                       ram_read_valid;
-    counter_value_t             ram_read_data;
-    logic                       ram_read_corrected;
-    logic                       ram_read_uncorrectable;
-    logic                       ram_write_enable;
-    logic [COUNTER_INDEX_W-1:0] ram_write_address;
-    counter_value_t             ram_write_data;
-    logic [FORWARD_DEPTH:1]     update_valid_q;
-    update_t [FORWARD_DEPTH:1]  update_q;
+    logic                                 ram_read_valid;
+    counter_value_t                       ram_read_data;
+    logic                                 ram_read_corrected;
+    logic                                 ram_read_uncorrectable;
+    logic                                 ram_write_enable;
+    logic           [COUNTER_INDEX_W-1:0] ram_write_address;
+    counter_value_t                       ram_write_data;
+    logic           [    FORWARD_DEPTH:1] update_valid_q;
+    update_t        [    FORWARD_DEPTH:1] update_q;
 
     always_comb begin
       if (!init_done_q) begin
@@ -278,11 +276,11 @@ module cz_hit_counters
 
     // Compare with the operations that will sit in the forward registers
     // when this one computes, one cycle from now
-    logic [FORWARD_DEPTH:1]     forward_match_p2;
-    logic [FORWARD_DEPTH:1]     forward_match_p3;
-    counter_value_t             read_value_p3;
-    logic                       read_corrected_p3;
-    logic                       read_uncorrectable_p3;
+    logic           [FORWARD_DEPTH:1] forward_match_p2;
+    logic           [FORWARD_DEPTH:1] forward_match_p3;
+    counter_value_t                   read_value_p3;
+    logic                             read_corrected_p3;
+    logic                             read_uncorrectable_p3;
 
     always_comb begin
       forward_match_p2[1] = valid_p3 && operation_p3.index == operation_p2.index;
@@ -375,8 +373,8 @@ module cz_hit_counters
   // Merge the two banks' reports, one per cycle. Each bank holds one report
   // while the other is sent, and the banks take turns when both wait.
   ecc_event_t [LANES-1:0] event_held_q;
-  logic [LANES-1:0]       event_waiting;
-  logic [LANES-1:0]       event_grant;
+  logic       [LANES-1:0] event_waiting;
+  logic       [LANES-1:0] event_grant;
   logic                   event_turn_q;
   ecc_event_t             event_out_q;
 

@@ -3,16 +3,16 @@
 module cz_key_intake
   import cz_acl_pkg::*;
 (
-  input  logic    clk,
-  input  logic    rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic    in_valid_s1,
-  input  lookup_t in_lookup_s1,
+  input logic    in_valid_s1,
+  input lookup_t in_lookup_s1,
 
   output logic    out_valid_s2,
   output lookup_t out_lookup_s2,
 
-  output logic    idle_violation
+  output logic idle_violation
 );
 
   localparam int unsigned WINDOW_W = 4;

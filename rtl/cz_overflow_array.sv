@@ -5,19 +5,19 @@ module cz_overflow_array
 #(
   parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Lookups at the compare stage
-  input  logic [LANES-1:0]              in_valid_s3,
-  input  lookup_t [LANES-1:0]           in_lookup_s3,
-  output logic [LANES-1:0]              out_valid,
-  output candidate_t [LANES-1:0]        out_candidate,
+  input  logic       [LANES-1:0] in_valid_s3,
+  input  lookup_t    [LANES-1:0] in_lookup_s3,
+  output logic       [LANES-1:0] out_valid,
+  output candidate_t [LANES-1:0] out_candidate,
 
   // Entry writes
-  input  logic                          write_valid,
-  input  overflow_write_t               write,
-  output logic [OVERFLOW-1:0][1:0]      visibility
+  input  logic                                write_valid,
+  input  overflow_write_t                     write,
+  output logic            [OVERFLOW-1:0][1:0] visibility
 );
 
   localparam int unsigned STAGE_COMPARE = STAGE_BUCKET_READ;
@@ -35,8 +35,8 @@ module cz_overflow_array
     logic [PORT_W-1:0] destination;
   } port_pair_t;
 
-  slot_word_t [OVERFLOW-1:0] entry_word_q;
-  logic [OVERFLOW-1:0][1:0]  entry_visibility_q;
+  slot_word_t [OVERFLOW-1:0]      entry_word_q;
+  logic       [OVERFLOW-1:0][1:0] entry_visibility_q;
 
   // Entry writes
   for (genvar entry = 0; entry < OVERFLOW; entry++) begin : g_entry_write
@@ -72,10 +72,10 @@ module cz_overflow_array
   assign visibility = entry_visibility_q;
 
   // Per-entry compare terms that depend only on the stored word
-  logic [OVERFLOW-1:0][HALF_W-1:0] entry_field_mask;
-  port_pair_t [OVERFLOW-1:0]       entry_port_low;
-  port_pair_t [OVERFLOW-1:0]       entry_port_high;
-  logic [OVERFLOW-1:0]             entry_range_enable;
+  logic       [OVERFLOW-1:0][HALF_W-1:0] entry_field_mask;
+  port_pair_t [OVERFLOW-1:0]             entry_port_low;
+  port_pair_t [OVERFLOW-1:0]             entry_port_high;
+  logic       [OVERFLOW-1:0]             entry_range_enable;
 
   for (genvar entry = 0; entry < OVERFLOW; entry++) begin : g_entry_terms
     logic              profile;
@@ -106,20 +106,20 @@ module cz_overflow_array
 
   // Compare sets, one per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic                lookup_profile;
-    logic                lookup_parity;
-    logic [KEY_W-1:0]    lookup_key;
-    logic                lookup_active;
-    logic [HALF_W-1:0]   key_even;
-    logic [HALF_W-1:0]   key_odd;
-    port_pair_t          port_even;
-    port_pair_t          port_odd;
-    logic [OVERFLOW-1:0] entry_hit;
-    logic [OVERFLOW-1:0] match_d;
-    logic [OVERFLOW-1:0] match_s4;
-    logic                valid_s4;
+    logic                      lookup_profile;
+    logic                      lookup_parity;
+    logic       [   KEY_W-1:0] lookup_key;
+    logic                      lookup_active;
+    logic       [  HALF_W-1:0] key_even;
+    logic       [  HALF_W-1:0] key_odd;
+    port_pair_t                port_even;
+    port_pair_t                port_odd;
+    logic       [OVERFLOW-1:0] entry_hit;
+    logic       [OVERFLOW-1:0] match_d;
+    logic       [OVERFLOW-1:0] match_s4;
+    logic                      valid_s4;
     candidate_t [OVERFLOW-1:0] candidate_s4;
-    logic                tree_error;
+    logic                      tree_error;
 
     assign lookup_profile = in_lookup_s3[lane].profile;
     assign lookup_parity = in_lookup_s3[lane].parity;
@@ -143,10 +143,10 @@ module cz_overflow_array
 
     // Match each entry against its half
     for (genvar entry = 0; entry < OVERFLOW; entry++) begin : g_compare
-      logic [HALF_W-1:0] key_half;
-      port_pair_t        key_port;
-      logic              fields_equal;
-      logic              ports_inside;
+      logic       [HALF_W-1:0] key_half;
+      port_pair_t              key_port;
+      logic                    fields_equal;
+      logic                    ports_inside;
 
       if (entry % 2 == 1) begin : g_odd
         assign key_half = key_odd;

@@ -3,48 +3,48 @@
 module cz_placement
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LEAVES = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT,
-  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT,
-  parameter int unsigned ADJUST_PORTS = 2,
-  localparam int unsigned LEAF_BITS = $clog2(LEAVES),
-  localparam int unsigned COUNT_W = SLOT_W + 1,
+  parameter  int unsigned TREES        = TREES_DEFAULT,
+  parameter  int unsigned LEAVES       = LEAVES_DEFAULT,
+  parameter  int unsigned SLOTS        = SLOTS_DEFAULT,
+  parameter  int unsigned OVERFLOW     = OVERFLOW_DEFAULT,
+  parameter  int unsigned ADJUST_PORTS = 2,
+  localparam int unsigned LEAF_BITS    = $clog2(LEAVES),
+  localparam int unsigned COUNT_W      = SLOT_W + 1,
   localparam int unsigned TREE_COUNT_W = LEAF_BITS + COUNT_W
 ) (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Eligibility stage, one cycle
-  input  logic                                        rule_valid,          // load the rule below
-  input  logic                                        rule_profile,        // 0 IPv4, 1 IPv6
-  input  logic [KEY_W-1:0]                            rule_value,          // value, low bound at port bits
-  input  logic [KEY_W-1:0]                            rule_mask,           // mask, high bound at port bits
-  input  cut_config_t [TREES-1:0][1:0]                cut,                 // cut sets per tree and profile
-  output logic [TREES-1:0]                            eligible,            // rule fully specified on the tree's cuts
-  output logic [TREES-1:0][LEAF_W-1:0]                leaf,                // gathered leaf address per tree
+  input  logic                                rule_valid,    // load the rule below
+  input  logic                                rule_profile,  // 0 IPv4, 1 IPv6
+  input  logic        [KEY_W-1:0]             rule_value,    // value, low bound at port bits
+  input  logic        [KEY_W-1:0]             rule_mask,     // mask, high bound at port bits
+  input  cut_config_t [TREES-1:0][       1:0] cut,           // cut sets per tree and profile
+  output logic        [TREES-1:0]             eligible,      // rule fully specified on the tree's cuts
+  output logic        [TREES-1:0][LEAF_W-1:0] leaf,          // gathered leaf address per tree
 
   // Decision stage, two cycles
-  input  logic                                        decide_valid,        // start a decision
-  input  logic                                        decide_pair,         // rule needs an aligned slot pair
-  input  logic [TREES-1:0]                            decide_eligible,     // trees that may take the rule
-  input  logic [TREES-1:0][LEAF_W-1:0]                decide_leaf,         // candidate leaf per tree
-  input  logic [TREES-1:0][VIS_W-1:0]                 decide_occupancy,    // shadow word of each candidate leaf
-  input  logic [OVERFLOW-1:0][1:0]                    overflow_visibility, // overflow visibility bits per entry
-  output logic                                        decision_valid,      // result of the decision started two cycles ago
-  output logic                                        decision_full,       // no leaf and no overflow room
-  output location_t                                   decision_location,   // tree leaf and slot, or overflow entry
+  input  logic                                 decide_valid,         // start a decision
+  input  logic                                 decide_pair,          // rule needs an aligned slot pair
+  input  logic      [   TREES-1:0]             decide_eligible,      // trees that may take the rule
+  input  logic      [   TREES-1:0][LEAF_W-1:0] decide_leaf,          // candidate leaf per tree
+  input  logic      [   TREES-1:0][ VIS_W-1:0] decide_occupancy,     // shadow word of each candidate leaf
+  input  logic      [OVERFLOW-1:0][       1:0] overflow_visibility,  // overflow visibility bits per entry
+  output logic                                 decision_valid,       // result of the decision started two cycles ago
+  output logic                                 decision_full,        // no leaf and no overflow room
+  output location_t                            decision_location,    // tree leaf and slot, or overflow entry
 
   // Leaf counter updates
-  input  logic [ADJUST_PORTS-1:0]                     adjust_valid,        // add a signed change to one counter
-  input  logic [ADJUST_PORTS-1:0][TREE_W-1:0]         adjust_tree,         // tree of the changed leaf
-  input  logic [ADJUST_PORTS-1:0][LEAF_W-1:0]         adjust_leaf,         // changed leaf
-  input  logic [ADJUST_PORTS-1:0][2:0]                adjust_delta,        // change from -2 to +2, two's complement
-  input  logic                                        release_valid,       // cleanup freed slots in one leaf
-  input  logic [TREE_W-1:0]                           release_tree,        // tree of the released leaf
-  input  logic [LEAF_W-1:0]                           release_leaf,        // released leaf
-  input  logic [SLOT_W:0]                             release_count,       // slots freed by the cleanup
-  output logic [TREES-1:0]                            tree_empty           // tree holds no occupied slot
+  input  logic [ADJUST_PORTS-1:0]             adjust_valid,   // add a signed change to one counter
+  input  logic [ADJUST_PORTS-1:0][TREE_W-1:0] adjust_tree,    // tree of the changed leaf
+  input  logic [ADJUST_PORTS-1:0][LEAF_W-1:0] adjust_leaf,    // changed leaf
+  input  logic [ADJUST_PORTS-1:0][       2:0] adjust_delta,   // change from -2 to +2, two's complement
+  input  logic                                release_valid,  // cleanup freed slots in one leaf
+  input  logic [      TREE_W-1:0]             release_tree,   // tree of the released leaf
+  input  logic [      LEAF_W-1:0]             release_leaf,   // released leaf
+  input  logic [        SLOT_W:0]             release_count,  // slots freed by the cleanup
+  output logic [       TREES-1:0]             tree_empty      // tree holds no occupied slot
 );
 
   localparam int unsigned ENTRY_BITS = $clog2(OVERFLOW);
@@ -68,19 +68,18 @@ module cz_placement
     return bits;
   endfunction
 
-  localparam logic [1:0][KEY_W-1:0] MASKED_BITS = {masked_field_bits(PROFILE_IPV6),
-                                                   masked_field_bits(PROFILE_IPV4)};
+  localparam logic [1:0][KEY_W-1:0] MASKED_BITS = {masked_field_bits(PROFILE_IPV6), masked_field_bits(PROFILE_IPV4)};
   localparam logic [1:0][KEY_W-1:0] USED_BITS = {used_bits(PROFILE_IPV6), used_bits(PROFILE_IPV4)};
 
   // Specified key bits of the rule
   logic [KEY_W-1:0] specified;
 
   always_comb begin
-    logic [KEY_W-1:0] port_specified;
-    logic [PORT_W-1:0] low;
-    logic [PORT_W-1:0] high;
-    logic              prefix_equal;
-    int unsigned       lsb;
+    logic        [ KEY_W-1:0] port_specified;
+    logic        [PORT_W-1:0] low;
+    logic        [PORT_W-1:0] high;
+    logic                     prefix_equal;
+    int unsigned              lsb;
 
     port_specified = '0;
     for (int unsigned field = 0; field < PORT_FIELDS; field++) begin
@@ -129,17 +128,17 @@ module cz_placement
   // Leaf counters
   localparam int unsigned UPDATE_PORTS = ADJUST_PORTS + 1;
 
-  logic [COUNT_W-1:0]      leaf_count [TREES][LEAVES];
-  logic [TREE_COUNT_W-1:0] tree_count [TREES];
+  logic [     COUNT_W-1:0]                leaf_count    [TREES] [LEAVES];
+  logic [TREE_COUNT_W-1:0]                tree_count    [TREES];
 
   // Merge the adjustments and the release into one set of counter updates
-  logic [UPDATE_PORTS-1:0]                   update_valid;
-  logic [UPDATE_PORTS-1:0][TREE_W-1:0]       update_tree;
-  logic [UPDATE_PORTS-1:0][LEAF_BITS-1:0]    update_leaf;
-  logic [UPDATE_PORTS-1:0][COUNT_W-1:0]      update_change;
-  logic [UPDATE_PORTS-1:0][COUNT_W-1:0]      update_value;
-  logic [TREES-1:0]                          tree_update;
-  logic [TREES-1:0][COUNT_W-1:0]             tree_change;
+  logic [UPDATE_PORTS-1:0]                update_valid;
+  logic [UPDATE_PORTS-1:0][   TREE_W-1:0] update_tree;
+  logic [UPDATE_PORTS-1:0][LEAF_BITS-1:0] update_leaf;
+  logic [UPDATE_PORTS-1:0][  COUNT_W-1:0] update_change;
+  logic [UPDATE_PORTS-1:0][  COUNT_W-1:0] update_value;
+  logic [       TREES-1:0]                tree_update;
+  logic [       TREES-1:0][  COUNT_W-1:0] tree_change;
 
   always_comb begin
     for (int unsigned port = 0; port < ADJUST_PORTS; port++) begin
@@ -213,20 +212,20 @@ module cz_placement
   end
 
   // Decision, first cycle: free slot per tree and free overflow entry
-  logic                                   decide_valid_q;
-  logic                                   decide_pair_q;
-  logic [TREES-1:0]                       tree_room_q;
-  logic [TREES-1:0][SLOT_BITS-1:0]        tree_slot_q;
-  logic [TREES-1:0][COUNT_W-1:0]          tree_fill_q;
-  logic [TREES-1:0][LEAF_W-1:0]           tree_leaf_q;
-  logic                                   overflow_room_q;
-  logic [ENTRY_BITS-1:0]                  overflow_entry_q;
+  logic                                 decide_valid_q;
+  logic                                 decide_pair_q;
+  logic [     TREES-1:0]                tree_room_q;
+  logic [     TREES-1:0][SLOT_BITS-1:0] tree_slot_q;
+  logic [     TREES-1:0][  COUNT_W-1:0] tree_fill_q;
+  logic [     TREES-1:0][   LEAF_W-1:0] tree_leaf_q;
+  logic                                 overflow_room_q;
+  logic [ENTRY_BITS-1:0]                overflow_entry_q;
 
-  logic [TREES-1:0]                       tree_room;
-  logic [TREES-1:0][SLOT_BITS-1:0]        tree_slot;
-  logic [TREES-1:0][COUNT_W-1:0]          tree_fill;
-  logic                                   overflow_room;
-  logic [ENTRY_BITS-1:0]                  overflow_entry;
+  logic [     TREES-1:0]                tree_room;
+  logic [     TREES-1:0][SLOT_BITS-1:0] tree_slot;
+  logic [     TREES-1:0][  COUNT_W-1:0] tree_fill;
+  logic                                 overflow_room;
+  logic [ENTRY_BITS-1:0]                overflow_entry;
 
   always_comb begin
     logic [SLOTS-1:0] slot_free;
@@ -293,10 +292,10 @@ module cz_placement
   end
 
   // Decision, second cycle: least-filled leaf, lowest tree on a tie
-  logic                  best_found;
-  logic [TREE_W-1:0]     best_tree;
-  logic [COUNT_W-1:0]    best_fill;
-  location_t             best_location;
+  logic                    best_found;
+  logic      [ TREE_W-1:0] best_tree;
+  logic      [COUNT_W-1:0] best_fill;
+  location_t               best_location;
 
   always_comb begin
     best_found = 1'b0;

@@ -3,7 +3,7 @@
 module cz_priority_tree
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned INPUTS = 16,
+  parameter int unsigned INPUTS  = 16,
   // Cycles from input to output; the levels need clog2(INPUTS), the rest is delay
   parameter int unsigned LATENCY = INPUTS > 1 ? $clog2(INPUTS) : 1
 ) (
@@ -11,7 +11,7 @@ module cz_priority_tree
   input  logic                    rst_n,
   input  logic                    in_valid,
   input  candidate_t [INPUTS-1:0] in_candidate,
-  input  logic [INPUTS-1:0]       in_error,
+  input  logic       [INPUTS-1:0] in_error,
   output logic                    out_valid,
   output candidate_t              out_candidate,
   output logic                    out_error
@@ -38,10 +38,10 @@ module cz_priority_tree
     candidate_t [2*COUNT-1:0] source_candidate;
     logic       [2*COUNT-1:0] source_error;
     logic                     source_valid;
-    candidate_t [COUNT-1:0]   winner;
-    logic       [COUNT-1:0]   error_merged;
-    candidate_t [COUNT-1:0]   stage_candidate_q;
-    logic       [COUNT-1:0]   stage_error_q;
+    candidate_t [  COUNT-1:0] winner;
+    logic       [  COUNT-1:0] error_merged;
+    candidate_t [  COUNT-1:0] stage_candidate_q;
+    logic       [  COUNT-1:0] stage_error_q;
     logic                     stage_valid_q;
 
     if (level == 0) begin : g_first

@@ -3,82 +3,82 @@
 module cz_regs
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LEAVES = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT,
-  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT,
+  parameter int unsigned TREES       = TREES_DEFAULT,
+  parameter int unsigned LEAVES      = LEAVES_DEFAULT,
+  parameter int unsigned SLOTS       = SLOTS_DEFAULT,
+  parameter int unsigned OVERFLOW    = OVERFLOW_DEFAULT,
   parameter int unsigned ECC_SOURCES = TREES + LANES + 3
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // AXI4-Lite subordinate
-  input  logic [15:0]                          s_axil_awaddr,
-  input  logic [2:0]                           s_axil_awprot,
-  input  logic                                 s_axil_awvalid,
-  output logic                                 s_axil_awready,
-  input  logic [31:0]                          s_axil_wdata,
-  input  logic [3:0]                           s_axil_wstrb,
-  input  logic                                 s_axil_wvalid,
-  output logic                                 s_axil_wready,
-  output logic [1:0]                           s_axil_bresp,
-  output logic                                 s_axil_bvalid,
-  input  logic                                 s_axil_bready,
-  input  logic [15:0]                          s_axil_araddr,
-  input  logic [2:0]                           s_axil_arprot,
-  input  logic                                 s_axil_arvalid,
-  output logic                                 s_axil_arready,
-  output logic [31:0]                          s_axil_rdata,
-  output logic [1:0]                           s_axil_rresp,
-  output logic                                 s_axil_rvalid,
-  input  logic                                 s_axil_rready,
+  input  logic [15:0] s_axil_awaddr,
+  input  logic [ 2:0] s_axil_awprot,
+  input  logic        s_axil_awvalid,
+  output logic        s_axil_awready,
+  input  logic [31:0] s_axil_wdata,
+  input  logic [ 3:0] s_axil_wstrb,
+  input  logic        s_axil_wvalid,
+  output logic        s_axil_wready,
+  output logic [ 1:0] s_axil_bresp,
+  output logic        s_axil_bvalid,
+  input  logic        s_axil_bready,
+  input  logic [15:0] s_axil_araddr,
+  input  logic [ 2:0] s_axil_arprot,
+  input  logic        s_axil_arvalid,
+  output logic        s_axil_arready,
+  output logic [31:0] s_axil_rdata,
+  output logic [ 1:0] s_axil_rresp,
+  output logic        s_axil_rvalid,
+  input  logic        s_axil_rready,
 
   // Block status
-  input  logic                                 init_done,
-  input  logic [EPOCH_W-1:0]                   epoch,
-  input  logic [RULE_ID_W:0]                   live_rules,
-  input  logic                                 engine_idle,
-  input  logic                                 engine_fatal,
-  input  logic                                 batch_open,
-  input  logic                                 epoch_idle,
-  input  cut_config_t [TREES-1:0][1:0]         cut,
-  input  logic [LANES-1:0]                     idle_violation,
+  input logic                           init_done,
+  input logic        [EPOCH_W-1:0]      epoch,
+  input logic        [RULE_ID_W:0]      live_rules,
+  input logic                           engine_idle,
+  input logic                           engine_fatal,
+  input logic                           batch_open,
+  input logic                           epoch_idle,
+  input cut_config_t [  TREES-1:0][1:0] cut,
+  input logic        [  LANES-1:0]      idle_violation,
 
   // Ring fetch
-  output logic                                 ring_enable,
-  output logic [63:0]                          command_base,
-  output logic [3:0]                           command_size,
-  output logic [15:0]                          command_tail,
-  output logic [63:0]                          completion_base,
-  output logic [3:0]                           completion_size,
-  output logic [15:0]                          completion_head,
-  output logic                                 error_clear,
-  input  logic [15:0]                          command_head,
-  input  logic [15:0]                          completion_tail,
-  input  logic                                 ring_running,
-  input  logic                                 ring_stopped,
-  input  logic [3:0]                           bus_error,
-  input  logic [63:0]                          bus_error_address,
-  input  logic                                 completion_written,
+  output logic        ring_enable,
+  output logic [63:0] command_base,
+  output logic [ 3:0] command_size,
+  output logic [15:0] command_tail,
+  output logic [63:0] completion_base,
+  output logic [ 3:0] completion_size,
+  output logic [15:0] completion_head,
+  output logic        error_clear,
+  input  logic [15:0] command_head,
+  input  logic [15:0] completion_tail,
+  input  logic        ring_running,
+  input  logic        ring_stopped,
+  input  logic [ 3:0] bus_error,
+  input  logic [63:0] bus_error_address,
+  input  logic        completion_written,
 
   // Lookup configuration
-  output logic [ACTION_W-1:0]                  miss_action,
-  output logic [ACTION_W-1:0]                  fail_action,
-  output logic                                 scrub_enable,
+  output logic [ACTION_W-1:0] miss_action,
+  output logic [ACTION_W-1:0] fail_action,
+  output logic                scrub_enable,
 
   // Hit counter window
-  output logic                                 counter_request_valid,
-  output counter_request_t                     counter_request,
-  input  logic                                 counter_request_ready,
-  input  logic                                 counter_response_valid,
-  input  counter_value_t                       counter_response,
+  output logic             counter_request_valid,
+  output counter_request_t counter_request,
+  input  logic             counter_request_ready,
+  input  logic             counter_response_valid,
+  input  counter_value_t   counter_response,
 
   // Memory protection
-  output ecc_inject_t                          inject,
-  input  logic                                 inject_taken,
-  input  ecc_event_t [ECC_SOURCES-1:0]         ecc_event,
+  output ecc_inject_t                   inject,
+  input  logic                          inject_taken,
+  input  ecc_event_t  [ECC_SOURCES-1:0] ecc_event,
 
-  output logic                                 irq
+  output logic irq
 );
 
   localparam int unsigned WORD_ADDRESS_W = 14;
@@ -98,20 +98,17 @@ module cz_regs
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Merge the enabled bytes of a write into a register value
-  function automatic logic [31:0] byte_merge(input logic [31:0] old_value,
-                                            input logic [31:0] new_value,
-                                            input logic [3:0]  strobe);
+  function automatic logic [31:0] byte_merge(input logic [31:0] old_value, input logic [31:0] new_value,
+                                             input logic [3:0] strobe);
     logic [31:0] merged;
     for (int unsigned byte_index = 0; byte_index < 4; byte_index++) begin
-      merged[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8] :
-                                                     old_value[8*byte_index+:8];
+      merged[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8] : old_value[8*byte_index+:8];
     end
     return merged;
   endfunction
 
   // Saturating 32-bit event count
-  function automatic logic [31:0] saturating_add(input logic [31:0] count,
-                                                input logic [ECC_COUNT_W-1:0] increment);
+  function automatic logic [31:0] saturating_add(input logic [31:0] count, input logic [ECC_COUNT_W-1:0] increment);
     logic [32:0] sum;
     sum = {1'b0, count} + 33'(increment);
     return sum[32] ? '1 : sum[31:0];
@@ -120,12 +117,12 @@ module cz_regs
   // Bus front end
   logic                      axil_write_valid;
   logic [WORD_ADDRESS_W-1:0] axil_write_word;
-  logic [31:0]               axil_write_data;
-  logic [3:0]                axil_write_strobe;
+  logic [              31:0] axil_write_data;
+  logic [               3:0] axil_write_strobe;
   logic                      bank_write_error;
   logic                      axil_read_valid;
   logic [WORD_ADDRESS_W-1:0] axil_read_word;
-  logic [31:0]               bank_read_data;
+  logic [              31:0] bank_read_data;
   logic                      bank_read_error;
 
   cz_axil_subordinate #(
@@ -169,30 +166,30 @@ module cz_regs
 
   assign write_any_byte = |axil_write_strobe;
   // Write decode
-  logic                     write_control;
-  logic                     write_cmd_base_low;
-  logic                     write_cmd_base_high;
-  logic                     write_cmd_size;
-  logic                     write_cmd_tail;
-  logic                     write_cpl_base_low;
-  logic                     write_cpl_base_high;
-  logic                     write_cpl_size;
-  logic                     write_cpl_head;
-  logic                     write_bus_error;
-  logic                     write_miss_low;
-  logic                     write_miss_high;
-  logic                     write_fail_low;
-  logic                     write_fail_high;
-  logic                     write_counter_index;
-  logic                     write_ecc_corrected;
-  logic                     write_ecc_uncorrectable;
-  logic                     write_ecc_inject;
-  logic                     write_ecc_inject_bits;
-  logic                     write_cut_select;
-  logic                     write_irq_status;
-  logic                     write_irq_enable;
-  logic                     write_idle_violations;
-  logic                     write_read_only;
+  logic write_control;
+  logic write_cmd_base_low;
+  logic write_cmd_base_high;
+  logic write_cmd_size;
+  logic write_cmd_tail;
+  logic write_cpl_base_low;
+  logic write_cpl_base_high;
+  logic write_cpl_size;
+  logic write_cpl_head;
+  logic write_bus_error;
+  logic write_miss_low;
+  logic write_miss_high;
+  logic write_fail_low;
+  logic write_fail_high;
+  logic write_counter_index;
+  logic write_ecc_corrected;
+  logic write_ecc_uncorrectable;
+  logic write_ecc_inject;
+  logic write_ecc_inject_bits;
+  logic write_cut_select;
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic write_idle_violations;
+  logic write_read_only;
 
   always_comb begin
     write_control = 1'b0;
@@ -220,49 +217,71 @@ module cz_regs
     write_idle_violations = 1'b0;
     write_read_only = 1'b0;
     unique case (axil_write_word)
-      word_of(REG_CONTROL):           write_control = axil_write_valid;
-      word_of(REG_CMD_BASE_LO):       write_cmd_base_low = axil_write_valid;
-      word_of(REG_CMD_BASE_HI):       write_cmd_base_high = axil_write_valid;
-      word_of(REG_CMD_SIZE):          write_cmd_size = axil_write_valid;
-      word_of(REG_CMD_TAIL):          write_cmd_tail = axil_write_valid;
-      word_of(REG_CPL_BASE_LO):       write_cpl_base_low = axil_write_valid;
-      word_of(REG_CPL_BASE_HI):       write_cpl_base_high = axil_write_valid;
-      word_of(REG_CPL_SIZE):          write_cpl_size = axil_write_valid;
-      word_of(REG_CPL_HEAD):          write_cpl_head = axil_write_valid;
-      word_of(REG_BUS_ERROR):         write_bus_error = axil_write_valid;
-      word_of(REG_MISS_ACTION_LO):    write_miss_low = axil_write_valid;
-      word_of(REG_MISS_ACTION_HI):    write_miss_high = axil_write_valid;
-      word_of(REG_FAIL_ACTION_LO):    write_fail_low = axil_write_valid;
-      word_of(REG_FAIL_ACTION_HI):    write_fail_high = axil_write_valid;
-      word_of(REG_COUNTER_INDEX):     write_counter_index = axil_write_valid;
-      word_of(REG_ECC_CORRECTED):     write_ecc_corrected = axil_write_valid;
+      word_of(REG_CONTROL): write_control = axil_write_valid;
+      word_of(REG_CMD_BASE_LO): write_cmd_base_low = axil_write_valid;
+      word_of(REG_CMD_BASE_HI): write_cmd_base_high = axil_write_valid;
+      word_of(REG_CMD_SIZE): write_cmd_size = axil_write_valid;
+      word_of(REG_CMD_TAIL): write_cmd_tail = axil_write_valid;
+      word_of(REG_CPL_BASE_LO): write_cpl_base_low = axil_write_valid;
+      word_of(REG_CPL_BASE_HI): write_cpl_base_high = axil_write_valid;
+      word_of(REG_CPL_SIZE): write_cpl_size = axil_write_valid;
+      word_of(REG_CPL_HEAD): write_cpl_head = axil_write_valid;
+      word_of(REG_BUS_ERROR): write_bus_error = axil_write_valid;
+      word_of(REG_MISS_ACTION_LO): write_miss_low = axil_write_valid;
+      word_of(REG_MISS_ACTION_HI): write_miss_high = axil_write_valid;
+      word_of(REG_FAIL_ACTION_LO): write_fail_low = axil_write_valid;
+      word_of(REG_FAIL_ACTION_HI): write_fail_high = axil_write_valid;
+      word_of(REG_COUNTER_INDEX): write_counter_index = axil_write_valid;
+      word_of(REG_ECC_CORRECTED): write_ecc_corrected = axil_write_valid;
       word_of(REG_ECC_UNCORRECTABLE): write_ecc_uncorrectable = axil_write_valid;
-      word_of(REG_ECC_INJECT):        write_ecc_inject = axil_write_valid;
-      word_of(REG_ECC_INJECT_BITS):   write_ecc_inject_bits = axil_write_valid;
-      word_of(REG_CUT_SELECT):        write_cut_select = axil_write_valid;
-      word_of(REG_IRQ_STATUS):        write_irq_status = axil_write_valid;
-      word_of(REG_IRQ_ENABLE):        write_irq_enable = axil_write_valid;
-      word_of(REG_IDLE_VIOLATIONS):   write_idle_violations = axil_write_valid;
-      word_of(REG_ID),
-      word_of(REG_BUILD),
-      word_of(REG_STATUS),
-      word_of(REG_EPOCH),
-      word_of(REG_LIVE_RULES),
-      word_of(REG_CMD_HEAD),
-      word_of(REG_CPL_TAIL),
-      word_of(REG_BUS_ERROR_ADDR_LO),
-      word_of(REG_BUS_ERROR_ADDR_HI),
-      word_of(REG_COUNTER_STATUS),
-      word_of(REG_COUNTER_PACKETS_LO),
-      word_of(REG_COUNTER_PACKETS_HI),
-      word_of(REG_COUNTER_BYTES_LO),
-      word_of(REG_COUNTER_BYTES_HI),
-      word_of(REG_ECC_LAST_MEMORY),
-      word_of(REG_ECC_LAST_ADDRESS),
-      word_of(REG_CUT_COUNT):         write_read_only = axil_write_valid;
+      word_of(REG_ECC_INJECT): write_ecc_inject = axil_write_valid;
+      word_of(REG_ECC_INJECT_BITS): write_ecc_inject_bits = axil_write_valid;
+      word_of(REG_CUT_SELECT): write_cut_select = axil_write_valid;
+      word_of(REG_IRQ_STATUS): write_irq_status = axil_write_valid;
+      word_of(REG_IRQ_ENABLE): write_irq_enable = axil_write_valid;
+      word_of(REG_IDLE_VIOLATIONS): write_idle_violations = axil_write_valid;
+      word_of(
+          REG_ID
+      ), word_of(
+          REG_BUILD
+      ), word_of(
+          REG_STATUS
+      ), word_of(
+          REG_EPOCH
+      ), word_of(
+          REG_LIVE_RULES
+      ), word_of(
+          REG_CMD_HEAD
+      ), word_of(
+          REG_CPL_TAIL
+      ), word_of(
+          REG_BUS_ERROR_ADDR_LO
+      ), word_of(
+          REG_BUS_ERROR_ADDR_HI
+      ), word_of(
+          REG_COUNTER_STATUS
+      ), word_of(
+          REG_COUNTER_PACKETS_LO
+      ), word_of(
+          REG_COUNTER_PACKETS_HI
+      ), word_of(
+          REG_COUNTER_BYTES_LO
+      ), word_of(
+          REG_COUNTER_BYTES_HI
+      ), word_of(
+          REG_ECC_LAST_MEMORY
+      ), word_of(
+          REG_ECC_LAST_ADDRESS
+      ), word_of(
+          REG_CUT_COUNT
+      ):
+      write_read_only = axil_write_valid;
       default: begin
-        if (axil_write_word >= word_of(REG_CUT_POSITION_BASE) &&
-            axil_write_word < word_of(REG_CUT_POSITION_BASE) + WORD_ADDRESS_W'(CUT_POSITIONS)) begin
+        if (axil_write_word >= word_of(
+                REG_CUT_POSITION_BASE
+            ) && axil_write_word < word_of(
+                REG_CUT_POSITION_BASE
+            ) + WORD_ADDRESS_W'(CUT_POSITIONS)) begin
           write_read_only = axil_write_valid;
         end
       end
@@ -284,10 +303,10 @@ module cz_regs
   // Control and ring registers
   logic [31:0] control_q;
   logic [63:0] command_base_q;
-  logic [3:0]  command_size_q;
+  logic [ 3:0] command_size_q;
   logic [15:0] command_tail_q;
   logic [63:0] completion_base_q;
-  logic [3:0]  completion_size_q;
+  logic [ 3:0] completion_size_q;
   logic [15:0] completion_head_q;
   logic        ring_configurable;
 
@@ -306,11 +325,11 @@ module cz_regs
     end else begin
       if (write_control) begin
         control_q <= byte_merge(control_q, axil_write_data, axil_write_strobe) &
-                     32'((1 << CONTROL_RING_ENABLE) | (1 << CONTROL_SCRUB_ENABLE));
+            32'((1 << CONTROL_RING_ENABLE) | (1 << CONTROL_SCRUB_ENABLE));
       end
       if (write_cmd_base_low && ring_configurable) begin
-        command_base_q[31:0] <= byte_merge(command_base_q[31:0], axil_write_data, axil_write_strobe) &
-                                ~32'((1 << CMD_BASE_LSB) - 1);
+        command_base_q[31:0] <=
+            byte_merge(command_base_q[31:0], axil_write_data, axil_write_strobe) & ~32'((1 << CMD_BASE_LSB) - 1);
       end
       if (write_cmd_base_high && ring_configurable) begin
         command_base_q[63:32] <= byte_merge(command_base_q[63:32], axil_write_data, axil_write_strobe);
@@ -322,8 +341,8 @@ module cz_regs
         command_tail_q <= 16'(byte_merge({16'd0, command_tail_q}, axil_write_data, axil_write_strobe));
       end
       if (write_cpl_base_low && ring_configurable) begin
-        completion_base_q[31:0] <= byte_merge(completion_base_q[31:0], axil_write_data, axil_write_strobe) &
-                                   ~32'((1 << CPL_BASE_LSB) - 1);
+        completion_base_q[31:0] <=
+            byte_merge(completion_base_q[31:0], axil_write_data, axil_write_strobe) & ~32'((1 << CPL_BASE_LSB) - 1);
       end
       if (write_cpl_base_high && ring_configurable) begin
         completion_base_q[63:32] <= byte_merge(completion_base_q[63:32], axil_write_data, axil_write_strobe);
@@ -387,13 +406,13 @@ module cz_regs
   assign fail_action = fail_action_q;
 
   // Counter window
-  logic                      counter_busy_q;
-  logic                      counter_done_q;
-  logic                      counter_request_valid_q;
-  counter_request_t          counter_request_q;
-  counter_value_t            counter_value_q;
-  logic [31:0]               counter_index_written;
-  logic                      counter_start;
+  logic                    counter_busy_q;
+  logic                    counter_done_q;
+  logic                    counter_request_valid_q;
+  counter_request_t        counter_request_q;
+  counter_value_t          counter_value_q;
+  logic             [31:0] counter_index_written;
+  logic                    counter_start;
 
   assign counter_index_written = byte_merge({counter_request_q.clear, 17'd0, counter_request_q.index},
                                             axil_write_data, axil_write_strobe);
@@ -437,10 +456,10 @@ module cz_regs
   logic                   inject_armed_q;
   logic                   inject_double_q;
   logic [MEMORY_ID_W-1:0] inject_memory_q;
-  logic [CODE_BIT_W-1:0]  inject_bit_first_q;
-  logic [CODE_BIT_W-1:0]  inject_bit_second_q;
-  logic [31:0]            inject_written;
-  logic [31:0]            inject_bits_written;
+  logic [ CODE_BIT_W-1:0] inject_bit_first_q;
+  logic [ CODE_BIT_W-1:0] inject_bit_second_q;
+  logic [           31:0] inject_written;
+  logic [           31:0] inject_bits_written;
 
   assign inject_written = byte_merge({inject_armed_q, 14'd0, inject_double_q, 3'd0, inject_memory_q},
                                      axil_write_data, axil_write_strobe);
@@ -479,7 +498,7 @@ module cz_regs
   logic [ECC_COUNT_W-1:0] ecc_corrected_sum;
   logic [ECC_COUNT_W-1:0] ecc_uncorrectable_sum;
   logic                   ecc_any;
-  logic [SOURCE_W-1:0]    ecc_pick;
+  logic [   SOURCE_W-1:0] ecc_pick;
   logic                   ecc_pick_uncorrectable;
 
   always_comb begin
@@ -518,7 +537,7 @@ module cz_regs
   logic                   ecc_any_q;
   logic                   ecc_pick_uncorrectable_q;
   logic [MEMORY_ID_W-1:0] ecc_pick_memory_q;
-  logic [15:0]            ecc_pick_address_q;
+  logic [           15:0] ecc_pick_address_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,11 +561,11 @@ module cz_regs
 
   // Event counters and last location. A clearing write keeps the events
   // of its own cycle, so none is lost.
-  logic [31:0]            ecc_corrected_count_q;
-  logic [31:0]            ecc_uncorrectable_count_q;
+  logic [           31:0] ecc_corrected_count_q;
+  logic [           31:0] ecc_uncorrectable_count_q;
   logic                   ecc_last_uncorrectable_q;
   logic [MEMORY_ID_W-1:0] ecc_last_memory_q;
-  logic [15:0]            ecc_last_address_q;
+  logic [           15:0] ecc_last_address_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -575,7 +594,7 @@ module cz_regs
   end
 
   // Idle window violations, both lanes summed
-  logic [1:0]  idle_violation_sum_q;
+  logic [ 1:0] idle_violation_sum_q;
   logic [31:0] idle_violation_count_q;
   logic [32:0] idle_violation_next;
 
@@ -596,13 +615,13 @@ module cz_regs
   end
 
   // Interrupt causes
-  logic [1:0]            bus_error_seen_q;
+  logic [           1:0] bus_error_seen_q;
   logic                  engine_fatal_seen_q;
   logic [IRQ_CAUSES-1:0] irq_raise;
   logic [IRQ_CAUSES-1:0] irq_status_q;
   logic [IRQ_CAUSES-1:0] irq_enable_q;
   logic [IRQ_CAUSES-1:0] irq_status_cleared;
-  logic [31:0]           irq_status_written;
+  logic [          31:0] irq_status_written;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -643,13 +662,12 @@ module cz_regs
   end
 
   // Cut readback of the selected tree and profile
-  logic [TREE_W-1:0] cut_tree_q;
-  logic              cut_profile_q;
-  cut_config_t       cut_selected_q;
-  logic [31:0]       cut_select_written;
+  logic        [TREE_W-1:0] cut_tree_q;
+  logic                     cut_profile_q;
+  cut_config_t              cut_selected_q;
+  logic        [      31:0] cut_select_written;
 
-  assign cut_select_written = byte_merge({23'd0, cut_profile_q, 5'd0, cut_tree_q}, axil_write_data,
-                                         axil_write_strobe);
+  assign cut_select_written = byte_merge({23'd0, cut_profile_q, 5'd0, cut_tree_q}, axil_write_data, axil_write_strobe);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -4,47 +4,47 @@ module cz_result_resolver
   import cz_acl_pkg::*;
 #(
   parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LANE = 0
+  parameter int unsigned LANE  = 0
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Lookup context from the tree index stage
-  input  logic                       in_valid_s3,
-  input  lookup_t                    in_lookup_s3,
+  input logic    in_valid_s3,
+  input lookup_t in_lookup_s3,
 
   // Candidates at the resolve stage
-  input  logic [TREES-1:0]           bucket_valid,
-  input  candidate_t [TREES-1:0]     bucket_candidate,
-  input  logic [TREES-1:0]           bucket_error,
-  input  logic                       overflow_valid,
-  input  candidate_t                 overflow_candidate,
+  input logic       [TREES-1:0] bucket_valid,
+  input candidate_t [TREES-1:0] bucket_candidate,
+  input logic       [TREES-1:0] bucket_error,
+  input logic                   overflow_valid,
+  input candidate_t             overflow_candidate,
 
   // Substituted actions
-  input  logic [ACTION_W-1:0]        miss_action,
-  input  logic [ACTION_W-1:0]        fail_action,
+  input logic [ACTION_W-1:0] miss_action,
+  input logic [ACTION_W-1:0] fail_action,
 
   // Action table writes
-  input  logic                       push,
-  input  action_write_t              push_write,
-  output logic                       push_full,
-  output logic                       queue_empty,
+  input  logic          push,
+  input  action_write_t push_write,
+  output logic          push_full,
+  output logic          queue_empty,
 
-  input  logic                       scrub_enable,
-  output logic                       init_done,
+  input  logic scrub_enable,
+  output logic init_done,
 
   // Hit to the counters at stage 20
   output logic                       counter_valid,
   output logic [COUNTER_INDEX_W-1:0] counter_index,
-  output logic [LENGTH_W-1:0]        counter_length,
+  output logic [       LENGTH_W-1:0] counter_length,
 
   // Result port registers
-  output logic                       out_valid,
-  output result_t                    out_result,
+  output logic    out_valid,
+  output result_t out_result,
 
-  input  ecc_inject_t                inject,
-  output logic                       inject_taken,
-  output ecc_event_t                 ecc_event
+  input  ecc_inject_t inject,
+  output logic        inject_taken,
+  output ecc_event_t  ecc_event
 );
 
   localparam int unsigned STAGE_FIRST = STAGE_BUCKET_READ + 1;
@@ -66,7 +66,7 @@ module cz_result_resolver
   } scrub_state_e;
 
   // Carry the lookup context from stage 4 to stage 20
-  logic [STAGE_COUNTER:STAGE_FIRST]     context_valid_q;
+  logic     [STAGE_COUNTER:STAGE_FIRST] context_valid_q;
   context_t [STAGE_COUNTER:STAGE_FIRST] context_q;
   context_t                             context_s3;
 
@@ -95,7 +95,7 @@ module cz_result_resolver
 
   // Best of the trees and the overflow, stages 13 to 16
   candidate_t [RESOLVE_INPUTS-1:0] resolve_candidate_s13;
-  logic [RESOLVE_INPUTS-1:0]       resolve_error_s13;
+  logic       [RESOLVE_INPUTS-1:0] resolve_error_s13;
   logic                            winner_valid_s17;
   candidate_t                      winner_s17;
   logic                            winner_error_s17;
@@ -127,23 +127,23 @@ module cz_result_resolver
                            in_lookup_s3.key, in_lookup_s3.profile, in_lookup_s3.parity};
 
   // Action read decision at stage 17
-  logic                       valid_s17;
-  logic                       bypass_s17;
-  logic                       lookup_read_s17;
+  logic valid_s17;
+  logic bypass_s17;
+  logic lookup_read_s17;
 
   assign valid_s17 = context_valid_q[STAGE_ACTION_READ];
   assign bypass_s17 = context_q[STAGE_ACTION_READ].bypass;
   assign lookup_read_s17 = valid_s17 && !bypass_s17 && winner_s17.valid && !winner_error_s17;
 
   // Winner held to the correction stage
-  logic                       lookup_read_s18;
-  logic                       lookup_read_s19;
-  logic                       candidate_valid_s18;
-  logic                       candidate_valid_s19;
-  logic                       bucket_error_s18;
-  logic                       bucket_error_s19;
-  logic [RULE_ID_W-1:0]       rule_id_s18;
-  logic [RULE_ID_W-1:0]       rule_id_s19;
+  logic                 lookup_read_s18;
+  logic                 lookup_read_s19;
+  logic                 candidate_valid_s18;
+  logic                 candidate_valid_s19;
+  logic                 bucket_error_s18;
+  logic                 bucket_error_s19;
+  logic [RULE_ID_W-1:0] rule_id_s18;
+  logic [RULE_ID_W-1:0] rule_id_s19;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,28 +169,28 @@ module cz_result_resolver
   end
 
   // Action table port
-  logic                        queue_pop;
-  action_write_t               queue_head;
-  logic                        init_done_q;
-  logic [ACTION_ADDRESS_W-1:0] init_address_q;
-  scrub_state_e                scrub_state_q;
-  logic [ACTION_ADDRESS_W-1:0] scrub_address_q;
-  action_entry_t               scrub_entry_q;
-  logic                        scrub_pushed_q;
-  logic                        scrub_read_issue;
-  logic                        scrub_write_issue;
-  logic                        scrub_read_s1;
-  logic                        scrub_read_s2;
-  logic                        ram_enable;
-  logic                        ram_write;
-  logic [ACTION_ADDRESS_W-1:0] ram_address;
-  action_entry_t               ram_write_data;
-  logic                        ram_read_valid;
-  action_entry_t               ram_read_data;
-  logic                        ram_read_corrected;
-  logic                        ram_read_uncorrectable;
-  logic [ACTION_ADDRESS_W-1:0] read_address_s1;
-  logic [ACTION_ADDRESS_W-1:0] read_address_s2;
+  logic                                 queue_pop;
+  action_write_t                        queue_head;
+  logic                                 init_done_q;
+  logic          [ACTION_ADDRESS_W-1:0] init_address_q;
+  scrub_state_e                         scrub_state_q;
+  logic          [ACTION_ADDRESS_W-1:0] scrub_address_q;
+  action_entry_t                        scrub_entry_q;
+  logic                                 scrub_pushed_q;
+  logic                                 scrub_read_issue;
+  logic                                 scrub_write_issue;
+  logic                                 scrub_read_s1;
+  logic                                 scrub_read_s2;
+  logic                                 ram_enable;
+  logic                                 ram_write;
+  logic          [ACTION_ADDRESS_W-1:0] ram_address;
+  action_entry_t                        ram_write_data;
+  logic                                 ram_read_valid;
+  action_entry_t                        ram_read_data;
+  logic                                 ram_read_corrected;
+  logic                                 ram_read_uncorrectable;
+  logic          [ACTION_ADDRESS_W-1:0] read_address_s1;
+  logic          [ACTION_ADDRESS_W-1:0] read_address_s2;
 
   cz_write_queue #(
     .WIDTH($bits(action_write_t))
@@ -353,14 +353,14 @@ module cz_result_resolver
   end
 
   // Outcome of the lookup at stage 19
-  logic                       valid_s19;
-  logic                       bypass_s19;
-  logic                       fail_s19;
-  logic                       hit_s19;
-  logic                       hit_s20;
-  logic                       error_s20;
-  logic [RULE_ID_W-1:0]       rule_id_s20;
-  action_entry_t              entry_s20;
+  logic                          valid_s19;
+  logic                          bypass_s19;
+  logic                          fail_s19;
+  logic                          hit_s19;
+  logic                          hit_s20;
+  logic                          error_s20;
+  logic          [RULE_ID_W-1:0] rule_id_s20;
+  action_entry_t                 entry_s20;
 
   assign valid_s19 = context_valid_q[STAGE_ACTION_CORRECT];
   assign bypass_s19 = context_q[STAGE_ACTION_CORRECT].bypass;
@@ -380,9 +380,9 @@ module cz_result_resolver
   end
 
   // Counter update and action substitution at stage 20
-  logic                       valid_s20;
-  logic [TAG_W-1:0]           tag_s20;
-  result_t                    result_s20;
+  logic                valid_s20;
+  logic    [TAG_W-1:0] tag_s20;
+  result_t             result_s20;
 
   assign valid_s20 = context_valid_q[STAGE_COUNTER];
   assign tag_s20 = context_q[STAGE_COUNTER].tag;
@@ -408,7 +408,7 @@ module cz_result_resolver
   // Delay line to the port registers
   localparam int unsigned RESULT_FIRST = STAGE_COUNTER + 1;
 
-  logic [STAGE_RESULT:RESULT_FIRST]    result_valid_q;
+  logic    [STAGE_RESULT:RESULT_FIRST] result_valid_q;
   result_t [STAGE_RESULT:RESULT_FIRST] result_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,65 +3,65 @@
 module cz_ring_fetch
   import cz_acl_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              init_done,
+  input logic clk,
+  input logic rst_n,
+  input logic init_done,
 
   // Ring registers
-  input  logic              ring_enable,
-  input  logic [63:0]       command_base,
-  input  logic [3:0]        command_size,
-  input  logic [15:0]       command_tail,
-  input  logic [63:0]       completion_base,
-  input  logic [3:0]        completion_size,
-  input  logic [15:0]       completion_head,
-  input  logic              error_clear,
-  output logic [15:0]       command_head,
-  output logic [15:0]       completion_tail,
-  output logic              running,
-  output logic              stopped,
-  output logic [3:0]        error,
-  output logic [63:0]       error_address,
-  output logic              completion_written,
+  input  logic        ring_enable,
+  input  logic [63:0] command_base,
+  input  logic [ 3:0] command_size,
+  input  logic [15:0] command_tail,
+  input  logic [63:0] completion_base,
+  input  logic [ 3:0] completion_size,
+  input  logic [15:0] completion_head,
+  input  logic        error_clear,
+  output logic [15:0] command_head,
+  output logic [15:0] completion_tail,
+  output logic        running,
+  output logic        stopped,
+  output logic [ 3:0] error,
+  output logic [63:0] error_address,
+  output logic        completion_written,
 
   // Update engine
-  output logic              command_valid,
-  output command_t          command,
-  input  logic              command_ready,
-  input  logic              completion_valid,
-  input  completion_t       completion,
-  output logic              completion_ready,
+  output logic        command_valid,
+  output command_t    command,
+  input  logic        command_ready,
+  input  logic        completion_valid,
+  input  completion_t completion,
+  output logic        completion_ready,
 
   // AXI4 manager
-  output logic [63:0]       m_axi_awaddr,
-  output logic [7:0]        m_axi_awlen,
-  output logic [2:0]        m_axi_awsize,
-  output logic [1:0]        m_axi_awburst,
-  output logic [3:0]        m_axi_awcache,
-  output logic [2:0]        m_axi_awprot,
-  output logic              m_axi_awvalid,
-  input  logic              m_axi_awready,
-  output logic [127:0]      m_axi_wdata,
-  output logic [15:0]       m_axi_wstrb,
-  output logic              m_axi_wlast,
-  output logic              m_axi_wvalid,
-  input  logic              m_axi_wready,
-  input  logic [1:0]        m_axi_bresp,
-  input  logic              m_axi_bvalid,
-  output logic              m_axi_bready,
-  output logic [63:0]       m_axi_araddr,
-  output logic [7:0]        m_axi_arlen,
-  output logic [2:0]        m_axi_arsize,
-  output logic [1:0]        m_axi_arburst,
-  output logic [3:0]        m_axi_arcache,
-  output logic [2:0]        m_axi_arprot,
-  output logic              m_axi_arvalid,
-  input  logic              m_axi_arready,
-  input  logic [127:0]      m_axi_rdata,
-  input  logic [1:0]        m_axi_rresp,
-  input  logic              m_axi_rlast,
-  input  logic              m_axi_rvalid,
-  output logic              m_axi_rready
+  output logic [ 63:0] m_axi_awaddr,
+  output logic [  7:0] m_axi_awlen,
+  output logic [  2:0] m_axi_awsize,
+  output logic [  1:0] m_axi_awburst,
+  output logic [  3:0] m_axi_awcache,
+  output logic [  2:0] m_axi_awprot,
+  output logic         m_axi_awvalid,
+  input  logic         m_axi_awready,
+  output logic [127:0] m_axi_wdata,
+  output logic [ 15:0] m_axi_wstrb,
+  output logic         m_axi_wlast,
+  output logic         m_axi_wvalid,
+  input  logic         m_axi_wready,
+  input  logic [  1:0] m_axi_bresp,
+  input  logic         m_axi_bvalid,
+  output logic         m_axi_bready,
+  output logic [ 63:0] m_axi_araddr,
+  output logic [  7:0] m_axi_arlen,
+  output logic [  2:0] m_axi_arsize,
+  output logic [  1:0] m_axi_arburst,
+  output logic [  3:0] m_axi_arcache,
+  output logic [  2:0] m_axi_arprot,
+  output logic         m_axi_arvalid,
+  input  logic         m_axi_arready,
+  input  logic [127:0] m_axi_rdata,
+  input  logic [  1:0] m_axi_rresp,
+  input  logic         m_axi_rlast,
+  input  logic         m_axi_rvalid,
+  output logic         m_axi_rready
 );
 
   localparam int unsigned BEAT_BYTES = 16;
@@ -108,8 +108,7 @@ module cz_ring_fetch
   endfunction
 
   // Parse a descriptor; reserved bits depend on the layout of the opcode
-  function automatic command_t parse_descriptor(input descriptor_t words,
-                                                input logic [15:0] ring_index);
+  function automatic command_t parse_descriptor(input descriptor_t words, input logic [15:0] ring_index);
     command_t parsed;
     logic     tree_cut;
     logic     reserved;
@@ -127,8 +126,7 @@ module cz_ring_fetch
     parsed.cut_profile = words[WORD_RULE][8];
     parsed.cut_count = words[WORD_RULE][16+:CUT_COUNT_W];
     for (int unsigned position = 0; position < CUT_BITS_MAX; position++) begin
-      parsed.cut_position[position] =
-          words[WORD_CUT_POSITION + position / 2][16 * (position % 2)+:CUT_POSITION_W];
+      parsed.cut_position[position] = words[WORD_CUT_POSITION+position/2][16*(position%2)+:CUT_POSITION_W];
     end
 
     tree_cut = words[WORD_HEADER][7:0] == OPCODE_TREE_CUT;
@@ -139,8 +137,7 @@ module cz_ring_fetch
       reserved |= |words[WORD_RULE][31:16+CUT_COUNT_W];
       reserved |= |{words[WORD_ACTION+1], words[WORD_ACTION]};
       for (int unsigned position = 0; position < CUT_BITS_MAX; position++) begin
-        reserved |= |words[WORD_CUT_POSITION + position / 2][16 * (position % 2) + CUT_POSITION_W+:
-                                                             16 - CUT_POSITION_W];
+        reserved |= |words[WORD_CUT_POSITION+position/2][16*(position%2)+CUT_POSITION_W+:16-CUT_POSITION_W];
       end
       for (int unsigned word = WORD_CUT_END; word < DESCRIPTOR_WORDS; word++) begin
         reserved |= |words[word];
@@ -192,13 +189,13 @@ module cz_ring_fetch
   logic                    command_valid_q;
   logic                    stopped_q;
   logic                    restart_blocked_q;
-  logic [3:0]              error_q;
-  logic [63:0]             error_address_q;
+  logic [             3:0] error_q;
+  logic [            63:0] error_address_q;
   logic [READ_COUNT_W-1:0] reads_in_flight_q;
   logic                    start;
   logic                    stop;
-  logic [63:0]             read_error_address;
-  logic [63:0]             write_error_address;
+  logic [            63:0] read_error_address;
+  logic [            63:0] write_error_address;
 
   // Fetch starts afresh from CMD_HEAD once every earlier burst has drained and
   // the command on offer has been taken. A stop never withdraws that command,
@@ -254,20 +251,20 @@ module cz_ring_fetch
   assign error_address = error_address_q;
 
   // Descriptor read issue
-  logic [15:0]             fetch_index_q;
-  logic [READ_COUNT_W-1:0] descriptors_filled_q;
-  logic [READ_SLOT_W-1:0]  issue_slot_q;
-  logic [READ_SLOT_W-1:0]  fill_slot_q;
-  logic [READ_SLOT_W-1:0]  take_slot_q;
-  logic [BEAT_INDEX_W-1:0] beat_q;
-  logic                    read_issue;
-  logic                    descriptor_available;
-  logic [READ_COUNT_W:0]   buffer_used;
-  logic [63:0]             read_address;
-  logic                    arvalid_q;
-  logic [63:0]             araddr_q;
-  logic [READS_MAX-1:0][15:0] slot_index_q;
-  logic [READS_MAX-1:0][63:0] slot_address_q;
+  logic [            15:0]       fetch_index_q;
+  logic [READ_COUNT_W-1:0]       descriptors_filled_q;
+  logic [ READ_SLOT_W-1:0]       issue_slot_q;
+  logic [ READ_SLOT_W-1:0]       fill_slot_q;
+  logic [ READ_SLOT_W-1:0]       take_slot_q;
+  logic [BEAT_INDEX_W-1:0]       beat_q;
+  logic                          read_issue;
+  logic                          descriptor_available;
+  logic [  READ_COUNT_W:0]       buffer_used;
+  logic [            63:0]       read_address;
+  logic                          arvalid_q;
+  logic [            63:0]       araddr_q;
+  logic [   READS_MAX-1:0][15:0] slot_index_q;
+  logic [   READS_MAX-1:0][63:0] slot_address_q;
 
   assign descriptor_available = command_tail != fetch_index_q;
   assign buffer_used = {1'b0, reads_in_flight_q} + {1'b0, descriptors_filled_q};
@@ -319,8 +316,8 @@ module cz_ring_fetch
   // Descriptor buffer. Data is kept only while the ring runs; bursts that
   // drain after a stop are counted and dropped.
   logic [READS_MAX-1:0][DESCRIPTOR_BEATS-1:0][BEAT_W-1:0] buffer_q;
-  logic descriptor_filled;
-  logic descriptor_load;
+  logic                                                   descriptor_filled;
+  logic                                                   descriptor_load;
 
   assign descriptor_filled = read_last && running_q && !stop;
 
@@ -364,8 +361,7 @@ module cz_ring_fetch
   for (genvar slot = 0; slot < READS_MAX; slot++) begin : g_slot
     for (genvar beat = 0; beat < DESCRIPTOR_BEATS; beat++) begin : g_beat
       always_ff @(posedge clk) begin
-        if (read_beat && running_q && fill_slot_q == READ_SLOT_W'(slot) &&
-            beat_q == BEAT_INDEX_W'(beat)) begin
+        if (read_beat && running_q && fill_slot_q == READ_SLOT_W'(slot) && beat_q == BEAT_INDEX_W'(beat)) begin
           buffer_q[slot][beat] <= m_axi_rdata;
         end
       end
@@ -373,11 +369,10 @@ module cz_ring_fetch
   end
 
   // Command register toward the engine
-  command_t command_q;
-  logic [15:0] command_head_q;
+  command_t        command_q;
+  logic     [15:0] command_head_q;
 
-  assign descriptor_load = running_q && !stop && descriptors_filled_q != '0 &&
-                           (!command_valid_q || command_ready);
+  assign descriptor_load = running_q && !stop && descriptors_filled_q != '0 && (!command_valid_q || command_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,24 +401,24 @@ module cz_ring_fetch
   assign command_head = command_head_q;
 
   // Completion writes
-  logic [15:0]              write_index_q;
-  logic [15:0]              completion_tail_q;
-  logic [WRITE_COUNT_W-1:0] writes_outstanding_q;
-  logic                     write_failed_q;
-  logic                     write_drain_q;
-  logic                     awvalid_q;
-  logic                     wvalid_q;
-  logic [63:0]              awaddr_q;
-  logic [BEAT_W-1:0]        wdata_q;
-  logic [15:0]              ring_occupancy;
-  logic                     ring_full;
-  logic                     write_issue;
-  logic                     completion_drop;
-  logic                     record_written;
-  logic [63:0]              write_address;
-  logic [WRITES_MAX-1:0][63:0] write_address_q;
-  logic [WRITE_SLOT_W-1:0]  write_push_q;
-  logic [WRITE_SLOT_W-1:0]  write_pop_q;
+  logic [             15:0]       write_index_q;
+  logic [             15:0]       completion_tail_q;
+  logic [WRITE_COUNT_W-1:0]       writes_outstanding_q;
+  logic                           write_failed_q;
+  logic                           write_drain_q;
+  logic                           awvalid_q;
+  logic                           wvalid_q;
+  logic [             63:0]       awaddr_q;
+  logic [       BEAT_W-1:0]       wdata_q;
+  logic [             15:0]       ring_occupancy;
+  logic                           ring_full;
+  logic                           write_issue;
+  logic                           completion_drop;
+  logic                           record_written;
+  logic [             63:0]       write_address;
+  logic [   WRITES_MAX-1:0][63:0] write_address_q;
+  logic [ WRITE_SLOT_W-1:0]       write_push_q;
+  logic [ WRITE_SLOT_W-1:0]       write_pop_q;
 
   // Count issued records against the host's head, so that records still in
   // flight hold their place in the ring
@@ -460,8 +455,7 @@ module cz_ring_fetch
       write_pop_q <= '0;
       completion_written <= 1'b0;
     end else begin
-      writes_outstanding_q <= writes_outstanding_q + WRITE_COUNT_W'(write_issue) -
-                              WRITE_COUNT_W'(write_response);
+      writes_outstanding_q <= writes_outstanding_q + WRITE_COUNT_W'(write_issue) - WRITE_COUNT_W'(write_response);
 
       if (write_issue) begin
         awvalid_q <= 1'b1;

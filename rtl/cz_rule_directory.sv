@@ -5,29 +5,29 @@ module cz_rule_directory
 #(
   localparam int unsigned ADDRESS_W = $clog2(RULE_IDS)
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Engine lookup, data two cycles after the read
-  output logic                     read_ready,          // a read may be issued this cycle
-  input  logic                     read,                // read one rule ID
-  input  logic [RULE_ID_W-1:0]     read_id,             // rule ID to read
-  output logic                     read_valid,          // read data valid
-  output directory_entry_t         read_entry,          // corrected entry
+  output logic                             read_ready,  // a read may be issued this cycle
+  input  logic                             read,        // read one rule ID
+  input  logic             [RULE_ID_W-1:0] read_id,     // rule ID to read
+  output logic                             read_valid,  // read data valid
+  output directory_entry_t                 read_entry,  // corrected entry
 
   // Engine update, never in a cycle with a read
-  input  logic                     write,               // write one rule ID
-  input  logic [RULE_ID_W-1:0]     write_id,            // rule ID to write
-  input  directory_entry_t         write_entry,         // new entry
+  input logic                             write,       // write one rule ID
+  input logic             [RULE_ID_W-1:0] write_id,    // rule ID to write
+  input directory_entry_t                 write_entry, // new entry
 
   // Initialization, scrub and protection
-  output logic                     init_done,           // sweep finished
-  input  logic                     scrub_enable,        // scrubbing enabled by the host
-  input  logic                     scrub_allowed,       // engine and epoch controller idle
-  output logic                     fatal,               // uncorrectable word seen, one cycle after the data
-  input  ecc_inject_t              inject,              // error injection request
-  output logic                     inject_taken,        // injection made on this write
-  output ecc_event_t               ecc_event            // corrected or uncorrectable event
+  output logic        init_done,      // sweep finished
+  input  logic        scrub_enable,   // scrubbing enabled by the host
+  input  logic        scrub_allowed,  // engine and epoch controller idle
+  output logic        fatal,          // uncorrectable word seen, one cycle after the data
+  input  ecc_inject_t inject,         // error injection request
+  output logic        inject_taken,   // injection made on this write
+  output ecc_event_t  ecc_event       // corrected or uncorrectable event
 );
 
   localparam logic [MEMORY_ID_W-1:0] MEMORY = memory_id(MEMORY_DIRECTORY, 0, 0, 0);
@@ -39,23 +39,23 @@ module cz_rule_directory
     SCRUB_CHECK
   } scrub_state_e;
 
-  logic                  sweep_q;
-  logic [ADDRESS_W-1:0]  sweep_address_q;
-  scrub_state_e          scrub_state_q;
-  logic [ADDRESS_W-1:0]  scrub_address_q;
-  logic                  scrub_write;
-  logic                  scrub_busy;
+  logic                             sweep_q;
+  logic             [ADDRESS_W-1:0] sweep_address_q;
+  scrub_state_e                     scrub_state_q;
+  logic             [ADDRESS_W-1:0] scrub_address_q;
+  logic                             scrub_write;
+  logic                             scrub_busy;
 
-  logic                  ram_enable;
-  logic                  ram_write;
-  logic [ADDRESS_W-1:0]  ram_address;
-  directory_entry_t      ram_write_data;
-  logic                  ram_read_valid;
-  directory_entry_t      ram_read_data;
-  logic                  ram_read_corrected;
-  logic                  ram_read_uncorrectable;
-  logic                  engine_read_q;
-  logic                  engine_read_data_q;
+  logic                             ram_enable;
+  logic                             ram_write;
+  logic             [ADDRESS_W-1:0] ram_address;
+  directory_entry_t                 ram_write_data;
+  logic                             ram_read_valid;
+  directory_entry_t                 ram_read_data;
+  logic                             ram_read_corrected;
+  logic                             ram_read_uncorrectable;
+  logic                             engine_read_q;
+  logic                             engine_read_data_q;
 
   // Sweep every word to absent after reset
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,12 +1,12 @@
 // SECDED decoder
 
 module cz_secded_decode #(
-  parameter int unsigned DATA_W = 64,
+  parameter  int unsigned DATA_W  = 64,
   localparam int unsigned CHECK_W = cz_acl_pkg::secded_check_bits(DATA_W)
 ) (
-  input  logic [DATA_W-1:0]  data,
+  input  logic [ DATA_W-1:0] data,
   input  logic [CHECK_W-1:0] check,
-  output logic [DATA_W-1:0]  corrected_data,
+  output logic [ DATA_W-1:0] corrected_data,
   output logic               corrected,
   output logic               uncorrectable
 );
@@ -25,16 +25,16 @@ module cz_secded_decode #(
 
   localparam position_table_t POSITION = build_positions();
 
-  logic [CHECK_W-1:0]   expected_check;
+  logic [  CHECK_W-1:0] expected_check;
   logic [HAMMING_W-1:0] syndrome;
   logic                 overall;
-  logic [DATA_W-1:0]    flip;
+  logic [   DATA_W-1:0] flip;
   logic                 syndrome_is_check;
 
   // Recompute the check bits of the data as read. Only the Hamming bits
   // enter the syndrome; the overall parity is taken over the whole word.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_expected_overall;
+  logic                 unused_expected_overall;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_expected_overall = expected_check[CHECK_W-1];

@@ -1,10 +1,10 @@
 // SECDED encoder
 
 module cz_secded_encode #(
-  parameter int unsigned DATA_W = 64,
+  parameter  int unsigned DATA_W  = 64,
   localparam int unsigned CHECK_W = cz_acl_pkg::secded_check_bits(DATA_W)
 ) (
-  input  logic [DATA_W-1:0]  data,
+  input  logic [ DATA_W-1:0] data,
   output logic [CHECK_W-1:0] check
 );
 

@@ -3,28 +3,28 @@
 module cz_tree_index
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
+  parameter int unsigned TREES  = TREES_DEFAULT,
   parameter int unsigned LEAVES = LEAVES_DEFAULT
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  cut_config_t [TREES-1:0][1:0]  cut,
+  input cut_config_t [TREES-1:0][1:0] cut,
 
-  input  logic                          in_valid_s2,
-  input  lookup_t                       in_lookup_s2,
+  input logic    in_valid_s2,
+  input lookup_t in_lookup_s2,
 
-  output logic                          out_valid_s3,
-  output lookup_t                       out_lookup_s3,
-  output logic [TREES-1:0][LEAF_W-1:0]  out_leaf_s3
+  output logic                            out_valid_s3,
+  output lookup_t                         out_lookup_s3,
+  output logic    [TREES-1:0][LEAF_W-1:0] out_leaf_s3
 );
 
   localparam int unsigned LEAF_BITS = $clog2(LEAVES);
   localparam int unsigned POSITIONS = 1 << CUT_POSITION_W;
 
   // Positions past the key read as zero
-  logic [POSITIONS-1:0]            key_padded;
-  logic [TREES-1:0][LEAF_W-1:0]    leaf;
+  logic [POSITIONS-1:0]             key_padded;
+  logic [    TREES-1:0][LEAF_W-1:0] leaf;
 
   assign key_padded = POSITIONS'(in_lookup_s2.key);
 
@@ -37,8 +37,7 @@ module cz_tree_index
     always_comb begin
       leaf[tree] = '0;
       for (int unsigned index = 0; index < LEAF_BITS; index++) begin
-        leaf[tree][index] = CUT_COUNT_W'(index) < selected.count &&
-                            key_padded[selected.position[index]];
+        leaf[tree][index] = CUT_COUNT_W'(index) < selected.count && key_padded[selected.position[index]];
       end
     end
   end

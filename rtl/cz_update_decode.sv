@@ -3,26 +3,25 @@
 module cz_update_decode
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
+  parameter int unsigned TREES  = TREES_DEFAULT,
   parameter int unsigned LEAVES = LEAVES_DEFAULT
 ) (
   // The ring index passes the decode by
   /* verilator lint_off UNUSEDSIGNAL */
-  input  command_t command,           // command as fetched
+  input  command_t command,   // command as fetched
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic     insert,            // opcode insert
-  output logic     remove,            // opcode delete
-  output logic     modify,            // opcode modify
-  output logic     commit,            // opcode commit
-  output logic     tree_cut,          // opcode tree-cut
-  output logic     counted,           // counts toward the batch
-  output logic     bad,               // BAD_COMMAND
-  output rule_t    rule               // rule with value bits outside the mask cleared
+  output logic     insert,    // opcode insert
+  output logic     remove,    // opcode delete
+  output logic     modify,    // opcode modify
+  output logic     commit,    // opcode commit
+  output logic     tree_cut,  // opcode tree-cut
+  output logic     counted,   // counts toward the batch
+  output logic     bad,       // BAD_COMMAND
+  output rule_t    rule       // rule with value bits outside the mask cleared
 );
 
   localparam int unsigned LEAF_BITS = $clog2(LEAVES);
-  localparam logic [1:0][KEY_W-1:0] MASKED_BITS = {masked_field_bits(PROFILE_IPV6),
-                                                   masked_field_bits(PROFILE_IPV4)};
+  localparam logic [1:0][KEY_W-1:0] MASKED_BITS = {masked_field_bits(PROFILE_IPV6), masked_field_bits(PROFILE_IPV4)};
 
   logic rule_bad;
   logic cut_bad;
@@ -75,8 +74,7 @@ module cz_update_decode
     cut_bad = {1'b0, command.cut_tree} >= (TREE_W + 1)'(TREES) ||
               command.cut_count > CUT_COUNT_W'(LEAF_BITS);
     for (int unsigned index = 0; index < CUT_BITS_MAX; index++) begin
-      if (CUT_COUNT_W'(index) < command.cut_count &&
-          {1'b0, command.cut_position[index]} >= position_limit) begin
+      if (CUT_COUNT_W'(index) < command.cut_count && {1'b0, command.cut_position[index]} >= position_limit) begin
         cut_bad = 1'b1;
       end
     end

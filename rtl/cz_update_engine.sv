@@ -3,72 +3,72 @@
 module cz_update_engine
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LEAVES = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT,
+  parameter int unsigned TREES    = TREES_DEFAULT,
+  parameter int unsigned LEAVES   = LEAVES_DEFAULT,
+  parameter int unsigned SLOTS    = SLOTS_DEFAULT,
   parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  logic                              init_done,
+  input logic clk,
+  input logic rst_n,
+  input logic init_done,
 
   // Commands and completions
-  input  logic                              command_valid,
-  input  command_t                          command,
-  output logic                              command_ready,
-  output logic                              completion_valid,
-  output completion_t                       completion,
-  input  logic                              completion_ready,
+  input  logic        command_valid,
+  input  command_t    command,
+  output logic        command_ready,
+  output logic        completion_valid,
+  output completion_t completion,
+  input  logic        completion_ready,
 
   // Tree cut configuration
-  output cut_config_t [TREES-1:0][1:0]      cut,
+  output cut_config_t [TREES-1:0][1:0] cut,
 
   // Lane writes
-  output logic [TREES-1:0]                  match_push,
-  output tree_write_t                       match_write,
-  input  logic [TREES-1:0]                  match_push_full,
-  output logic                              resolver_push,
-  output action_write_t                     resolver_write,
-  input  logic                              resolver_push_full,
-  output logic                              overflow_write_valid,
-  output overflow_write_t                   overflow_write,
-  input  logic [OVERFLOW-1:0][1:0]          overflow_visibility,
+  output logic            [   TREES-1:0]      match_push,
+  output tree_write_t                         match_write,
+  input  logic            [   TREES-1:0]      match_push_full,
+  output logic                                resolver_push,
+  output action_write_t                       resolver_write,
+  input  logic                                resolver_push_full,
+  output logic                                overflow_write_valid,
+  output overflow_write_t                     overflow_write,
+  input  logic            [OVERFLOW-1:0][1:0] overflow_visibility,
 
   // Epoch controller
-  output logic [TREES-1:0]                  shadow_read,
-  output logic [TREES-1:0]                  shadow_write,
-  output logic [TREES-1:0][LEAF_W-1:0]      shadow_leaf,
-  output logic [TREES-1:0][VIS_W-1:0]       shadow_write_data,
-  input  logic [TREES-1:0][VIS_W-1:0]       shadow_read_data,
-  input  logic                              free_available,
-  input  logic [ACTION_INDEX_W-1:0]         free_index,
-  output logic                              free_pop,
-  output logic                              log_push,
-  output batch_record_t                     log_record,
-  output logic                              commit_request,
-  input  logic                              commit_done,
-  input  logic [EPOCH_W-1:0]                epoch,
-  input  logic                              epoch_busy,
-  input  logic                              epoch_idle,
-  input  logic                              release_valid,
-  input  logic [TREE_W-1:0]                 release_tree,
-  input  logic [LEAF_W-1:0]                 release_leaf,
-  input  logic [SLOT_W:0]                   release_count,
-  input  logic                              epoch_fatal,
-  input  logic [TREES-1:0]                  shadow_read_uncorrectable,
+  output logic          [         TREES-1:0]             shadow_read,
+  output logic          [         TREES-1:0]             shadow_write,
+  output logic          [         TREES-1:0][LEAF_W-1:0] shadow_leaf,
+  output logic          [         TREES-1:0][ VIS_W-1:0] shadow_write_data,
+  input  logic          [         TREES-1:0][ VIS_W-1:0] shadow_read_data,
+  input  logic                                           free_available,
+  input  logic          [ACTION_INDEX_W-1:0]             free_index,
+  output logic                                           free_pop,
+  output logic                                           log_push,
+  output batch_record_t                                  log_record,
+  output logic                                           commit_request,
+  input  logic                                           commit_done,
+  input  logic          [       EPOCH_W-1:0]             epoch,
+  input  logic                                           epoch_busy,
+  input  logic                                           epoch_idle,
+  input  logic                                           release_valid,
+  input  logic          [        TREE_W-1:0]             release_tree,
+  input  logic          [        LEAF_W-1:0]             release_leaf,
+  input  logic          [          SLOT_W:0]             release_count,
+  input  logic                                           epoch_fatal,
+  input  logic          [         TREES-1:0]             shadow_read_uncorrectable,
 
   // Status
-  output logic                              engine_idle,
-  output logic                              engine_fatal,
-  output logic                              batch_open,
-  output logic [RULE_ID_W:0]                live_rules,
-  output logic                              engine_init_done,
+  output logic               engine_idle,
+  output logic               engine_fatal,
+  output logic               batch_open,
+  output logic [RULE_ID_W:0] live_rules,
+  output logic               engine_init_done,
 
   // Protection
-  input  logic                              scrub_enable,
-  input  ecc_inject_t                       inject,
-  output logic                              inject_taken,
-  output ecc_event_t                        ecc_event
+  input  logic        scrub_enable,
+  input  ecc_inject_t inject,
+  output logic        inject_taken,
+  output ecc_event_t  ecc_event
 );
 
   localparam int unsigned BATCH_COUNT_W = 9;
@@ -80,50 +80,50 @@ module cz_update_engine
 
   // Command between fetch and the directory read
   typedef struct packed {
-    logic [7:0]                opcode;
-    logic [15:0]               ring_index;
-    logic [RULE_ID_W-1:0]      rule_id;
-    logic                      profile;
-    logic                      insert;
-    logic                      remove;
-    logic                      modify;
-    logic                      commit;
-    logic                      tree_cut;
-    logic                      counted;
-    logic                      bad;
-    logic [TREES-1:0]          eligible;
+    logic [7:0]                   opcode;
+    logic [15:0]                  ring_index;
+    logic [RULE_ID_W-1:0]         rule_id;
+    logic                         profile;
+    logic                         insert;
+    logic                         remove;
+    logic                         modify;
+    logic                         commit;
+    logic                         tree_cut;
+    logic                         counted;
+    logic                         bad;
+    logic [TREES-1:0]             eligible;
     logic [TREES-1:0][LEAF_W-1:0] leaf;
   } front_t;
 
   // Command after the directory read
   typedef struct packed {
-    front_t                    front;
-    directory_entry_t          entry;
+    front_t           front;
+    directory_entry_t entry;
   } lookup_entry_t;
 
   // Command in the back pipeline
   typedef struct packed {
-    front_t                    front;
-    directory_entry_t          old;
-    status_e                   status;
-    logic [BATCH_COUNT_W-1:0]  batch_count;
-    logic                      active;
-    logic                      clear_pass;
-    logic                      dual;
-    logic [TREES-1:0]          fill_tree;
-    logic [TREES-1:0]          old_tree;
-    logic [TREES-1:0]          read_tree;
-    logic [TREES-1:0][LEAF_W-1:0] read_leaf;
-    logic [TREES-1:0][1:0]     lane_need;
+    front_t                        front;
+    directory_entry_t              old;
+    status_e                       status;
+    logic [BATCH_COUNT_W-1:0]      batch_count;
+    logic                          active;
+    logic                          clear_pass;
+    logic                          dual;
+    logic [TREES-1:0]              fill_tree;
+    logic [TREES-1:0]              old_tree;
+    logic [TREES-1:0]              read_tree;
+    logic [TREES-1:0][LEAF_W-1:0]  read_leaf;
+    logic [TREES-1:0][1:0]         lane_need;
     logic [TREES-1:0][2*SLOTS-1:0] word;
-    logic                      word_error;
+    logic                          word_error;
   } back_t;
 
   // Engine state
-  logic                              phase_q;
-  logic                              fatal_q;
-  logic                              fatal_now;
-  logic                              directory_fatal;
+  logic phase_q;
+  logic fatal_q;
+  logic fatal_now;
+  logic directory_fatal;
 
   // Alternate read and write cycles so each control RAM sees one of each per command
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,25 +145,25 @@ module cz_update_engine
   assign engine_fatal = fatal_q;
 
   // Front end: decode, rule-ID interlock, directory read
-  command_t                          payload_head;
-  logic                              payload_pop;
-  logic                              rule_valid;
+  command_t                                        payload_head;
+  logic                                            payload_pop;
+  logic                                            rule_valid;
   // Placement reads only the match fields of the rule
   /* verilator lint_off UNUSEDSIGNAL */
-  rule_t                             rule;
+  rule_t                                           rule;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [TREES-1:0]                  placement_eligible;
-  logic [TREES-1:0][LEAF_W-1:0]      placement_leaf;
-  logic                              lookup_valid;
-  lookup_entry_t                     lookup_head;
-  logic                              lookup_pop;
-  logic [BACK_STAGES:0]              busy_valid;
-  logic [BACK_STAGES:0][RULE_ID_W-1:0] busy_rule_id;
-  logic                              directory_write;
-  logic [RULE_ID_W-1:0]              directory_write_id;
-  directory_entry_t                  directory_write_entry;
-  logic                              scrub_allowed;
-  logic                              front_idle;
+  logic             [    TREES-1:0]                placement_eligible;
+  logic             [    TREES-1:0][   LEAF_W-1:0] placement_leaf;
+  logic                                            lookup_valid;
+  lookup_entry_t                                   lookup_head;
+  logic                                            lookup_pop;
+  logic             [BACK_STAGES:0]                busy_valid;
+  logic             [BACK_STAGES:0][RULE_ID_W-1:0] busy_rule_id;
+  logic                                            directory_write;
+  logic             [RULE_ID_W-1:0]                directory_write_id;
+  directory_entry_t                                directory_write_entry;
+  logic                                            scrub_allowed;
+  logic                                            front_idle;
 
   assign scrub_allowed = engine_idle && epoch_idle;
 
@@ -207,30 +207,30 @@ module cz_update_engine
   );
 
   // Issue and back pipeline
-  logic [TREES-1:0]                  tree_empty;
-  logic [TREES-1:0][1:0]             lane_count;
-  logic [TREES-1:0]                  lane_empty;
-  logic [1:0]                        action_count;
-  logic                              action_empty;
-  logic [$clog2(FREE_DEPTH):0]       free_count;
-  logic [$clog2(COMPLETION_DEPTH):0] completion_count;
-  logic                              completion_empty;
-  logic                              overflow_pending;
-  logic                              back_enter;
-  logic                              decide_valid;
+  logic  [                 TREES-1:0]      tree_empty;
+  logic  [                 TREES-1:0][1:0] lane_count;
+  logic  [                 TREES-1:0]      lane_empty;
+  logic  [                       1:0]      action_count;
+  logic                                    action_empty;
+  logic  [      $clog2(FREE_DEPTH):0]      free_count;
+  logic  [$clog2(COMPLETION_DEPTH):0]      completion_count;
+  logic                                    completion_empty;
+  logic                                    overflow_pending;
+  logic                                    back_enter;
+  logic                                    decide_valid;
   // Stage records carry fields that only some stages read
   /* verilator lint_off UNUSEDSIGNAL */
-  back_t                             back_entry;
-  back_t                             decide_stage;
+  back_t                                   back_entry;
+  back_t                                   decide_stage;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              write_valid;
-  back_t                             write_stage;
-  logic [BATCH_COUNT_W-1:0]          batch_count;
-  logic                              commit_active;
-  logic                              commit_complete;
-  logic                              commit_ok;
-  logic [BATCH_COUNT_W-1:0]          commit_count;
-  logic                              back_busy;
+  logic                                    write_valid;
+  back_t                                   write_stage;
+  logic  [         BATCH_COUNT_W-1:0]      batch_count;
+  logic                                    commit_active;
+  logic                                    commit_complete;
+  logic                                    commit_ok;
+  logic  [         BATCH_COUNT_W-1:0]      commit_count;
+  logic                                    back_busy;
 
   cz_update_issue #(
     .TREES           (TREES),
@@ -243,44 +243,44 @@ module cz_update_engine
     .lookup_entry_t  (lookup_entry_t),
     .back_t          (back_t)
   ) u_issue (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .phase           (phase_q),
-    .fatal           (fatal_q),
-    .directory_fatal (directory_fatal),
-    .lookup_valid    (lookup_valid),
-    .lookup_head     (lookup_head),
-    .lookup_pop      (lookup_pop),
-    .payload_head    (payload_head),
-    .tree_empty      (tree_empty),
-    .lane_count      (lane_count),
-    .lane_empty      (lane_empty),
-    .action_count    (action_count),
-    .action_empty    (action_empty),
-    .free_count      (free_count),
-    .completion_count(completion_count),
-    .overflow_pending(overflow_pending),
-    .epoch_busy      (epoch_busy),
-    .epoch_idle      (epoch_idle),
-    .commit_done     (commit_done),
-    .commit_request  (commit_request),
-    .shadow_read_data(shadow_read_data),
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .phase                    (phase_q),
+    .fatal                    (fatal_q),
+    .directory_fatal          (directory_fatal),
+    .lookup_valid             (lookup_valid),
+    .lookup_head              (lookup_head),
+    .lookup_pop               (lookup_pop),
+    .payload_head             (payload_head),
+    .tree_empty               (tree_empty),
+    .lane_count               (lane_count),
+    .lane_empty               (lane_empty),
+    .action_count             (action_count),
+    .action_empty             (action_empty),
+    .free_count               (free_count),
+    .completion_count         (completion_count),
+    .overflow_pending         (overflow_pending),
+    .epoch_busy               (epoch_busy),
+    .epoch_idle               (epoch_idle),
+    .commit_done              (commit_done),
+    .commit_request           (commit_request),
+    .shadow_read_data         (shadow_read_data),
     .shadow_read_uncorrectable(shadow_read_uncorrectable),
-    .back_enter      (back_enter),
-    .back_entry      (back_entry),
-    .decide_valid    (decide_valid),
-    .decide_stage    (decide_stage),
-    .write_valid     (write_valid),
-    .write_stage     (write_stage),
-    .busy_valid      (busy_valid),
-    .busy_rule_id    (busy_rule_id),
-    .cut             (cut),
-    .batch_count     (batch_count),
-    .commit_active   (commit_active),
-    .commit_complete (commit_complete),
-    .commit_ok       (commit_ok),
-    .commit_count    (commit_count),
-    .back_busy       (back_busy)
+    .back_enter               (back_enter),
+    .back_entry               (back_entry),
+    .decide_valid             (decide_valid),
+    .decide_stage             (decide_stage),
+    .write_valid              (write_valid),
+    .write_stage              (write_stage),
+    .busy_valid               (busy_valid),
+    .busy_rule_id             (busy_rule_id),
+    .cut                      (cut),
+    .batch_count              (batch_count),
+    .commit_active            (commit_active),
+    .commit_complete          (commit_complete),
+    .commit_ok                (commit_ok),
+    .commit_count             (commit_count),
+    .back_busy                (back_busy)
   );
 
   assign batch_open = batch_count != '0;
@@ -289,15 +289,15 @@ module cz_update_engine
   assign fatal_now = fatal_q || epoch_fatal || directory_fatal || (write_valid && write_stage.word_error);
 
   // Placement: eligibility at decode, decision at stages 3 and 4, leaf counters
-  logic [TREES-1:0][VIS_W-1:0]       decide_occupancy;
-  logic [OVERFLOW-1:0][1:0]          decide_visibility;
-  logic                              decision_valid;
-  logic                              decision_full;
-  location_t                         decision_location;
-  logic [1:0]                        adjust_valid;
-  logic [1:0][TREE_W-1:0]            adjust_tree;
-  logic [1:0][LEAF_W-1:0]            adjust_leaf;
-  logic [1:0][2:0]                   adjust_delta;
+  logic      [   TREES-1:0][ VIS_W-1:0] decide_occupancy;
+  logic      [OVERFLOW-1:0][       1:0] decide_visibility;
+  logic                                 decision_valid;
+  logic                                 decision_full;
+  location_t                            decision_location;
+  logic      [         1:0]             adjust_valid;
+  logic      [         1:0][TREE_W-1:0] adjust_tree;
+  logic      [         1:0][LEAF_W-1:0] adjust_leaf;
+  logic      [         1:0][       2:0] adjust_delta;
 
   always_comb begin
     for (int unsigned tree = 0; tree < TREES; tree++) begin
@@ -341,14 +341,14 @@ module cz_update_engine
   );
 
   // State writes at stage 5 and completions
-  logic [ACTION_INDEX_W-1:0]         free_head;
-  logic                              free_take;
-  logic [TREES-1:0]                  tree_word_write;
-  logic [TREES-1:0][2*SLOTS-1:0]     tree_word;
-  logic [TREES-1:0]                  lane_push;
-  tree_write_t [TREES-1:0]           lane_write;
-  logic                              action_push;
-  action_write_t                     action_write;
+  logic          [ACTION_INDEX_W-1:0]              free_head;
+  logic                                            free_take;
+  logic          [         TREES-1:0]              tree_word_write;
+  logic          [         TREES-1:0][2*SLOTS-1:0] tree_word;
+  logic          [         TREES-1:0]              lane_push;
+  tree_write_t   [         TREES-1:0]              lane_write;
+  logic                                            action_push;
+  action_write_t                                   action_write;
 
   cz_update_write #(
     .TREES           (TREES),

@@ -1,26 +1,26 @@
 // Update engine holding FIFO
 
 module cz_update_fifo #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 4,
+  parameter  int unsigned WIDTH     = 32,
+  parameter  int unsigned DEPTH     = 4,
   localparam int unsigned POINTER_W = $clog2(DEPTH),
-  localparam int unsigned COUNT_W = POINTER_W + 1
+  localparam int unsigned COUNT_W   = POINTER_W + 1
 ) (
   input  logic               clk,
   input  logic               rst_n,
   input  logic               push,
-  input  logic [WIDTH-1:0]   push_data,
+  input  logic [  WIDTH-1:0] push_data,
   input  logic               pop,
-  output logic [WIDTH-1:0]   head_data,
+  output logic [  WIDTH-1:0] head_data,
   output logic               empty,
   output logic               full,
   output logic [COUNT_W-1:0] count
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] entry_q;
-  logic [POINTER_W-1:0]        head_q;
-  logic [POINTER_W-1:0]        tail_q;
-  logic [COUNT_W-1:0]          count_q;
+  logic [    DEPTH-1:0][WIDTH-1:0] entry_q;
+  logic [POINTER_W-1:0]            head_q;
+  logic [POINTER_W-1:0]            tail_q;
+  logic [  COUNT_W-1:0]            count_q;
 
   assign count = count_q;
   assign empty = count_q == '0;

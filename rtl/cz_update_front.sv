@@ -3,80 +3,80 @@
 module cz_update_front
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LEAVES = LEAVES_DEFAULT,
-  parameter int unsigned BACK_STAGES = 5,
-  parameter int unsigned PAYLOAD_DEPTH = 8,
-  parameter type front_t = logic,
-  parameter type lookup_entry_t = logic,
-  localparam int unsigned LOOKUP_DEPTH = 2
+  parameter  int unsigned TREES          = TREES_DEFAULT,
+  parameter  int unsigned LEAVES         = LEAVES_DEFAULT,
+  parameter  int unsigned BACK_STAGES    = 5,
+  parameter  int unsigned PAYLOAD_DEPTH  = 8,
+  parameter  type         front_t        = logic,
+  parameter  type         lookup_entry_t = logic,
+  localparam int unsigned LOOKUP_DEPTH   = 2
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  logic                              init_done,           // block initialization finished
-  input  logic                              fatal,               // engine stopped
+  input logic clk,
+  input logic rst_n,
+  input logic init_done,  // block initialization finished
+  input logic fatal,      // engine stopped
 
   // Commands and their payloads
-  input  logic                              command_valid,
-  input  command_t                          command,
-  output logic                              command_ready,
-  input  logic                              payload_pop,         // the oldest command completes
-  output command_t                          payload_head,        // payload of the oldest command
+  input  logic     command_valid,
+  input  command_t command,
+  output logic     command_ready,
+  input  logic     payload_pop,    // the oldest command completes
+  output command_t payload_head,   // payload of the oldest command
 
   // Placement eligibility, one cycle after the rule
-  output logic                              rule_valid,          // rule presented to placement
-  output rule_t                             rule,                // decoded rule
-  input  logic [TREES-1:0]                  rule_eligible,       // eligible trees of the rule
-  input  logic [TREES-1:0][LEAF_W-1:0]      rule_leaf,           // leaf per tree
+  output logic                          rule_valid,     // rule presented to placement
+  output rule_t                         rule,           // decoded rule
+  input  logic  [TREES-1:0]             rule_eligible,  // eligible trees of the rule
+  input  logic  [TREES-1:0][LEAF_W-1:0] rule_leaf,      // leaf per tree
 
   // Commands with their directory entry, oldest first
-  output logic                              lookup_valid,        // a command waits for issue
-  output lookup_entry_t                     lookup_head,         // oldest waiting command
-  input  logic                              lookup_pop,          // the oldest command issues
+  output logic          lookup_valid,  // a command waits for issue
+  output lookup_entry_t lookup_head,   // oldest waiting command
+  input  logic          lookup_pop,    // the oldest command issues
 
   // Rule IDs held by the back pipeline
-  input  logic [BACK_STAGES:0]              busy_valid,
-  input  logic [BACK_STAGES:0][RULE_ID_W-1:0] busy_rule_id,
+  input logic [BACK_STAGES:0]                busy_valid,
+  input logic [BACK_STAGES:0][RULE_ID_W-1:0] busy_rule_id,
 
   // Directory writes and protection
-  input  logic                              directory_write,
-  input  logic [RULE_ID_W-1:0]              directory_write_id,
-  input  directory_entry_t                  directory_write_entry,
-  output logic                              directory_init_done,
-  output logic                              directory_fatal,     // uncorrectable directory word
-  input  logic                              scrub_enable,
-  input  logic                              scrub_allowed,       // engine and epoch controller idle
-  input  ecc_inject_t                       inject,
-  output logic                              inject_taken,
-  output ecc_event_t                        ecc_event,
+  input  logic                             directory_write,
+  input  logic             [RULE_ID_W-1:0] directory_write_id,
+  input  directory_entry_t                 directory_write_entry,
+  output logic                             directory_init_done,
+  output logic                             directory_fatal,        // uncorrectable directory word
+  input  logic                             scrub_enable,
+  input  logic                             scrub_allowed,          // engine and epoch controller idle
+  input  ecc_inject_t                      inject,
+  output logic                             inject_taken,
+  output ecc_event_t                       ecc_event,
 
-  output logic                              front_idle           // nothing decoded or waiting
+  output logic front_idle  // nothing decoded or waiting
 );
 
   // The shared FIFO reports status the front end does not need
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                              payload_empty;
-  logic [$clog2(PAYLOAD_DEPTH):0]    payload_count;
+  logic                               payload_empty;
+  logic     [$clog2(PAYLOAD_DEPTH):0] payload_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decode stage
-  logic                              decode_valid_q;
-  command_t                          decode_command_q;
-  logic                              decode_advance;
-  logic                              decode_insert;
-  logic                              decode_remove;
-  logic                              decode_modify;
-  logic                              decode_commit;
-  logic                              decode_tree_cut;
-  logic                              decode_counted;
-  logic                              decode_bad;
-  rule_t                             decode_rule;
-  command_t                          decode_payload;
-  logic [2:0]                        cut_pending_q;
-  logic                              payload_full;
-  logic                              front_valid_q;
-  front_t                            front_q;
-  logic                              front_advance;
+  logic                               decode_valid_q;
+  command_t                           decode_command_q;
+  logic                               decode_advance;
+  logic                               decode_insert;
+  logic                               decode_remove;
+  logic                               decode_modify;
+  logic                               decode_commit;
+  logic                               decode_tree_cut;
+  logic                               decode_counted;
+  logic                               decode_bad;
+  rule_t                              decode_rule;
+  command_t                           decode_payload;
+  logic     [                    2:0] cut_pending_q;
+  logic                               payload_full;
+  logic                               front_valid_q;
+  front_t                             front_q;
+  logic                               front_advance;
 
   cz_update_decode #(
     .TREES (TREES),
@@ -138,21 +138,21 @@ module cz_update_front
   );
 
   // Front stage and directory read
-  logic                              directory_read_ready;
-  logic                              directory_read;
-  logic                              directory_read_valid;
-  directory_entry_t                  directory_read_entry;
-  logic                              read_valid_q;
-  logic                              read_data_valid_q;
-  front_t                            read_q;
-  front_t                            read_data_q;
-  front_t                            front_next;
-  logic                              front_id_conflict;
-  logic                              lookup_push;
-  logic [LOOKUP_DEPTH-1:0]           lookup_valid_q;
-  lookup_entry_t [LOOKUP_DEPTH-1:0]  lookup_q;
-  logic                              lookup_head_q;
-  logic [1:0]                        lookup_count;
+  logic                                directory_read_ready;
+  logic                                directory_read;
+  logic                                directory_read_valid;
+  directory_entry_t                    directory_read_entry;
+  logic                                read_valid_q;
+  logic                                read_data_valid_q;
+  front_t                              read_q;
+  front_t                              read_data_q;
+  front_t                              front_next;
+  logic                                front_id_conflict;
+  logic                                lookup_push;
+  logic             [LOOKUP_DEPTH-1:0] lookup_valid_q;
+  lookup_entry_t    [LOOKUP_DEPTH-1:0] lookup_q;
+  logic                                lookup_head_q;
+  logic             [             1:0] lookup_count;
 
   always_comb begin
     front_next.opcode = decode_command_q.opcode;
@@ -276,21 +276,20 @@ module cz_update_front
         lookup_head_q <= !lookup_head_q;
       end
       if (lookup_push) begin
-        lookup_valid_q[lookup_head_q ^ lookup_valid_q[lookup_head_q]] <= 1'b1;
+        lookup_valid_q[lookup_head_q^lookup_valid_q[lookup_head_q]] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (lookup_push) begin
-      lookup_q[lookup_head_q ^ lookup_valid_q[lookup_head_q]] <= '{
-        front: read_data_q,
-        entry: directory_read_valid ? directory_read_entry : '0
+      lookup_q[lookup_head_q^lookup_valid_q[lookup_head_q]] <= '{
+          front: read_data_q,
+          entry: directory_read_valid ? directory_read_entry : '0
       };
     end
   end
 
-  assign front_idle = !decode_valid_q && !front_valid_q && !read_valid_q && !read_data_valid_q &&
-                      lookup_valid_q == '0;
+  assign front_idle = !decode_valid_q && !front_valid_q && !read_valid_q && !read_data_valid_q && lookup_valid_q == '0;
 
 endmodule

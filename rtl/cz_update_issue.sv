@@ -3,108 +3,108 @@
 module cz_update_issue
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT,
-  parameter int unsigned BACK_STAGES = 5,
-  parameter int unsigned BATCH_COUNT_W = 9,
+  parameter int unsigned TREES            = TREES_DEFAULT,
+  parameter int unsigned SLOTS            = SLOTS_DEFAULT,
+  parameter int unsigned BACK_STAGES      = 5,
+  parameter int unsigned BATCH_COUNT_W    = 9,
   parameter int unsigned COMPLETION_DEPTH = 8,
-  parameter int unsigned FREE_DEPTH = 4,
-  parameter int unsigned LANE_DEPTH = 2,
-  parameter type lookup_entry_t = logic,
-  parameter type back_t = logic
+  parameter int unsigned FREE_DEPTH       = 4,
+  parameter int unsigned LANE_DEPTH       = 2,
+  parameter type         lookup_entry_t   = logic,
+  parameter type         back_t           = logic
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  logic                              phase,               // write cycle of the control RAMs
-  input  logic                              fatal,               // engine stopped
-  input  logic                              directory_fatal,     // directory error, one cycle before fatal
+  input logic clk,
+  input logic rst_n,
+  input logic phase,           // write cycle of the control RAMs
+  input logic fatal,           // engine stopped
+  input logic directory_fatal, // directory error, one cycle before fatal
 
   // Oldest command from the front end
-  input  logic                              lookup_valid,
-  input  lookup_entry_t                     lookup_head,
-  output logic                              lookup_pop,
+  input  logic                      lookup_valid,
+  input  lookup_entry_t             lookup_head,
+  output logic                      lookup_pop,
   // Only the tree-cut fields of the payload are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  input  command_t                          payload_head,        // payload of the oldest command
+  input  command_t                  payload_head,  // payload of the oldest command
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [TREES-1:0]                  tree_empty,          // no occupied slot per tree
+  input  logic          [TREES-1:0] tree_empty,    // no occupied slot per tree
 
   // Queue occupancy for the issue credits
-  input  logic [TREES-1:0][1:0]             lane_count,
-  input  logic [TREES-1:0]                  lane_empty,
-  input  logic [1:0]                        action_count,
-  input  logic                              action_empty,
-  input  logic [$clog2(FREE_DEPTH):0]       free_count,
-  input  logic [$clog2(COMPLETION_DEPTH):0] completion_count,
-  input  logic                              overflow_pending,    // an overflow clear still to write
+  input logic [                 TREES-1:0][1:0] lane_count,
+  input logic [                 TREES-1:0]      lane_empty,
+  input logic [                       1:0]      action_count,
+  input logic                                   action_empty,
+  input logic [      $clog2(FREE_DEPTH):0]      free_count,
+  input logic [$clog2(COMPLETION_DEPTH):0]      completion_count,
+  input logic                                   overflow_pending,  // an overflow clear still to write
 
   // Epoch controller
-  input  logic                              epoch_busy,
-  input  logic                              epoch_idle,
-  input  logic                              commit_done,
-  output logic                              commit_request,
-  input  logic [TREES-1:0][VIS_W-1:0]       shadow_read_data,
-  input  logic [TREES-1:0]                  shadow_read_uncorrectable,
+  input  logic                        epoch_busy,
+  input  logic                        epoch_idle,
+  input  logic                        commit_done,
+  output logic                        commit_request,
+  input  logic [TREES-1:0][VIS_W-1:0] shadow_read_data,
+  input  logic [TREES-1:0]            shadow_read_uncorrectable,
 
   // Back pipeline entry, read stage, decision stage and write stage
-  output logic                              back_enter,
-  output back_t                             back_entry,
-  output logic                              decide_valid,
-  output back_t                             decide_stage,
-  output logic                              write_valid,
-  output back_t                             write_stage,
+  output logic  back_enter,
+  output back_t back_entry,
+  output logic  decide_valid,
+  output back_t decide_stage,
+  output logic  write_valid,
+  output back_t write_stage,
 
   // Rule IDs held by the back pipeline
-  output logic [BACK_STAGES:0]              busy_valid,
+  output logic [BACK_STAGES:0]                busy_valid,
   output logic [BACK_STAGES:0][RULE_ID_W-1:0] busy_rule_id,
 
   // Batch, cut configuration and commit state
-  output cut_config_t [TREES-1:0][1:0]      cut,
-  output logic [BATCH_COUNT_W-1:0]          batch_count,
-  output logic                              commit_active,
-  output logic                              commit_complete,     // commit completion this cycle
-  output logic                              commit_ok,           // the commit flipped the epoch
-  output logic [BATCH_COUNT_W-1:0]          commit_count,
-  output logic                              back_busy
+  output cut_config_t [        TREES-1:0][1:0] cut,
+  output logic        [BATCH_COUNT_W-1:0]      batch_count,
+  output logic                                 commit_active,
+  output logic                                 commit_complete,  // commit completion this cycle
+  output logic                                 commit_ok,        // the commit flipped the epoch
+  output logic        [BATCH_COUNT_W-1:0]      commit_count,
+  output logic                                 back_busy
 );
 
   localparam logic [BATCH_COUNT_W-1:0] BATCH_COUNT_MAX = '1;
   localparam int unsigned TREE_BITS = $clog2(TREES);
 
-  logic [BACK_STAGES:1]              back_valid_q;
-  back_t [BACK_STAGES:1]             back_q;
-  logic                              clear_pending_q;
-  back_t                             clear_pass_q;
-  logic                              commit_active_q;
-  logic                              commit_epoch_q;
-  logic                              commit_done_seen_q;
-  logic [BATCH_COUNT_W-1:0]          commit_count_q;
-  logic [BATCH_COUNT_W-1:0]          batch_count_q;
-  cut_config_t [TREES-1:0][1:0]      cut_q;
-  status_e                           issue_status;
-  logic                              issue_active;
-  logic                              issue_fill;
-  logic                              issue_old;
-  logic [TREES-1:0]                  issue_fill_tree;
-  logic [TREES-1:0]                  issue_old_tree;
-  logic [TREES-1:0]                  issue_dual_tree;
-  logic [TREES-1:0]                  issue_read_tree;
-  logic [TREES-1:0][LEAF_W-1:0]      issue_read_leaf;
-  logic [TREES-1:0][1:0]             issue_lane_need;
-  logic                              issue_interlock;
-  logic                              issue_credit;
-  logic                              issue_barrier_wait;
-  logic                              issue_slot;
-  logic                              issue;
-  logic                              issue_clear_pass;
-  logic [BATCH_COUNT_W-1:0]          issue_batch_count;
-  back_t                             issue_stage;
-  logic [TREES-1:0][2:0]             lane_reserved_q;
-  logic [2:0]                        free_reserved_q;
-  logic [3:0]                        completion_reserved;
-  logic                              tree_cut_execute;
-  logic                              commit_start;
-  logic                              cut_tree_empty;
+  logic        [    BACK_STAGES:1]             back_valid_q;
+  back_t       [    BACK_STAGES:1]             back_q;
+  logic                                        clear_pending_q;
+  back_t                                       clear_pass_q;
+  logic                                        commit_active_q;
+  logic                                        commit_epoch_q;
+  logic                                        commit_done_seen_q;
+  logic        [BATCH_COUNT_W-1:0]             commit_count_q;
+  logic        [BATCH_COUNT_W-1:0]             batch_count_q;
+  cut_config_t [        TREES-1:0][       1:0] cut_q;
+  status_e                                     issue_status;
+  logic                                        issue_active;
+  logic                                        issue_fill;
+  logic                                        issue_old;
+  logic        [        TREES-1:0]             issue_fill_tree;
+  logic        [        TREES-1:0]             issue_old_tree;
+  logic        [        TREES-1:0]             issue_dual_tree;
+  logic        [        TREES-1:0]             issue_read_tree;
+  logic        [        TREES-1:0][LEAF_W-1:0] issue_read_leaf;
+  logic        [        TREES-1:0][       1:0] issue_lane_need;
+  logic                                        issue_interlock;
+  logic                                        issue_credit;
+  logic                                        issue_barrier_wait;
+  logic                                        issue_slot;
+  logic                                        issue;
+  logic                                        issue_clear_pass;
+  logic        [BATCH_COUNT_W-1:0]             issue_batch_count;
+  back_t                                       issue_stage;
+  logic        [        TREES-1:0][       2:0] lane_reserved_q;
+  logic        [              2:0]             free_reserved_q;
+  logic        [              3:0]             completion_reserved;
+  logic                                        tree_cut_execute;
+  logic                                        commit_start;
+  logic                                        cut_tree_empty;
 
   assign back_busy = (|back_valid_q) || clear_pending_q || overflow_pending;
   assign cut = cut_q;
@@ -180,8 +180,7 @@ module cz_update_issue
   // Hold a command that touches a leaf of a command in flight
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic leaves_overlap(input back_t stage, input logic [TREES-1:0] fill_tree,
-                                          input logic [TREES-1:0] old_tree,
-                                          input logic [TREES-1:0][LEAF_W-1:0] leaf,
+                                          input logic [TREES-1:0] old_tree, input logic [TREES-1:0][LEAF_W-1:0] leaf,
                                           input logic [LEAF_W-1:0] old_leaf);
     logic overlap;
     overlap = 1'b0;
@@ -198,9 +197,9 @@ module cz_update_issue
   always_comb begin
     issue_interlock = 1'b0;
     for (int unsigned stage = 1; stage <= BACK_STAGES; stage++) begin
-      if (back_valid_q[stage] && back_q[stage].active &&
-          leaves_overlap(back_q[stage], issue_fill_tree, issue_old_tree, lookup_head.front.leaf,
-                         lookup_head.entry.location.leaf)) begin
+      if (back_valid_q[stage] && back_q[stage].active && leaves_overlap(
+              back_q[stage], issue_fill_tree, issue_old_tree, lookup_head.front.leaf, lookup_head.entry.location.leaf
+          )) begin
         issue_interlock = 1'b1;
       end
     end
@@ -298,8 +297,8 @@ module cz_update_issue
       end
       if (tree_cut_execute) begin
         cut_q[payload_head.cut_tree[TREE_BITS-1:0]][payload_head.cut_profile] <= '{
-          count: payload_head.cut_count,
-          position: payload_head.cut_position
+            count: payload_head.cut_count,
+            position: payload_head.cut_position
         };
       end
     end
@@ -366,7 +365,7 @@ module cz_update_issue
   assign write_valid = back_valid_q[BACK_STAGES];
 
   // Return lane and free-index reservations as the write stage uses them
-  logic [TREES-1:0][1:0]             lane_release;
+  logic [TREES-1:0][1:0] lane_release;
 
   for (genvar tree = 0; tree < TREES; tree++) begin : g_lane_reserve
     assign lane_release[tree] = write_valid ?

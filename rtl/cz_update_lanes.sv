@@ -3,47 +3,47 @@
 module cz_update_lanes
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned FREE_DEPTH = 4,
+  parameter  int unsigned TREES        = TREES_DEFAULT,
+  parameter  int unsigned FREE_DEPTH   = 4,
   localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH) + 1
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          init_done,           // block initialization finished
-  input  logic                          epoch_busy,          // cleanup owns the lane queues
+  input logic clk,
+  input logic rst_n,
+  input logic init_done,  // block initialization finished
+  input logic epoch_busy, // cleanup owns the lane queues
 
   // Engine side
-  input  logic [TREES-1:0]              lane_push,           // queue a write for a tree
-  input  tree_write_t [TREES-1:0]       lane_write,          // write per tree
-  output logic [TREES-1:0][1:0]         lane_count,          // entries held per tree
-  output logic [TREES-1:0]              lane_empty,          // nothing held for a tree
-  input  logic                          action_push,         // queue an action entry write
-  input  action_write_t                 action_write,        // action entry write
-  output logic [1:0]                    action_count,        // action writes held
-  output logic                          action_empty,        // no action write held
-  input  logic                          free_take,           // consume the free index at the head
-  output logic [ACTION_INDEX_W-1:0]     free_head,           // next free action index
-  output logic [FREE_COUNT_W-1:0]       free_count,          // free indices held
+  input  logic          [         TREES-1:0]      lane_push,     // queue a write for a tree
+  input  tree_write_t   [         TREES-1:0]      lane_write,    // write per tree
+  output logic          [         TREES-1:0][1:0] lane_count,    // entries held per tree
+  output logic          [         TREES-1:0]      lane_empty,    // nothing held for a tree
+  input  logic                                    action_push,   // queue an action entry write
+  input  action_write_t                           action_write,  // action entry write
+  output logic          [               1:0]      action_count,  // action writes held
+  output logic                                    action_empty,  // no action write held
+  input  logic                                    free_take,     // consume the free index at the head
+  output logic          [ACTION_INDEX_W-1:0]      free_head,     // next free action index
+  output logic          [  FREE_COUNT_W-1:0]      free_count,    // free indices held
 
   // Lanes and epoch controller
-  output logic [TREES-1:0]              match_push,          // one-hot push to a tree's lane queues
-  output tree_write_t                   match_write,         // pushed tree write
-  input  logic [TREES-1:0]              match_push_full,     // a lane queue of the tree is full
-  output logic                          resolver_push,       // push to both action queues
-  output action_write_t                 resolver_write,      // pushed action write
-  input  logic                          resolver_push_full,  // an action queue is full
-  input  logic                          free_available,      // free list head valid
-  input  logic [ACTION_INDEX_W-1:0]     free_index,          // free list head
-  output logic                          free_pop             // take the free list head
+  output logic          [         TREES-1:0] match_push,          // one-hot push to a tree's lane queues
+  output tree_write_t                        match_write,         // pushed tree write
+  input  logic          [         TREES-1:0] match_push_full,     // a lane queue of the tree is full
+  output logic                               resolver_push,       // push to both action queues
+  output action_write_t                      resolver_write,      // pushed action write
+  input  logic                               resolver_push_full,  // an action queue is full
+  input  logic                               free_available,      // free list head valid
+  input  logic          [ACTION_INDEX_W-1:0] free_index,          // free list head
+  output logic                               free_pop             // take the free list head
 );
 
   localparam int unsigned TREE_BITS = $clog2(TREES);
 
-  logic [TREES-1:0]                  lane_pop;
-  tree_write_t [TREES-1:0]           lane_head;
-  logic [TREES-1:0]                  lane_full;
-  logic [TREE_BITS-1:0]              lane_pointer_q;
-  logic [TREES-1:0]                  lane_ready;
+  logic        [    TREES-1:0] lane_pop;
+  tree_write_t [    TREES-1:0] lane_head;
+  logic        [    TREES-1:0] lane_full;
+  logic        [TREE_BITS-1:0] lane_pointer_q;
+  logic        [    TREES-1:0] lane_ready;
 
   for (genvar tree = 0; tree < TREES; tree++) begin : g_lane
     cz_write_queue #(

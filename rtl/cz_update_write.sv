@@ -3,97 +3,97 @@
 module cz_update_write
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned SLOTS = SLOTS_DEFAULT,
-  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT,
-  parameter int unsigned BATCH_COUNT_W = 9,
+  parameter int unsigned TREES            = TREES_DEFAULT,
+  parameter int unsigned SLOTS            = SLOTS_DEFAULT,
+  parameter int unsigned OVERFLOW         = OVERFLOW_DEFAULT,
+  parameter int unsigned BATCH_COUNT_W    = 9,
   parameter int unsigned COMPLETION_DEPTH = 8,
-  parameter type back_t = logic
+  parameter type         back_t           = logic
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  logic                              fatal,               // engine stopped, including this cycle
-  input  logic [EPOCH_W-1:0]                epoch,
+  input logic               clk,
+  input logic               rst_n,
+  input logic               fatal,  // engine stopped, including this cycle
+  input logic [EPOCH_W-1:0] epoch,
 
   // Write stage and the placement decision
   // The write stage record and the payload carry fields that earlier stages read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic                              write_valid,
-  input  back_t                             write_stage,
-  input  logic                              decision_valid,
-  input  logic                              decision_full,
-  input  location_t                         decision_location,
-  input  command_t                          payload_head,        // payload of the oldest command
+  input  logic                           write_valid,
+  input  back_t                          write_stage,
+  input  logic                           decision_valid,
+  input  logic                           decision_full,
+  input  location_t                      decision_location,
+  input  command_t                       payload_head,       // payload of the oldest command
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [ACTION_INDEX_W-1:0]         free_head,           // next free action index
-  output logic                              payload_pop,
+  input  logic      [ACTION_INDEX_W-1:0] free_head,          // next free action index
+  output logic                           payload_pop,
 
   // Commit completion
-  input  logic                              commit_complete,
-  input  logic                              commit_ok,
-  input  logic [BATCH_COUNT_W-1:0]          commit_count,
+  input logic                     commit_complete,
+  input logic                     commit_ok,
+  input logic [BATCH_COUNT_W-1:0] commit_count,
 
   // Shadow words and leaf counters
-  output logic [TREES-1:0]                  tree_word_write,
-  output logic [TREES-1:0][2*SLOTS-1:0]     tree_word,
-  output logic [1:0]                        adjust_valid,
-  output logic [1:0][TREE_W-1:0]            adjust_tree,
-  output logic [1:0][LEAF_W-1:0]            adjust_leaf,
-  output logic [1:0][2:0]                   adjust_delta,
+  output logic [TREES-1:0]              tree_word_write,
+  output logic [TREES-1:0][2*SLOTS-1:0] tree_word,
+  output logic [      1:0]              adjust_valid,
+  output logic [      1:0][ TREE_W-1:0] adjust_tree,
+  output logic [      1:0][ LEAF_W-1:0] adjust_leaf,
+  output logic [      1:0][        2:0] adjust_delta,
 
   // Lane and action writes
-  output logic [TREES-1:0]                  lane_push,
-  output tree_write_t [TREES-1:0]           lane_write,
-  output logic                              action_push,
-  output action_write_t                     action_write,
-  output logic                              free_take,
+  output logic          [TREES-1:0] lane_push,
+  output tree_write_t   [TREES-1:0] lane_write,
+  output logic                      action_push,
+  output action_write_t             action_write,
+  output logic                      free_take,
 
   // Overflow writes, and the visibility the decision stage sees
-  output logic                              overflow_write_valid,
-  output overflow_write_t                   overflow_write,
-  input  logic [OVERFLOW-1:0][1:0]          overflow_visibility,
-  output logic                              overflow_pending,
-  output logic [OVERFLOW-1:0][1:0]          decide_visibility,
+  output logic                                overflow_write_valid,
+  output overflow_write_t                     overflow_write,
+  input  logic            [OVERFLOW-1:0][1:0] overflow_visibility,
+  output logic                                overflow_pending,
+  output logic            [OVERFLOW-1:0][1:0] decide_visibility,
 
   // Directory, batch log and live rules
-  output logic                              directory_write,
-  output logic [RULE_ID_W-1:0]              directory_write_id,
-  output directory_entry_t                  directory_write_entry,
-  output logic                              log_push,
-  output batch_record_t                     log_record,
-  output logic [RULE_ID_W:0]                live_rules,
+  output logic                             directory_write,
+  output logic             [RULE_ID_W-1:0] directory_write_id,
+  output directory_entry_t                 directory_write_entry,
+  output logic                             log_push,
+  output batch_record_t                    log_record,
+  output logic             [  RULE_ID_W:0] live_rules,
 
   // Completions
-  output logic                              completion_valid,
-  output completion_t                       completion,
-  input  logic                              completion_ready,
-  output logic [$clog2(COMPLETION_DEPTH):0] completion_count,
-  output logic                              completion_empty
+  output logic                                     completion_valid,
+  output completion_t                              completion,
+  input  logic                                     completion_ready,
+  output logic        [$clog2(COMPLETION_DEPTH):0] completion_count,
+  output logic                                     completion_empty
 );
 
   localparam int unsigned ENTRY_BITS = $clog2(OVERFLOW);
 
   // The overflow clear record keeps only its location, and the FIFO reports status not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  overflow_write_t                   overflow_pending_q_write;
-  logic                              completion_full;
+  overflow_write_t                      overflow_pending_q_write;
+  logic                                 completion_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [RULE_ID_W:0]                live_q;
-  logic                              new_parity;
-  logic                              old_parity;
-  status_e                           write_status;
-  logic                              write_ok;
-  logic                              write_effect;
-  logic                              fill_ok;
-  logic                              clear_pass_ok_q;
-  location_t                         fill_location;
-  location_t                         old_location;
-  logic [ACTION_INDEX_W-1:0]         fill_action;
-  logic [2:0]                        fill_delta;
-  logic [2:0]                        freed_delta;
-  slot_word_t                        word_low;
-  slot_word_t                        word_high;
+  logic            [       RULE_ID_W:0] live_q;
+  logic                                 new_parity;
+  logic                                 old_parity;
+  status_e                              write_status;
+  logic                                 write_ok;
+  logic                                 write_effect;
+  logic                                 fill_ok;
+  logic                                 clear_pass_ok_q;
+  location_t                            fill_location;
+  location_t                            old_location;
+  logic            [ACTION_INDEX_W-1:0] fill_action;
+  logic            [               2:0] fill_delta;
+  logic            [               2:0] freed_delta;
+  slot_word_t                           word_low;
+  slot_word_t                           word_high;
 
   assign new_parity = !epoch[0];
   assign old_parity = epoch[0];
@@ -134,7 +134,7 @@ module cz_update_write
   // Set the being-built bit at the filled slots and clear it at the old ones
   always_comb begin
     logic [SLOT_W-1:0] slot;
-    logic [1:0]        freed;
+    logic [       1:0] freed;
 
     slot = '0;
     tree_word = write_stage.word;
@@ -183,9 +183,9 @@ module cz_update_write
       slot = fill_location.slot[SLOT_W-1:0];
       for (int unsigned tree = 0; tree < TREES; tree++) begin
         if (fill_location.tree == TREE_W'(tree)) begin
-          tree_word[tree][32'(new_parity) * SLOTS + 32'(slot)] = 1'b1;
+          tree_word[tree][32'(new_parity)*SLOTS+32'(slot)] = 1'b1;
           if (fill_location.pair) begin
-            tree_word[tree][32'(new_parity) * SLOTS + 32'(slot) + 1] = 1'b1;
+            tree_word[tree][32'(new_parity)*SLOTS+32'(slot)+1] = 1'b1;
           end
           tree_word_write[tree] = 1'b1;
           lane_push[tree] = 1'b1;
@@ -260,11 +260,11 @@ module cz_update_write
   end
 
   // Overflow writes: the fill at stage 5, a clear in the same command one cycle later
-  logic                              overflow_fill;
-  logic                              overflow_clear;
-  logic                              overflow_pending_q;
-  overflow_write_t                   overflow_fill_write;
-  overflow_write_t                   overflow_clear_write;
+  logic            overflow_fill;
+  logic            overflow_clear;
+  logic            overflow_pending_q;
+  overflow_write_t overflow_fill_write;
+  overflow_write_t overflow_clear_write;
 
   function automatic logic [1:0] parity_bit(input logic parity);
     return parity ? 2'b10 : 2'b01;
@@ -317,14 +317,13 @@ module cz_update_write
   // Apply the overflow writes still in flight to the decision's view
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [OVERFLOW-1:0][1:0] apply_overflow_write(input logic [OVERFLOW-1:0][1:0] visibility,
-                                                                    input logic valid,
-                                                                    input overflow_write_t write);
+                                                                    input logic valid, input overflow_write_t write);
     logic [OVERFLOW-1:0][1:0] result;
     result = visibility;
     if (valid) begin
       result[write.entry[ENTRY_BITS-1:0]] = write.visibility_low;
       if (write.pair) begin
-        result[write.entry[ENTRY_BITS-1:0] | ENTRY_BITS'(1)] = write.visibility_high;
+        result[write.entry[ENTRY_BITS-1:0]|ENTRY_BITS'(1)] = write.visibility_high;
       end
     end
     return result;
@@ -343,7 +342,7 @@ module cz_update_write
   assign free_take = fill_ok;
 
   // Batch count of the commands that took effect, which a FATAL completion reports
-  logic [BATCH_COUNT_W-1:0]          batch_retired_q;
+  logic [BATCH_COUNT_W-1:0] batch_retired_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,8 +355,8 @@ module cz_update_write
   end
 
   // Completions in command order
-  logic                              completion_push;
-  completion_t                       completion_next;
+  logic        completion_push;
+  completion_t completion_next;
 
   always_comb begin
     completion_next = '0;
