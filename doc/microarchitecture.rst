@@ -107,6 +107,11 @@ report together.
 Update path
 -----------
 
+The register port is split in two. ``cz_axil_subordinate`` captures the
+AXI4-Lite channels, in either order, and hands ``cz_regs`` one write (word
+index, data, byte strobe) and one read (word index) at a time. ``cz_regs``
+holds the register bank, the event counters and the interrupt logic.
+
 ``cz_ring_fetch`` delivers parsed ``command_t`` values to
 ``cz_update_engine`` on a valid/ready handshake and takes ``completion_t``
 values back in order. The engine instantiates ``cz_placement`` and
@@ -194,3 +199,35 @@ After reset every unit sweeps its own RAMs with zero payload and raises
 A unit scrubs its RAMs only while ``scrub_enable`` is set, in cycles the
 lookups and writes leave free, and drops a write-back if a write to that word
 was queued after the scrub read.
+
+Checkers
+--------
+
+Each bound checker in ``dv/checkers`` carries its own ``bind`` statement,
+except the epoch controller's, which the testbench binds in
+``dv/tb/cz_tb_binds.sv``.
+
+==============================  ==============================================
+checker                         what it asserts
+==============================  ==============================================
+``cz_lookup_checker``           one result per lookup, exactly 24 cycles later,
+                                the idle cycle in every aligned window
+``cz_bucket_match_checker``     no lane RAM write beside a reading lookup, no
+                                push when full, the 10-cycle candidate latency
+``cz_overflow_checker``         the 10-cycle latency, word writes only into free
+                                entries
+``cz_result_resolver_checker``  candidate alignment at stage 13, the result
+                                latency, the action queue handshake
+``cz_hit_counters_checker``     the host request handshake, no hits during the
+                                sweep
+``cz_update_checker``           command and completion handshakes, no state
+                                change while the epoch controller is busy,
+                                leaf counters against their shadow words
+``cz_epoch_checker``            commit only when idle, the drain before any
+                                cleanup write, the epoch stepping by one
+``cz_axi_checker``              AXI4 manager handshakes, bursts inside one 4 KB
+                                page and inside the rings, outstanding limits
+``cz_axil_checker``             AXI4-Lite response handshakes and quiet reset
+``cz_ring_checker``             the command and completion handshakes and the
+                                CMD_HEAD count
+==============================  ==============================================
