@@ -15,6 +15,7 @@ endclass
 class cz_axil_driver;
   virtual cz_axil_if vif;
   int unsigned ready_percent = 80;
+  int unsigned response_limit = 2000;
 
   cz_axil_request queue[$];
   cz_axil_request active;
@@ -124,16 +125,30 @@ class cz_axil_driver;
   task write(logic [15:0] address, logic [31:0] data, output bit ok);
     cz_axil_request request;
     request = post(1'b1, address, data);
-    while (!request.done) @(negedge vif.clk);
+    wait_done(request);
     ok = !request.aborted && request.response == 2'b00;
   endtask
 
   task read(logic [15:0] address, output logic [31:0] data, output bit ok);
     cz_axil_request request;
     request = post(1'b0, address, '0);
-    while (!request.done) @(negedge vif.clk);
+    wait_done(request);
     data = request.data;
     ok = !request.aborted && request.response == 2'b00;
+  endtask
+
+  // Queued accesses wait their turn, so the limit counts from the start
+  task wait_done(cz_axil_request request);
+    int unsigned waited;
+    waited = 0;
+    while (!request.done) begin
+      @(negedge vif.clk);
+      if (request == active) waited++;
+      if (waited > response_limit) begin
+        cz_tb_log::fatal($sformatf("register %s of 0x%03h not answered %0d cycles after it started",
+                                   request.write ? "write" : "read", request.address, response_limit));
+      end
+    end
   endtask
 
   // Accesses that must succeed

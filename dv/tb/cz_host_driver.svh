@@ -26,6 +26,7 @@ class cz_host_driver;
   bit              stop_submit;
   bit              running;
   int unsigned     poll_interval = 4;
+  int unsigned     stall_limit = 20000;
 
   // Completions of commands that ran while a completion write failed are
   // lost. The recovery executes those commands in the model unchecked.
@@ -205,16 +206,47 @@ class cz_host_driver;
     return executed == tail;
   endfunction
 
-  // Wait until every written command has completed
+  // Print the ring state seen through the ports when the engine stalls
+  task report_stall();
+    logic [31:0] control;
+    logic [31:0] status;
+    logic [31:0] command_head;
+    logic [31:0] completion_tail;
+    logic [31:0] bus_error;
+    registers.read_checked(REG_CONTROL, control);
+    registers.read_checked(REG_STATUS, status);
+    registers.read_checked(REG_CMD_HEAD, command_head);
+    registers.read_checked(REG_CPL_TAIL, completion_tail);
+    registers.read_checked(REG_BUS_ERROR, bus_error);
+    cz_tb_log::info($sformatf("stalled: CONTROL 0x%0h STATUS 0x%0h CMD_HEAD %0d CMD_TAIL %0d CPL_TAIL %0d BUS_ERROR 0x%0h, %0d read and %0d write bursts",
+                              control, status, command_head, published, completion_tail, bus_error,
+                              memory.reads_accepted, memory.writes_accepted));
+  endtask
+
+  // Wait until every written command has completed. Fail when the whole wait
+  // exceeds its limit or no command completes for stall_limit cycles.
   task wait_complete(longint unsigned limit, string what);
     longint unsigned start;
+    longint unsigned last_completion;
+    int unsigned     last_executed;
     start = tb_vif.cycle;
+    last_completion = start;
+    last_executed = executed;
     publish();
     while (executed != tail) begin
       @(negedge tb_vif.clk);
+      if (executed != last_executed) begin
+        last_executed = executed;
+        last_completion = tb_vif.cycle;
+      end
       if (tb_vif.cycle - start > limit) begin
         cz_tb_log::fatal($sformatf("%s: %0d of %0d commands complete after %0d cycles", what,
                                    executed, tail, limit));
+      end
+      if (tb_vif.cycle - last_completion > stall_limit) begin
+        report_stall();
+        cz_tb_log::fatal($sformatf("%s: no completion for %0d cycles, %0d of %0d commands complete", what,
+                                   stall_limit, executed, tail));
       end
     end
   endtask

@@ -23,6 +23,14 @@ class cz_tb_env;
   longint unsigned     reset_release_cycle;
   longint unsigned     cycle;
 
+  // Stall watchdog. A command written or completed, a lookup checked and a
+  // reset count as progress. The limit must exceed the initialization sweep.
+  int unsigned         stall_limit = 40000;
+  longint unsigned     progress_cycle;
+  int unsigned         progress_tail;
+  int unsigned         progress_executed;
+  longint unsigned     progress_checked;
+
   // Visibility of each batch: from the engine's last lane push before a flip
   // to the cycle the epoch changes
   longint unsigned     last_push_cycle;
@@ -54,6 +62,9 @@ class cz_tb_env;
     host = new(tb_vif, memory, registers, model, scoreboard);
     drive_reset(1'b0);
     reset_hold = 4;
+    if ($value$plusargs("CZ_STALL_LIMIT=%d", stall_limit)) begin
+      cz_tb_log::info($sformatf("stall limit %0d cycles", stall_limit));
+    end
   endfunction
 
   // One process steps every model: drive after the falling edge, let the
@@ -77,6 +88,7 @@ class cz_tb_env;
       lookups.sample(cycle);
       scoreboard.sample(cycle);
       probe(cycle);
+      watch_progress(cycle);
       cycle++;
       tb_vif.cycle = cycle;
       cz_tb_log::cycle = cycle;
@@ -113,6 +125,19 @@ class cz_tb_env;
     if (tb_vif.engine_push) begin
       last_push_cycle = now;
       push_since_flip = 1;
+    end
+  endfunction
+
+  function void watch_progress(longint unsigned now);
+    if (!tb_vif.rst_n || host.tail != progress_tail || host.executed != progress_executed ||
+        scoreboard.checked != progress_checked) begin
+      progress_cycle = now;
+      progress_tail = host.tail;
+      progress_executed = host.executed;
+      progress_checked = scoreboard.checked;
+    end else if (now - progress_cycle > stall_limit) begin
+      cz_tb_log::fatal($sformatf("stall watchdog: no command written or completed, no lookup checked and no reset for %0d cycles, %0d of %0d commands complete",
+                                 stall_limit, host.executed, host.tail));
     end
   endfunction
 
@@ -154,7 +179,7 @@ class cz_tb_env;
     do begin
       wait_cycles(64);
       registers.read_checked(REG_STATUS, status);
-      if (cycle - start > 200000) cz_tb_log::fatal("initialization sweep did not finish");
+      if (cycle - start > 40000) cz_tb_log::fatal("initialization sweep did not finish in 40000 cycles");
     end while (!status[STATUS_INIT_DONE]);
     cz_tb_log::info($sformatf("initialization done after %0d cycles", cycle - start));
   endtask

@@ -8,6 +8,7 @@ class cz_tb_log;
 
   static function void info(string message);
     $display("[%0d] %s: %s", cycle, test_name, message);
+    $fflush();
   endfunction
 
   // Count the error and end the run once the limit is reached. A failing
@@ -15,6 +16,7 @@ class cz_tb_log;
   static function void error(string message);
     errors++;
     $display("[%0d] %s: ERROR %s", cycle, test_name, message);
+    $fflush();
     if (errors >= error_limit) begin
       $display("FAIL %s: %0d errors, stopped at the error limit", test_name, errors);
       $fatal(1, "%s failed", test_name);
@@ -25,6 +27,7 @@ class cz_tb_log;
     errors++;
     $display("[%0d] %s: ERROR %s", cycle, test_name, message);
     $display("FAIL %s: %0d errors", test_name, errors);
+    $fflush();
     $fatal(1, "%s failed", test_name);
   endfunction
 

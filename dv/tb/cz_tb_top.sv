@@ -110,6 +110,7 @@ module cz_tb_top;
     clock_count <= clock_count + 1;
     if (clock_count > watchdog_limit) begin
       $display("FAIL %s: cycle watchdog expired after %0d cycles", cz_tb_log::test_name, watchdog_limit);
+      $fflush();
       $fatal(1, "cycle watchdog");
     end
   end

@@ -843,7 +843,8 @@ class cz_test_reset_mid extends cz_test;
   endfunction
 
   virtual task run();
-    command_t commands[$];
+    command_t    commands[$];
+    int unsigned hold;
     env.bring_up();
     env.default_cuts();
     env.lookups.enabled = 1;
@@ -868,8 +869,11 @@ class cz_test_reset_mid extends cz_test;
         env.wait_cycles(cz_tb_log::range(300, 1500));
       end
       // Stop the producer; a reset clears the rings it was filling
+      hold = cz_tb_log::range(1, 6);
+      cz_tb_log::info($sformatf("reset %0d mid-%s for %0d cycles, %0d of %0d commands complete", round, where,
+                                hold, env.host.executed, env.host.tail));
       env.host.stop_submit = 1;
-      env.reset_block(cz_tb_log::range(1, 6));
+      env.reset_block(hold);
       env.host.stop_submit = 0;
       env.wait_init();
       env.set_actions(64'hDEAD_0000_0000_0001 + round, 64'hFA11_0000_0000_0002);
