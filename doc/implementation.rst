@@ -207,8 +207,8 @@ clock skew, macro against flop                 1158.5 ps
 =============================================  ==============================
 
 Detailed routing of the diagnostic run had not finished when this was
-written, so its DRC count, whether every net routed and its fast-corner
-figures are not known.
+written. Its first iteration was 10% through after 18 minutes, so its DRC
+count, whether every net routed and its fast-corner figures are not known.
 
 The layout does not pass. Two causes are visible in the reports, and
 neither has been fixed yet. The macro clock pins are reached through long
@@ -236,8 +236,8 @@ Not run or not finished
   run with this flow.
 - ``cz_overflow_array`` at ``max`` (256 entries) and ``cz_update_engine`` at
   ``default`` were started with ``make synth``. Neither had finished
-  technology mapping in ABC when this was written (the engine after 51
-  minutes on 224,126 generic gates, the overflow array after 31 minutes on
+  technology mapping in ABC when this was written (the engine after 70
+  minutes on 224,126 generic gates, the overflow array after 50 minutes on
   720,382), so neither has figures.
 - The gate-level test of the synthesized netlist in Icarus, started from X,
   was not run.
