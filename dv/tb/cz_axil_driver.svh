@@ -21,6 +21,7 @@ class cz_axil_driver;
   cz_axil_request active;
   bit address_done;
   bit data_done;
+  bit in_reset;
 
   function new(virtual cz_axil_if vif);
     this.vif = vif;
@@ -41,7 +42,7 @@ class cz_axil_driver;
     vif.wstrb = '0;
   endfunction
 
-  // A reset drops the transfer on the wire. Queued ones start afterwards.
+  // A reset drops the transfer on the wire
   function void abort();
     if (active != null) begin
       active.aborted = 1;
@@ -51,11 +52,25 @@ class cz_axil_driver;
     idle_outputs();
   endfunction
 
+  // Drop every access posted before a reset, so that no stale write (a
+  // completion head, say) reaches the block after it. Accesses posted while
+  // the reset is held start in its first cycle after.
+  function void drop_queue();
+    foreach (queue[index]) begin
+      queue[index].aborted = 1;
+      queue[index].done = 1;
+    end
+    queue.delete();
+  endfunction
+
   function void drive(longint unsigned cycle);
     if (!vif.rst_n) begin
+      if (!in_reset) drop_queue();
+      in_reset = 1;
       abort();
       return;
     end
+    in_reset = 0;
     if (active == null && queue.size() > 0) begin
       active = queue.pop_front();
       active.start_cycle = cycle;

@@ -1009,7 +1009,7 @@ class cz_test_bus_error extends cz_test;
       env.wait_cycles(32);
       read_register(REG_STATUS, value);
       waited += 32;
-    end while (!value[STATUS_RING_STOPPED] && waited < 100000);
+    end while (!value[STATUS_RING_STOPPED] && waited < 30000);
     if (!value[STATUS_RING_STOPPED]) cz_tb_log::fatal("ring did not stop after the bus error");
     env.wait_cycles(200);
     read_register(REG_BUS_ERROR, value);
