@@ -1,0 +1,166 @@
+# Chenzhou-ACL
+
+Chenzhou-ACL is the ingress ACL stage of a 400GbE switch pipeline. It
+classifies two packets per cycle against up to 16,384 multi-field rules held
+in single-port SRAM, and returns every result exactly 24 cycles after its
+lookup. Rules live in a forest of height-one decision trees whose leaves hold
+buckets of rules, with a small linear overflow for rules that no tree can
+take without duplication, following the decision-forest engine of "Low Power
+Decision Tree-Based Flow Search Engine" (sections III and IV). Updates arrive
+in batches through a command ring in host memory and become visible at a
+commit, in one cycle, so traffic never stops and never sees half a batch.
+
+```
+              lane 0/1 lookups (320-bit key, profile, length, tag)
+                                  |
+                           +-------------+
+                           | key intake  |  stamps the epoch parity
+                           +-------------+
+                                  |
+                           +-------------+
+                           | tree index  |  cut bits -> leaf address per tree
+                           +-------------+
+                 +----------------+----------------+---------------+
+                 |                |                |               |
+          +-------------+  +-------------+  +-------------+  +-----------+
+          | bucket match|  | bucket match|  | bucket match|  | overflow  |
+          |   tree 0    |  |   tree 1    |  |    ...      |  |  array    |
+          | 16 banks +  |  |             |  |             |  | (flops)   |
+          | visibility  |  |             |  |             |  |           |
+          +-------------+  +-------------+  +-------------+  +-----------+
+                 +----------------+----------------+---------------+
+                                  |
+                        +-------------------+       +--------------+
+                        | result resolver   |------>| hit counters |
+                        | + action table    |       +--------------+
+                        +-------------------+
+                                  |
+                     lane 0/1 results (hit, rule ID, action, error)
+
+  AXI4 manager <-> ring fetch -> update engine (directory, placement) -> lane write queues
+  AXI4-Lite    <-> registers        epoch controller (shadow visibility, batch log, free list)
+```
+
+## Features
+
+- Two lookups per cycle, results in order at a fixed 24 cycles, no backpressure.
+- IPv4 (148 key bits) and IPv6 (320 key bits) profiles. Rules carry value and
+  mask on addresses and exact fields, inclusive ranges on both ports, a 16-bit
+  priority and a 64-bit action. An IPv6 rule takes an aligned slot pair.
+- Highest priority wins across every tree and the overflow, lowest rule ID on
+  a tie.
+- Insert, delete, modify, commit and tree-cut commands from a 128-byte
+  descriptor ring, with a 16-byte completion record per command.
+- Batches under epochs: writes land in idle lookup slots in both lane copies
+  while invisible, a commit flips the active epoch in one cycle, and the old
+  epoch is cleaned up after its lookups drain.
+- Placement by the least-filled eligible leaf, overflow fallback, per-leaf
+  counters, duplicate-ID refusal.
+- 40-bit packet and 48-bit byte hit counters per rule counter index, with
+  read-and-clear.
+- SECDED on every SRAM with scrubbing, error counters, error injection, and a
+  configured fail action for lookups that meet an uncorrectable error.
+- AXI4-Lite register port, AXI4 ring-fetch manager, one interrupt.
+
+The specification is in [doc/interface.rst](doc/interface.rst). The unit
+contracts are in [doc/microarchitecture.rst](doc/microarchitecture.rst), the
+design review results in [doc/design_review.rst](doc/design_review.rst), and
+the Murphi models of the epoch protocol in
+[doc/epoch_model.rst](doc/epoch_model.rst). Software sees the block through
+[sw/include/cz_acl_regs.h](sw/include/cz_acl_regs.h).
+
+## Parameters
+
+| parameter | default | range |
+|---|---|---|
+| TREES | 4 | 2 to 8 |
+| LEAVES (per tree) | 512 | 64 to 4,096, a power of two |
+| SLOTS (per bucket) | 16 | 8 to 32, a power of two |
+| OVERFLOW | 128 | 32 to 256, a power of two |
+
+The live rule limit is 16,384 in every build. The tests run the default
+build, a minimum build (2, 64, 8, 32) and a maximum build (8, 4,096, 32, 256).
+
+## Building and testing
+
+The test command is
+
+```
+make ci
+```
+
+which runs `lint`, `elab` and `test` in that order, each with its
+independent parts in parallel. `.ci/run` checks the tools and calls it. It
+needs Verilator 5.052, slang and Yosys with `read_slang`, all on the PATH of
+the rtl-flow machines, and g++ and make, which it installs when missing.
+
+| target | what it runs |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on the default, minimum and maximum builds; waivers with reasons in `lint/verilator.vlt` and inline |
+| `elab` | Yosys `read_slang` of the default and minimum builds, failing on latches, combinational loops, undriven or multiply driven nets (`elab-max` for the maximum build, outside CI) |
+| `test` | unit testbenches (`dv/unit/*`) and the top-level regression (`dv/tests/cases/top.list`), assertions on |
+| `test-top-<name>` | one top-level test, for example `make test-top-random_mix` |
+| `model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
+| `synth`, `pnr` | synthesis and place and route through OpenROAD-flow-scripts on ASAP7 (outside CI), see [doc/implementation.rst](doc/implementation.rst) |
+| `format` | Verible formatting of the RTL |
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | the design, one module per file, file list `rtl/cz_acl.f` |
+| `dv/tb/` | the class-based top-level testbench, reference model and rule generator |
+| `dv/unit/` | unit testbenches: bucket match, placement, SECDED wrapper, reference model, register header |
+| `dv/checkers/` | bound checker modules with the concurrent assertions |
+| `dv/tests/cases/` | the top-level test list with named seeds |
+| `model/` | Murphi models of the epoch protocol and the update pipeline |
+| `syn/` | synthesis and place-and-route configuration, SDC, elaboration script |
+| `sw/include/` | the C register header |
+| `doc/` | specification, microarchitecture, design review, model notes |
+
+## Measured results
+
+Every figure below was printed by the named make target in the top-level or
+unit regression of this landing. The targets are the requirements' figures.
+
+| target | required | measured | make target |
+|---|---|---|---|
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 134,964 lookups in 71,972 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
+| sustained update rate over 4,096 commands in batches of 1 to 256 | at most 40 cycles per update | 17.6 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write | within 64 cycles | worst 48, mean 26.8 cycles over 33 batches | `make test-top-update_rate_mix` |
+| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 53 batches | `make test-top-r7_adversarial_idle` |
+| Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
+| σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
+
+Other figures, with no target: single-command batches run at 50.6 cycles per
+update with a worst visibility of 45 cycles (`make test-top-r6_single_batches`,
+design review finding R6). The Murphi models pass in 69 s and under 1 s
+(`make model`, see doc/epoch_model.rst).
+
+Place and route runs unit by unit at the minimum build (TREES 2, LEAVES 64,
+SLOTS 8, OVERFLOW 32) from one config and SDC, because the whole design is
+past 40,000 cells at every build. The figures measured so far, and the runs
+that did not finish, are in doc/implementation.rst.
+
+## Known issues
+
+Each line is an open item with its reason.
+
+- The simulation of the default build runs at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes, so `make ci` takes well over its ten-minute aim (see the CI time printed by `.ci/run`).
+- `make elab-max` (Yosys on the maximum build) had not finished after 50 minutes and is not part of `make elab`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys.
+- Coverage, formal (SymbiYosys) and mutant targets are not built yet.
+- `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
+- The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
+- The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
+- The gate-level run of a synthesized netlist from X in Icarus has not been done.
+- Uncorrectable control-RAM errors (directory, shadow visibility, free list, batch log) are not reached by any top-level test, so the FATAL path is covered only by reasoning and a designer's probe.
+- Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
+- Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
+- The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
+- The counter scrubber uses every free lane cycle with no rate limit, which costs power.
+- Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
+- Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
+- At the maximum build the leaf counters are 196,608 reset flops.
+- The AXI checkers' outstanding-transfer limits are copies of the ring fetch's constants, and only one planted fault per checker was shown to fire.
+- The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
+- Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
