@@ -164,3 +164,5 @@ Each line is an open item with its reason.
 - The AXI checkers' outstanding-transfer limits are copies of the ring fetch's constants, and only one planted fault per checker was shown to fire.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
+- The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
+- The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
