@@ -146,7 +146,7 @@ that did not finish, are in doc/implementation.rst.
 
 Each line is an open item with its reason.
 
-- `.ci/run` took 1,431 s (about 24 minutes, on 8 cores shared with other builds) against the ten-minute aim. The default build simulates at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes.
+- `.ci/run` took 851 s (about 14 minutes on 8 cores) against the ten-minute aim. The default build simulates at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes.
 - `make elab-max` (Yosys on the maximum build) had not finished after 50 minutes and is not part of `make elab`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys.
 - Coverage, formal (SymbiYosys) and mutant targets are not built yet.
 - `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
