@@ -52,10 +52,11 @@ build_jobs=$(( jobs / builds > 0 ? jobs / builds : 1 ))
 for key in "${!build_params[@]}"; do
   params=${build_params[$key]}
   echo "$name: building $top ${params:-with default parameters}"
-  ( verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  ( start=$SECONDS; verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 --x-assign unique --x-initial unique -CFLAGS -O1 -j "$build_jobs" \
       --top-module "$top" dv/sim.vlt -f "$files" $params --Mdir "$build/$key" \
-      > "$log_dir/build_$key.log" 2>&1; echo $? > "$log_dir/build_$key.status" ) &
+      > "$log_dir/build_$key.log" 2>&1; echo $? > "$log_dir/build_$key.status"
+    echo "$name: built ${params:-default parameters} in $((SECONDS - start)) s" ) &
 done
 wait
 for key in "${!build_params[@]}"; do
@@ -72,8 +73,9 @@ for index in "${!run_names[@]}"; do
   run=${run_names[$index]}
   obj=$build/$(key_of "${run_params[$index]}")
   echo "$name: starting $run"
-  ( "$obj/V$top" ${run_plusargs[$index]} +verilator+seed+1 +verilator+rand+reset+2 \
-      > "$log_dir/$run.log" 2>&1; echo $? > "$log_dir/$run.status" ) &
+  ( start=$SECONDS; "$obj/V$top" ${run_plusargs[$index]} +verilator+seed+1 +verilator+rand+reset+2 \
+      > "$log_dir/$run.log" 2>&1; echo $? > "$log_dir/$run.status"
+    echo "$name: ran $run in $((SECONDS - start)) s" ) &
 done
 wait
 
