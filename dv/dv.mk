@@ -21,3 +21,19 @@ test-top:
 test-top-%:
 	@echo "test: top level, $*"
 	ONLY="+CZ_TEST=$* " dv/run_list.sh top cz_tb_top dv/tb/files.f dv/tests/cases/top.list $(BUILD)/top
+
+# Coverage of the RTL over the whole regression. The regression's own runs
+# collect it, so CI runs make coverage in place of make test.
+COVERAGE ?= 0
+export COVERAGE
+
+.PHONY: coverage coverage-report
+
+coverage:
+	rm -rf $(BUILD)/*/coverage $(BUILD)/coverage.dat $(BUILD)/coverage.info $(BUILD)/coverage_annotated
+	$(MAKE) test COVERAGE=1
+	$(MAKE) coverage-report
+
+coverage-report:
+	@echo "coverage: lines, branches and cover points of the regression"
+	dv/coverage_report.py $(BUILD) --waivers dv/coverage_waivers.txt --plan doc/test_plan.rst

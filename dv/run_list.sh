@@ -4,8 +4,11 @@
 # usage: dv/run_list.sh <name> <top module> <file list> <runs list> <build dir>
 # A runs list line is: run name; Verilator -G parameters; plus-args; expectation
 # The expectation is "pass" or "known-failure: <reason>". Blank lines and lines
-# starting with # are skipped. Builds and runs go in parallel, JOBS at a time.
-# ONLY, when set, keeps the lines whose plus-args contain it.
+# starting with # are skipped. JOBS bounds the build jobs and runs in flight
+# together, and the runs of a build start as soon as that build is done.
+# ONLY, when set, keeps the lines whose plus-args contain it. COVERAGE=1
+# builds with line, branch and cover point coverage and writes one coverage
+# file per run under <build dir>/coverage.
 set -uo pipefail
 
 name=$1
@@ -14,7 +17,9 @@ files=$3
 runs=$4
 build=$5
 jobs=${JOBS:-$(nproc)}
+coverage=${COVERAGE:-0}
 log_dir=$build/logs
+coverage_dir=$build/coverage
 mkdir -p "$log_dir"
 
 [ -f "$files" ] || { echo "$name: FAIL, file list $files missing"; exit 1; }
@@ -36,48 +41,105 @@ while IFS=';' read -r run params plusargs expect; do
 done < "$runs"
 [ ${#run_names[@]} -gt 0 ] || { echo "$name: FAIL, no runs in $runs"; exit 1; }
 
+# Keep coverage builds apart from plain ones
+build_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+  -O2 --x-assign unique --x-initial unique -CFLAGS -O1)
+key_suffix=
+if [ "$coverage" = 1 ]; then
+  build_flags+=(--coverage-line --coverage-user dv/coverage.vlt)
+  key_suffix=_coverage
+  mkdir -p "$coverage_dir"
+fi
+
 key_of() {
   local key
   key=$(echo "$1" | tr -c 'A-Za-z0-9' '_')
-  echo "obj_${key:-plain}"
+  echo "obj_${key:-plain}$key_suffix"
 }
 
-# Build each parameter set once
+# Collect the parameter sets, each built once
 declare -A build_params
+build_keys=()
 for index in "${!run_names[@]}"; do
-  build_params[$(key_of "${run_params[$index]}")]=${run_params[$index]}
+  key=$(key_of "${run_params[$index]}")
+  if [ -z "${build_params[$key]+set}" ]; then
+    build_params[$key]=${run_params[$index]}
+    build_keys+=("$key")
+  fi
+  rm -f "$log_dir/${run_names[$index]}.status" "$coverage_dir/${run_names[$index]}.dat"
 done
-builds=${#build_params[@]}
+builds=${#build_keys[@]}
 build_jobs=$(( jobs / builds > 0 ? jobs / builds : 1 ))
-for key in "${!build_params[@]}"; do
+
+# Start every build, each with its share of the jobs
+for key in "${build_keys[@]}"; do
   params=${build_params[$key]}
+  rm -f "$log_dir/build_$key.status"
   echo "$name: building $top ${params:-with default parameters}"
-  ( start=$SECONDS; verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -O2 --x-assign unique --x-initial unique -CFLAGS -O1 -j "$build_jobs" \
+  ( TIMEFORMAT="$name: built ${params:-default parameters} in %R s, CPU %U s user %S s system"
+    time { verilator "${build_flags[@]}" -j "$build_jobs" \
       --top-module "$top" dv/sim.vlt -f "$files" $params --Mdir "$build/$key" \
-      > "$log_dir/build_$key.log" 2>&1; echo $? > "$log_dir/build_$key.status"
-    echo "$name: built ${params:-default parameters} in $((SECONDS - start)) s" ) &
+      > "$log_dir/build_$key.log" 2>&1; echo $? > "$log_dir/build_$key.code"; }
+    mv "$log_dir/build_$key.code" "$log_dir/build_$key.status" ) &
+done
+
+# Start each run once its build is done, in list order, while fewer than
+# JOBS runs and build jobs are in flight
+started=()
+running_runs() {
+  local count=0 index
+  for index in "${!started[@]}"; do
+    [ -f "$log_dir/${run_names[$index]}.status" ] || count=$((count + 1))
+  done
+  echo $count
+}
+building_jobs() {
+  local count=0 key
+  for key in "${build_keys[@]}"; do
+    [ -f "$log_dir/build_$key.status" ] || count=$((count + build_jobs))
+  done
+  echo $count
+}
+build_failed=0
+pending=${#run_names[@]}
+while [ $pending -gt 0 ]; do
+  progress=0
+  for index in "${!run_names[@]}"; do
+    [ -n "${started[$index]+set}" ] && continue
+    key=$(key_of "${run_params[$index]}")
+    [ -f "$log_dir/build_$key.status" ] || continue
+    run=${run_names[$index]}
+    if [ "$(cat "$log_dir/build_$key.status")" != 0 ]; then
+      started[$index]=1
+      pending=$((pending - 1))
+      echo 1 > "$log_dir/$run.status"
+      echo "build failed" > "$log_dir/$run.log"
+      build_failed=1
+      continue
+    fi
+    [ $(( $(running_runs) + $(building_jobs) )) -lt "$jobs" ] || break
+    coverage_args=()
+    [ "$coverage" = 1 ] && coverage_args=(+verilator+coverage+file+"$coverage_dir/$run.dat")
+    echo "$name: starting $run"
+    ( TIMEFORMAT="$name: ran $run in %R s, CPU %U s user %S s system"
+      time { "$build/$key/V$top" ${run_plusargs[$index]} +verilator+seed+1 +verilator+rand+reset+2 \
+        "${coverage_args[@]}" > "$log_dir/$run.log" 2>&1; echo $? > "$log_dir/$run.code"; }
+      mv "$log_dir/$run.code" "$log_dir/$run.status" ) &
+    started[$index]=1
+    pending=$((pending - 1))
+    progress=1
+  done
+  [ $progress = 1 ] || sleep 0.5
 done
 wait
-for key in "${!build_params[@]}"; do
+
+for key in "${build_keys[@]}"; do
   if [ "$(cat "$log_dir/build_$key.status")" != 0 ]; then
     echo "$name: FAIL, build ${build_params[$key]:-with default parameters} failed, see $log_dir/build_$key.log"
     grep -E "%Error" "$log_dir/build_$key.log" | head -20
-    exit 1
   fi
 done
-
-# Run every line, JOBS at a time
-for index in "${!run_names[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
-  run=${run_names[$index]}
-  obj=$build/$(key_of "${run_params[$index]}")
-  echo "$name: starting $run"
-  ( start=$SECONDS; "$obj/V$top" ${run_plusargs[$index]} +verilator+seed+1 +verilator+rand+reset+2 \
-      > "$log_dir/$run.log" 2>&1; echo $? > "$log_dir/$run.status"
-    echo "$name: ran $run in $((SECONDS - start)) s" ) &
-done
-wait
+[ $build_failed = 0 ] || exit 1
 
 # Classify
 failed=0
@@ -95,7 +157,10 @@ for index in "${!run_names[@]}"; do
   fi
   grep -E " target | measured " "$log" | sed "s/^/$name: $run: /"
   if [ "$expect" = "pass" ]; then
-    if [ $result = pass ]; then
+    if [ $result = pass ] && [ "$coverage" = 1 ] && [ ! -s "$coverage_dir/$run.dat" ]; then
+      failed=$((failed + 1))
+      echo "$name: $run FAILED, it passed but wrote no coverage file $coverage_dir/$run.dat"
+    elif [ $result = pass ]; then
       passed=$((passed + 1))
       echo "$name: $run passed"
     else

@@ -176,6 +176,7 @@ class cz_host_driver;
     received[index] = expected;
     completion_cycle[index] = tb_vif.cycle;
     status_count[expected.status % 8]++;
+    cz_coverage::get().sample_completion(command, expected);
     if (record !== expected_record) begin
       cz_tb_log::error($sformatf(
         "completion %0d opcode %0d rule %0d: expected status %0d epoch %0d placement 0x%08h count %0d, seen index %0d opcode %0d status %0d rule %0d epoch %0d placement 0x%08h count %0d",

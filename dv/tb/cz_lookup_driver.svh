@@ -74,7 +74,10 @@ class cz_lookup_driver;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [KEY_W-1:0] key;
       logic             profile;
-      if (position == idle_position[lane]) continue;
+      if (position == idle_position[lane]) begin
+        cz_coverage::get().sample_idle(lane, position);
+        continue;
+      end
       if (idle_position[lane] < 16 && !cz_tb_log::chance(load_percent)) continue;
       source.make(lane, key, profile);
       vif.valid[lane] = 1'b1;

@@ -234,6 +234,7 @@ class cz_scoreboard;
         record.seen_error = vif.result_error[lane];
         returned[lane]++;
         if (record.resolved) compare(record);
+        if (record.resolved && record.expect_hit) cz_coverage::get().sample_hit(record.counter_index, cycle);
       end
     end
   endfunction

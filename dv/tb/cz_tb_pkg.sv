@@ -5,6 +5,7 @@ package cz_tb_pkg;
   import cz_acl_pkg::*;
 
   `include "cz_tb_log.svh"
+  `include "cz_coverage.svh"
   `include "cz_ref_model.svh"
   `include "cz_rule_gen.svh"
   `include "cz_tb_stimulus.svh"

@@ -17,3 +17,4 @@ dv/tb/cz_axi_if.sv
 dv/tb/cz_tb_pkg.sv
 dv/tb/cz_tb_top.sv
 dv/tb/cz_tb_binds.sv
+dv/tb/cz_coverage_probe.sv
