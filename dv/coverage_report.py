@@ -98,6 +98,7 @@ def main():
     parser.add_argument("build", help="build folder holding <run list>/coverage/*.dat")
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--plan", required=True, help="test plan naming every cover point")
+    parser.add_argument("--files", required=True, help="RTL file list, every file of which must have data")
     arguments = parser.parse_args()
 
     data = sorted(glob.glob(os.path.join(arguments.build, "*", "coverage", "*.dat")))
@@ -122,6 +123,12 @@ def main():
     rtl = {path: counts for path, counts in files.items() if re.match(r"(.*/)?rtl/[^/]+\.sv$", path)}
     if not rtl:
         fail(f"no RTL file in {info}")
+    with open(arguments.files) as handle:
+        listed = [line.strip() for line in handle if line.strip().startswith("rtl/")]
+    reached = {"rtl/" + os.path.basename(path) for path in rtl}
+    absent = [path for path in listed if path not in reached]
+    for path in absent:
+        print(f"coverage: {path} has no line or branch in the coverage data")
 
     # Lines and branches per RTL file, less the waived ones
     print(f"coverage: {'file':32} {'lines':>16} {'branches':>16}")
@@ -130,13 +137,22 @@ def main():
         short = "rtl/" + os.path.basename(path)
         with open(path) as handle:
             text = handle.read().split("\n")
-        file_waivers = [waiver for waiver in waivers if waiver["file"] == short]
+        # A waiver matching a function header covers the function to its endfunction
+        waived_lines = {}
+        for waiver in (waiver for waiver in waivers if waiver["file"] == short):
+            inside = False
+            for number, source in enumerate(text, 1):
+                if not inside and re.search(waiver["pattern"], source):
+                    waived_lines[number] = waiver
+                    inside = re.search(r"\bfunction\b", source) is not None
+                elif inside:
+                    waived_lines[number] = waiver
+                    inside = re.search(r"\bendfunction\b", source) is None
 
         def waived(source_line):
-            for waiver in file_waivers:
-                if 0 < source_line <= len(text) and re.search(waiver["pattern"], text[source_line - 1]):
-                    waiver["used"] += 1
-                    return True
+            if source_line in waived_lines:
+                waived_lines[source_line]["used"] += 1
+                return True
             return False
 
         lines = {line: count for line, count in rtl[path]["lines"].items() if not waived(line)}
@@ -206,6 +222,8 @@ def main():
         failures.append("test plan and cover points disagree")
     if stale:
         failures.append(f"{len(stale)} waivers match nothing")
+    if absent:
+        failures.append(f"{len(absent)} RTL files without data")
     if failures:
         fail(", ".join(failures))
     print(f"coverage: PASS, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "

@@ -36,4 +36,4 @@ coverage:
 
 coverage-report:
 	@echo "coverage: lines, branches and cover points of the regression"
-	dv/coverage_report.py $(BUILD) --waivers dv/coverage_waivers.txt --plan doc/test_plan.rst
+	dv/coverage_report.py $(BUILD) --files rtl/cz_acl.f --waivers dv/coverage_waivers.txt --plan doc/test_plan.rst

@@ -1113,6 +1113,95 @@ class cz_test_idle_violation extends cz_test;
   endtask
 endclass
 
+// Batch limit: exactly 256 counted commands, BATCH_FULL past them, and a
+// batch count that saturates at 511
+class cz_test_batch_limit extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Check a completion against a figure the specification fixes
+  function void expect_completion(int unsigned index, status_e status, int unsigned count, string what,
+                                  bit any_status = 0);
+    completion_t completion;
+    completion = env.host.received[index];
+    if ((!any_status && completion.status != status) || completion.batch_count != count) begin
+      cz_tb_log::error($sformatf("%s: status %0d count %0d, expected status %0d count %0d", what,
+                                 completion.status, completion.batch_count, status, count));
+    end
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    command_t    command;
+    int unsigned first;
+    int unsigned limit_index;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+
+    // Exactly the limit
+    cz_tb_log::info("batch of 256 inserts");
+    first = env.host.tail;
+    for (int unsigned id = 0; id < BATCH_MAX; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "batch at the limit");
+    expect_completion(first + BATCH_MAX - 1, STATUS_OK, BATCH_MAX, "256th insert", 1'b1);
+    expect_completion(first + BATCH_MAX, STATUS_OK, BATCH_MAX, "commit of 256");
+
+    // Modifies and deletes up to the limit, with a tree-cut and an unknown
+    // opcode between them that do not count, then every counted type past it
+    cz_tb_log::info("batch past the limit");
+    commands.delete();
+    first = env.host.tail;
+    for (int unsigned id = 0; id < 250; id++) commands.push_back(env.modify(env.stimulus.random_rule(id)));
+    commands.push_back(env.stimulus.default_cut(0, PROFILE_IPV4));
+    command = cz_tb_stimulus::commit_command();
+    command.opcode = 8'h09;
+    commands.push_back(command);
+    for (int unsigned id = 250; id < BATCH_MAX; id++) begin
+      commands.push_back(cz_tb_stimulus::delete_command(id));
+      env.stimulus.forget(id);
+    end
+    limit_index = first + commands.size();
+    commands.push_back(cz_tb_stimulus::insert_command(env.stimulus.random_rule(1000)));
+    commands.push_back(cz_tb_stimulus::delete_command(0));
+    commands.push_back(cz_tb_stimulus::modify_command(env.stimulus.random_rule(1)));
+    command = cz_tb_stimulus::insert_command(env.stimulus.random_rule(1001));
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    commands.push_back(env.stimulus.default_cut(1, PROFILE_IPV6));
+    command = cz_tb_stimulus::commit_command();
+    command.opcode = 8'h00;
+    commands.push_back(command);
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "batch past the limit");
+    expect_completion(limit_index - 1, STATUS_OK, BATCH_MAX, "256th counted command", 1'b1);
+    expect_completion(limit_index, STATUS_BATCH_FULL, BATCH_MAX + 1, "257th counted command");
+    expect_completion(limit_index + 3, STATUS_BATCH_FULL, BATCH_MAX + 4, "insert with a reserved bit past the limit");
+    expect_completion(limit_index + 6, STATUS_OK, BATCH_MAX + 4, "commit past the limit");
+
+    // A count past 511 saturates, and the next batch counts from 1
+    cz_tb_log::info("batch of 520 inserts");
+    commands.delete();
+    first = env.host.tail;
+    for (int unsigned id = 2000; id < 2520; id++) begin
+      rule_t rule;
+      rule = env.stimulus.random_rule(id);
+      if (id < 2000 + BATCH_MAX) env.stimulus.remember(rule);
+      commands.push_back(cz_tb_stimulus::insert_command(rule));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    commands.push_back(env.insert(env.stimulus.random_rule(3000)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "batch of 520");
+    expect_completion(first + 519, STATUS_BATCH_FULL, 511, "520th insert");
+    expect_completion(first + 520, STATUS_OK, 511, "commit of 520");
+    expect_completion(first + 522, STATUS_OK, 1, "commit of the next batch");
+    finish_checks();
+  endtask
+endclass
+
 // Test selected by +CZ_TEST
 function automatic cz_test create_test(string name, cz_tb_env env);
   case (name)
@@ -1143,6 +1232,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "bus_error_completion": begin cz_test_bus_error test = new(env, name, 1'b1); return test; end
     "idle_violation": begin cz_test_idle_violation test = new(env, name); return test; end
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
+    "batch_limit": begin cz_test_batch_limit test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction

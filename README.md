@@ -100,6 +100,7 @@ the rtl-flow machines, and g++ and make, which it installs when missing.
 | `elab` | Yosys `read_slang` of the default and minimum builds, failing on latches, combinational loops, undriven or multiply driven nets (`elab-max` for the maximum build, outside CI) |
 | `test` | unit testbenches (`dv/unit/*`) and the top-level regression (`dv/tests/cases/top.list`), assertions on |
 | `test-top-<name>` | one top-level test, for example `make test-top-random_mix` |
+| `coverage` | `test` built with line, branch and cover point coverage, then `coverage-report`, which prints the figures per RTL file and every cover point of doc/test_plan.rst and fails below 90% of lines or branches or on a missed cover point; exclusions with reasons in `dv/coverage_waivers.txt` |
 | `model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `synth`, `pnr` | synthesis and place and route through OpenROAD-flow-scripts on ASAP7 (outside CI), see [doc/implementation.rst](doc/implementation.rst) |
 | `format` | Verible formatting of the RTL |
