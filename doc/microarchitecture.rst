@@ -185,9 +185,22 @@ Memories and protection
 -----------------------
 
 ``cz_ecc_ram`` (one port) and ``cz_ecc_ram_1r1w`` wrap ``cz_ram_1p`` and
-``cz_ram_1r1w`` with SECDED. Read data is valid two cycles after the
+``cz_ram_1r1w`` with SECDED decoding. They take a whole code word on
+``write_code`` and hold no encoder, because the check bits are computed
+once where a word is formed. Read data is valid two cycles after the
 address, already corrected, with ``read_corrected`` and
-``read_uncorrectable`` flags. Each instance has its memory identifier, built
+``read_uncorrectable`` flags, and ``read_check`` gives the corrected check
+bits, so that ``{read_check, read_data}`` is the corrected code word.
+
+Tree and action table writes are encoded by ``cz_write_encode`` in the top
+level, after the merge of the engine's and the epoch controller's pushes, so
+one set of encoders serves every slot bank, visibility RAM and action table
+of both lanes. The lane queues carry code words (``tree_code_write_t``,
+``action_code_write_t``). The initialization sweep writes the all-zero code
+word, which is valid for a zero payload, and the bucket and action table
+scrubbers write back the corrected code word. The control RAMs (directory,
+shadow visibility, free list, batch log) and the counter banks have one
+encoder each at their owner, in front of the wrapper. Each instance has its memory identifier, built
 with ``memory_id()``, strapped on its ``memory`` port rather than set by a
 parameter, so that every RAM of one shape shares one simulation model. The register block broadcasts ``ecc_inject_t``. The
 instance whose identifier matches flips the chosen code-word bits on its next

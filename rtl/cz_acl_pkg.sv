@@ -40,6 +40,24 @@ package cz_acl_pkg;
   localparam int unsigned PACKET_COUNT_W = 40;
   localparam int unsigned BYTE_COUNT_W = 48;
 
+  // Number of check bits for a SECDED code over a payload
+  function automatic int unsigned secded_check_bits(input int unsigned data_width);
+    int unsigned parity_bits;
+    parity_bits = 1;
+    while ((1 << parity_bits) < data_width + parity_bits + 1) parity_bits++;
+    return parity_bits + 1;
+  endfunction
+
+  // Hamming position of a SECDED data bit: the positions that are not powers of two
+  function automatic int unsigned secded_data_position(input int unsigned index);
+    int unsigned position;
+    position = index + 3;
+    for (int unsigned power = 2; power < 32; power++) begin
+      if ((1 << power) <= position) position++;
+    end
+    return position;
+  endfunction
+
   // Location widths, sized for the largest build
   localparam int unsigned TREE_W = 3;
   localparam int unsigned LEAF_W = 12;
@@ -158,6 +176,24 @@ package cz_acl_pkg;
 
   localparam int unsigned ACTION_ENTRY_W = $bits(action_entry_t);
 
+  // SECDED code words as written to the RAMs, check bits above the payload
+  localparam int unsigned SLOT_CHECK_W = secded_check_bits(SLOT_WORD_W);
+
+  typedef struct packed {
+    logic [SLOT_CHECK_W-1:0] check;
+    slot_word_t              word;
+  } slot_code_t;
+
+  localparam int unsigned SLOT_CODE_W = $bits(slot_code_t);
+  localparam int unsigned ACTION_CHECK_W = secded_check_bits(ACTION_ENTRY_W);
+
+  typedef struct packed {
+    logic [ACTION_CHECK_W-1:0] check;
+    action_entry_t             entry;
+  } action_code_t;
+
+  localparam int unsigned ACTION_CODE_W = $bits(action_code_t);
+
   // Match candidate passed through the priority trees
   typedef struct packed {
     logic                      valid;
@@ -232,6 +268,26 @@ package cz_acl_pkg;
     logic [ACTION_INDEX_W-1:0] index;
     action_entry_t             entry;
   } action_write_t;
+
+  // The same writes as the lanes receive them, encoded once for both lane
+  // copies. A visibility code word of 2 x SLOTS payload bits sits in the low
+  // bits of visibility_code, and the bits above it are zero.
+  localparam int unsigned VIS_CODE_W = VIS_W + secded_check_bits(VIS_W);
+
+  typedef struct packed {
+    logic [LEAF_W-1:0]     leaf;
+    logic [SLOT_W-1:0]     slot;
+    logic                  slot_write;
+    logic                  pair;
+    slot_code_t            code_low;
+    slot_code_t            code_high;
+    logic [VIS_CODE_W-1:0] visibility_code;
+  } tree_code_write_t;
+
+  typedef struct packed {
+    logic [ACTION_INDEX_W-1:0] index;
+    action_code_t              code;
+  } action_code_write_t;
 
   // Overflow array write. Entry payloads and visibility bits are written
   // directly in the shared flops. A pair write covers entry and entry + 1.
@@ -451,7 +507,8 @@ package cz_acl_pkg;
     MEMORY_DIRECTORY  = 4'd4,
     MEMORY_SHADOW     = 4'd5,
     MEMORY_FREE_LIST  = 4'd6,
-    MEMORY_BATCH_LOG  = 4'd7
+    MEMORY_BATCH_LOG  = 4'd7,
+    MEMORY_LEAF_COUNT = 4'd8
   } memory_class_e;
 
   // Memory ID: class, lane, tree, bank. Callers pass loop indices, whose
@@ -499,23 +556,5 @@ package cz_acl_pkg;
     logic [PACKET_COUNT_W-1:0] packets;
     logic [BYTE_COUNT_W-1:0]   bytes;
   } counter_value_t;
-
-  // Number of check bits for a SECDED code over a payload
-  function automatic int unsigned secded_check_bits(input int unsigned data_width);
-    int unsigned parity_bits;
-    parity_bits = 1;
-    while ((1 << parity_bits) < data_width + parity_bits + 1) parity_bits++;
-    return parity_bits + 1;
-  endfunction
-
-  // Hamming position of a SECDED data bit: the positions that are not powers of two
-  function automatic int unsigned secded_data_position(input int unsigned index);
-    int unsigned position;
-    position = index + 3;
-    for (int unsigned power = 2; power < 32; power++) begin
-      if ((1 << power) <= position) position++;
-    end
-    return position;
-  endfunction
 
 endpackage

@@ -224,6 +224,19 @@ module cz_acl_top
   assign match_write = (|epoch_match_push) ? epoch_match_write : engine_match_write;
   assign queues_empty = (&match_queues_empty) && (&resolver_queue_empty);
 
+  // Encode table writes once for both lane copies
+  tree_code_write_t   match_code_write;
+  action_code_write_t engine_resolver_code_write;
+
+  cz_write_encode #(
+    .SLOTS(SLOTS)
+  ) u_write_encode (
+    .tree_write       (match_write),
+    .tree_code_write  (match_code_write),
+    .action_write     (engine_resolver_write),
+    .action_code_write(engine_resolver_code_write)
+  );
+
   // Bucket match, one per tree
   logic       [TREES-1:0][LANES-1:0] match_resolver_valid;
   candidate_t [TREES-1:0][LANES-1:0] match_resolver_candidate;
@@ -250,7 +263,7 @@ module cz_acl_top
       .out_candidate(match_resolver_candidate[tree]),
       .out_error    (match_resolver_error[tree]),
       .push         (match_push[tree]),
-      .push_write   (match_write),
+      .push_write   (match_code_write),
       .push_full    (match_push_full[tree]),
       .queues_empty (match_queues_empty[tree]),
       .scrub_enable (regs_all_scrub_enable),
@@ -317,7 +330,7 @@ module cz_acl_top
       .miss_action       (regs_resolver_miss_action),
       .fail_action       (regs_resolver_fail_action),
       .push              (engine_resolver_push),
-      .push_write        (engine_resolver_write),
+      .push_write        (engine_resolver_code_write),
       .push_full         (resolver_push_full[lane]),
       .queue_empty       (resolver_queue_empty[lane]),
       .scrub_enable      (regs_all_scrub_enable),

@@ -23,7 +23,7 @@ module cz_bucket_lane
 
   // Table writes
   input  logic        push,
-  input  tree_write_t push_write,
+  input  tree_code_write_t push_write,
   output logic        queue_full,
   output logic        queue_empty,
 
@@ -40,6 +40,8 @@ module cz_bucket_lane
 
   localparam int unsigned ADDRESS_W = $clog2(LEAVES);
   localparam int unsigned VISIBILITY_W = 2 * SLOTS;
+  localparam int unsigned VISIBILITY_CHECK_W = secded_check_bits(VISIBILITY_W);
+  localparam int unsigned VISIBILITY_CODE_W = VISIBILITY_W + VISIBILITY_CHECK_W;
   localparam int unsigned BANKS = SLOTS + 1;
   localparam int unsigned VISIBILITY_BANK = SLOTS;
   localparam int unsigned BANK_W = $clog2(BANKS);
@@ -75,11 +77,11 @@ module cz_bucket_lane
   assign unused_fields = ^{in_lookup_s3.tag, in_lookup_s3.length, in_leaf_s3};
 
   // Write queue
-  tree_write_t queue_head;
+  tree_code_write_t queue_head;
   logic        queue_pop;
 
   cz_write_queue #(
-    .WIDTH($bits(tree_write_t))
+    .WIDTH($bits(tree_code_write_t))
   ) u_queue (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -102,7 +104,7 @@ module cz_bucket_lane
   scrub_state_e                 scrub_state_q;
   logic                         scrub_stale_q;
   logic                         scrub_retry_q;
-  slot_word_t                   hold_word_q;
+  slot_code_t                   hold_code_q;
   logic         [   BANK_W-1:0] hold_bank_q;
   logic                         sweep_write;
   logic                         queue_write;
@@ -132,15 +134,17 @@ module cz_bucket_lane
   end
 
   // Slot banks and the visibility RAM
-  logic       [       SLOTS-1:0] bank_enable;
-  slot_word_t [       SLOTS-1:0] bank_write_data;
-  slot_word_t [       SLOTS-1:0] bank_read_data;
+  logic       [       SLOTS-1:0]                   bank_enable;
+  slot_code_t [       SLOTS-1:0]                   bank_write_code;
+  slot_word_t [       SLOTS-1:0]                   bank_read_data;
+  logic       [       SLOTS-1:0][SLOT_CHECK_W-1:0] bank_read_check;
   logic       [       BANKS-1:0] ram_corrected;
   logic       [       BANKS-1:0] ram_uncorrectable;
   logic       [       BANKS-1:0] ram_inject_taken;
   logic                          visibility_enable;
-  logic       [VISIBILITY_W-1:0] visibility_write_data;
+  logic       [VISIBILITY_CODE_W-1:0] visibility_write_code;
   logic       [VISIBILITY_W-1:0] visibility_read_data;
+  logic       [VISIBILITY_CHECK_W-1:0] visibility_read_check;
 
   for (genvar bank = 0; bank < SLOTS; bank++) begin : g_bank
     logic queue_low;
@@ -160,11 +164,11 @@ module cz_bucket_lane
 
     always_comb begin
       if (sweep_write) begin
-        bank_write_data[bank] = '0;
+        bank_write_code[bank] = '0;
       end else if (queue_write) begin
-        bank_write_data[bank] = queue_high ? queue_head.word_high : queue_head.word_low;
+        bank_write_code[bank] = queue_high ? queue_head.code_high : queue_head.code_low;
       end else begin
-        bank_write_data[bank] = hold_word_q;
+        bank_write_code[bank] = hold_code_q;
       end
     end
 
@@ -182,9 +186,10 @@ module cz_bucket_lane
       .enable            (bank_enable[bank]),
       .write             (ram_write),
       .address           (ram_address),
-      .write_data        (bank_write_data[bank]),
+      .write_code        (bank_write_code[bank]),
       .read_valid        (read_valid),
       .read_data         (bank_read_data[bank]),
+      .read_check        (bank_read_check[bank]),
       .read_corrected    (ram_corrected[bank]),
       .read_uncorrectable(ram_uncorrectable[bank]),
       .inject            (inject),
@@ -197,11 +202,11 @@ module cz_bucket_lane
 
   always_comb begin
     if (sweep_write) begin
-      visibility_write_data = '0;
+      visibility_write_code = '0;
     end else if (queue_write) begin
-      visibility_write_data = queue_head.visibility[VISIBILITY_W-1:0];
+      visibility_write_code = queue_head.visibility_code[VISIBILITY_CODE_W-1:0];
     end else begin
-      visibility_write_data = hold_word_q[VISIBILITY_W-1:0];
+      visibility_write_code = hold_code_q[VISIBILITY_CODE_W-1:0];
     end
   end
 
@@ -219,9 +224,10 @@ module cz_bucket_lane
     .enable            (visibility_enable),
     .write             (ram_write),
     .address           (ram_address),
-    .write_data        (visibility_write_data),
+    .write_code        (visibility_write_code),
     .read_valid        (visibility_read_valid),
     .read_data         (visibility_read_data),
+    .read_check        (visibility_read_check),
     .read_corrected    (ram_corrected[VISIBILITY_BANK]),
     .read_uncorrectable(ram_uncorrectable[VISIBILITY_BANK]),
     .inject            (inject),
@@ -293,7 +299,9 @@ module cz_bucket_lane
   logic       [  KEY_COPIES-1:0][HALF_W-1:0] even_half_s6;
   logic       [  KEY_COPIES-1:0][HALF_W-1:0] odd_half_s6;
   slot_word_t [       SLOTS-1:0]             word_s6;
+  logic       [       SLOTS-1:0][SLOT_CHECK_W-1:0] check_s6;
   logic       [VISIBILITY_W-1:0]             visibility_s6;
+  logic       [VISIBILITY_CHECK_W-1:0]       visibility_check_s6;
   logic       [       BANKS-1:0]             corrected_s6;
   logic       [       BANKS-1:0]             uncorrectable_s6;
 
@@ -318,6 +326,10 @@ module cz_bucket_lane
       leaf_s6 <= leaf_s5;
       word_s6 <= bank_read_data;
       visibility_s6 <= visibility_read_data;
+    end
+    if (scrub_read_s5) begin
+      check_s6 <= bank_read_check;
+      visibility_check_s6 <= visibility_read_check;
     end
   end
 
@@ -407,9 +419,9 @@ module cz_bucket_lane
 
   assign ecc_event = ecc_event_q;
 
-  // Pick the lowest corrected word of a scrub read for the write-back
+  // Pick the lowest corrected code word of a scrub read for the write-back
   logic       [ BANKS-1:0] corrected_first;
-  slot_word_t              hold_word;
+  slot_code_t              hold_code;
   logic       [BANK_W-1:0] hold_bank;
   logic                    scrub_corrected_s6;
 
@@ -417,17 +429,17 @@ module cz_bucket_lane
   assign scrub_corrected_s6 = scrub_read_s6 && |corrected_s6;
 
   always_comb begin
-    hold_word = corrected_first[VISIBILITY_BANK] ? SLOT_WORD_W'(visibility_s6) : '0;
+    hold_code = corrected_first[VISIBILITY_BANK] ? SLOT_CODE_W'({visibility_check_s6, visibility_s6}) : '0;
     hold_bank = corrected_first[VISIBILITY_BANK] ? BANK_W'(VISIBILITY_BANK) : '0;
     for (int unsigned bank = 0; bank < SLOTS; bank++) begin
-      hold_word = hold_word | (corrected_first[bank] ? word_s6[bank] : '0);
+      hold_code = hold_code | (corrected_first[bank] ? {check_s6[bank], word_s6[bank]} : '0);
       hold_bank = hold_bank | (corrected_first[bank] ? BANK_W'(bank) : '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (scrub_corrected_s6) begin
-      hold_word_q <= hold_word;
+      hold_code_q <= hold_code;
       hold_bank_q <= hold_bank;
     end
   end

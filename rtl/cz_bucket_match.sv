@@ -22,7 +22,7 @@ module cz_bucket_match
 
   // Table writes, pushed to both lanes at once
   input  logic        push,
-  input  tree_write_t push_write,
+  input  tree_code_write_t push_write,
   output logic        push_full,
   output logic        queues_empty,
 

@@ -1,8 +1,9 @@
 // SECDED read register and decoder
 
 module cz_ecc_read_decode #(
-  parameter  int unsigned DATA_W = 64,
-  localparam int unsigned CODE_W = DATA_W + cz_acl_pkg::secded_check_bits(DATA_W)
+  parameter  int unsigned DATA_W  = 64,
+  localparam int unsigned CHECK_W = cz_acl_pkg::secded_check_bits(DATA_W),
+  localparam int unsigned CODE_W  = DATA_W + CHECK_W
 ) (
   input  logic              clk,
   input  logic              rst_n,
@@ -10,6 +11,7 @@ module cz_ecc_read_decode #(
   input  logic [CODE_W-1:0] ram_read_code,
   output logic              read_valid,
   output logic [DATA_W-1:0] read_data,
+  output logic [CHECK_W-1:0] read_check,
   output logic              read_corrected,
   output logic              read_uncorrectable
 );
@@ -43,6 +45,7 @@ module cz_ecc_read_decode #(
     .data          (read_code_q[DATA_W-1:0]),
     .check         (read_code_q[CODE_W-1:DATA_W]),
     .corrected_data(read_data),
+    .corrected_check(read_check),
     .corrected     (decode_corrected),
     .uncorrectable (decode_uncorrectable)
   );

@@ -307,6 +307,21 @@ module cz_epoch_ctrl
       end
     end
 
+    logic [secded_check_bits(PLANE_W)-1:0] ram_write_check;
+
+    // Scrub write-backs go through the encoder, so the corrected check bits are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [secded_check_bits(PLANE_W)-1:0] ram_read_check;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Encode the word as written
+    cz_secded_encode #(
+      .DATA_W(PLANE_W)
+    ) u_ram_encode (
+      .data (ram_write_data),
+      .check(ram_write_check)
+    );
+
     cz_ecc_ram #(
       .DATA_W(PLANE_W),
       .DEPTH (LEAVES)
@@ -317,9 +332,10 @@ module cz_epoch_ctrl
       .enable            (ram_enable),
       .write             (ram_write),
       .address           (ram_address),
-      .write_data        (ram_write_data),
+      .write_code        ({ram_write_check, ram_write_data}),
       .read_valid        (target_read_valid[tree]),
       .read_data         (shadow_ram_read_data[tree]),
+      .read_check        (ram_read_check),
       .read_corrected    (target_corrected[tree]),
       .read_uncorrectable(target_uncorrectable[tree]),
       .inject            (inject),
@@ -375,6 +391,21 @@ module cz_epoch_ctrl
     end
   end
 
+  logic [secded_check_bits(ACTION_INDEX_W)-1:0] free_ram_write_check;
+
+  // Scrub write-backs go through the encoder, so the corrected check bits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [secded_check_bits(ACTION_INDEX_W)-1:0] free_ram_read_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Encode the word as written
+  cz_secded_encode #(
+    .DATA_W(ACTION_INDEX_W)
+  ) u_free_ram_encode (
+    .data (free_ram_write_data),
+    .check(free_ram_write_check)
+  );
+
   cz_ecc_ram #(
     .DATA_W(ACTION_INDEX_W),
     .DEPTH (ACTION_ENTRIES)
@@ -385,9 +416,10 @@ module cz_epoch_ctrl
     .enable            (free_ram_enable),
     .write             (free_ram_write),
     .address           (free_ram_address),
-    .write_data        (free_ram_write_data),
+    .write_code        ({free_ram_write_check, free_ram_write_data}),
     .read_valid        (target_read_valid[TARGET_FREE]),
     .read_data         (free_ram_read_data),
+    .read_check        (free_ram_read_check),
     .read_corrected    (target_corrected[TARGET_FREE]),
     .read_uncorrectable(target_uncorrectable[TARGET_FREE]),
     .inject            (inject),
@@ -425,6 +457,21 @@ module cz_epoch_ctrl
     end
   end
 
+  logic [secded_check_bits(BATCH_RECORD_W)-1:0] log_ram_write_check;
+
+  // Scrub write-backs go through the encoder, so the corrected check bits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [secded_check_bits(BATCH_RECORD_W)-1:0] log_ram_read_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Encode the word as written
+  cz_secded_encode #(
+    .DATA_W(BATCH_RECORD_W)
+  ) u_log_ram_encode (
+    .data (log_ram_write_data),
+    .check(log_ram_write_check)
+  );
+
   cz_ecc_ram #(
     .DATA_W(BATCH_RECORD_W),
     .DEPTH (BATCH_MAX)
@@ -435,9 +482,10 @@ module cz_epoch_ctrl
     .enable            (log_ram_enable),
     .write             (log_ram_write),
     .address           (log_ram_address),
-    .write_data        (log_ram_write_data),
+    .write_code        ({log_ram_write_check, log_ram_write_data}),
     .read_valid        (target_read_valid[TARGET_LOG]),
     .read_data         (log_ram_read_data),
+    .read_check        (log_ram_read_check),
     .read_corrected    (target_corrected[TARGET_LOG]),
     .read_uncorrectable(target_uncorrectable[TARGET_LOG]),
     .inject            (inject),

@@ -254,6 +254,21 @@ module cz_hit_counters
       end
     end
 
+    logic [secded_check_bits(COUNTER_W)-1:0] ram_write_check;
+
+    // Scrub write-backs go through the encoder, so the corrected check bits are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [secded_check_bits(COUNTER_W)-1:0] ram_read_check;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Encode the word as written
+    cz_secded_encode #(
+      .DATA_W(COUNTER_W)
+    ) u_bank_encode (
+      .data (ram_write_data),
+      .check(ram_write_check)
+    );
+
     cz_ecc_ram_1r1w #(
       .DATA_W(COUNTER_W),
       .DEPTH (COUNTERS)
@@ -265,11 +280,12 @@ module cz_hit_counters
       .read_address      (operation_p0.index),
       .read_valid        (ram_read_valid),
       .read_data         (ram_read_data),
+      .read_check        (ram_read_check),
       .read_corrected    (ram_read_corrected),
       .read_uncorrectable(ram_read_uncorrectable),
       .write_enable      (ram_write_enable),
       .write_address     (ram_write_address),
-      .write_data        (ram_write_data),
+      .write_code        ({ram_write_check, ram_write_data}),
       .inject            (inject),
       .inject_taken      (bank_inject_taken[lane])
     );

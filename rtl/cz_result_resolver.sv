@@ -26,7 +26,7 @@ module cz_result_resolver
 
   // Action table writes
   input  logic          push,
-  input  action_write_t push_write,
+  input  action_code_write_t push_write,
   output logic          push_full,
   output logic          queue_empty,
 
@@ -170,12 +170,12 @@ module cz_result_resolver
 
   // Action table port
   logic                                 queue_pop;
-  action_write_t                        queue_head;
+  action_code_write_t                   queue_head;
   logic                                 init_done_q;
   logic          [ACTION_ADDRESS_W-1:0] init_address_q;
   scrub_state_e                         scrub_state_q;
   logic          [ACTION_ADDRESS_W-1:0] scrub_address_q;
-  action_entry_t                        scrub_entry_q;
+  action_code_t                         scrub_code_q;
   logic                                 scrub_pushed_q;
   logic                                 scrub_read_issue;
   logic                                 scrub_write_issue;
@@ -184,16 +184,17 @@ module cz_result_resolver
   logic                                 ram_enable;
   logic                                 ram_write;
   logic          [ACTION_ADDRESS_W-1:0] ram_address;
-  action_entry_t                        ram_write_data;
+  action_code_t                         ram_write_code;
   logic                                 ram_read_valid;
   action_entry_t                        ram_read_data;
+  logic          [  ACTION_CHECK_W-1:0] ram_read_check;
   logic                                 ram_read_corrected;
   logic                                 ram_read_uncorrectable;
   logic          [ACTION_ADDRESS_W-1:0] read_address_s1;
   logic          [ACTION_ADDRESS_W-1:0] read_address_s2;
 
   cz_write_queue #(
-    .WIDTH($bits(action_write_t))
+    .WIDTH($bits(action_code_write_t))
   ) u_write_queue (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -216,7 +217,7 @@ module cz_result_resolver
     ram_enable = 1'b1;
     ram_write = 1'b0;
     ram_address = scrub_address_q;
-    ram_write_data = '0;
+    ram_write_code = '0;
     if (!init_done_q) begin
       ram_write = 1'b1;
       ram_address = init_address_q;
@@ -225,10 +226,10 @@ module cz_result_resolver
     end else if (queue_pop) begin
       ram_write = 1'b1;
       ram_address = queue_head.index;
-      ram_write_data = queue_head.entry;
+      ram_write_code = queue_head.code;
     end else if (scrub_write_issue) begin
       ram_write = 1'b1;
-      ram_write_data = scrub_entry_q;
+      ram_write_code = scrub_code_q;
     end else if (!scrub_read_issue) begin
       ram_enable = 1'b0;
     end
@@ -244,9 +245,10 @@ module cz_result_resolver
     .enable            (ram_enable),
     .write             (ram_write),
     .address           (ram_address),
-    .write_data        (ram_write_data),
+    .write_code        (ram_write_code),
     .read_valid        (ram_read_valid),
     .read_data         (ram_read_data),
+    .read_check        (ram_read_check),
     .read_corrected    (ram_read_corrected),
     .read_uncorrectable(ram_read_uncorrectable),
     .inject            (inject),
@@ -334,7 +336,7 @@ module cz_result_resolver
 
   always_ff @(posedge clk) begin
     if (scrub_read_s2) begin
-      scrub_entry_q <= ram_read_data;
+      scrub_code_q <= {ram_read_check, ram_read_data};
     end
   end
 

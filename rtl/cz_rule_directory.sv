@@ -124,6 +124,21 @@ module cz_rule_directory
     end
   end
 
+  logic [secded_check_bits(DIRECTORY_ENTRY_W)-1:0] ram_write_check;
+
+  // Scrub write-backs go through the encoder, so the corrected check bits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [secded_check_bits(DIRECTORY_ENTRY_W)-1:0] ram_read_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Encode the word as written
+  cz_secded_encode #(
+    .DATA_W(DIRECTORY_ENTRY_W)
+  ) u_ram_encode (
+    .data (ram_write_data),
+    .check(ram_write_check)
+  );
+
   cz_ecc_ram #(
     .DATA_W(DIRECTORY_ENTRY_W),
     .DEPTH (RULE_IDS)
@@ -134,9 +149,10 @@ module cz_rule_directory
     .enable            (ram_enable),
     .write             (ram_write),
     .address           (ram_address),
-    .write_data        (ram_write_data),
+    .write_code        ({ram_write_check, ram_write_data}),
     .read_valid        (ram_read_valid),
     .read_data         (ram_read_data),
+    .read_check        (ram_read_check),
     .read_corrected    (ram_read_corrected),
     .read_uncorrectable(ram_read_uncorrectable),
     .inject            (inject),

@@ -7,6 +7,7 @@ module cz_secded_decode #(
   input  logic [ DATA_W-1:0] data,
   input  logic [CHECK_W-1:0] check,
   output logic [ DATA_W-1:0] corrected_data,
+  output logic [CHECK_W-1:0] corrected_check,
   output logic               corrected,
   output logic               uncorrectable
 );
@@ -60,6 +61,9 @@ module cz_secded_decode #(
 
   // A single error points at a data bit or a check bit; anything else is double
   assign corrected_data = data ^ (overall ? flip : '0);
+
+  // Flip a single failed check bit too, so a scrubber can write back the code word
+  assign corrected_check = check ^ (overall && syndrome_is_check ? {syndrome == '0, syndrome} : '0);
   assign corrected = overall && (|flip || syndrome_is_check);
   assign uncorrectable = (!overall && syndrome != '0) || (overall && !(|flip) && !syndrome_is_check);
 

@@ -2,7 +2,8 @@ rtl/cz_acl_pkg.sv
 rtl/cz_ram_1p.sv
 rtl/cz_secded_encode.sv
 rtl/cz_secded_decode.sv
-rtl/cz_ecc_encode_inject.sv
+rtl/cz_ecc_inject.sv
+rtl/cz_write_encode.sv
 rtl/cz_ecc_read_decode.sv
 rtl/cz_ecc_ram.sv
 rtl/cz_write_queue.sv

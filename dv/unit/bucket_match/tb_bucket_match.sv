@@ -47,6 +47,22 @@ module tb_bucket_match;
   logic                         inject_taken;
   ecc_event_t                   ecc_event;
 
+  // Encode the writes as the block's write encoder does
+  tree_code_write_t   push_code_write;
+  action_write_t      unused_action_write;
+  action_code_write_t unused_action_code_write;
+
+  assign unused_action_write = '0;
+
+  cz_write_encode #(
+    .SLOTS(SLOTS)
+  ) u_write_encode (
+    .tree_write       (push_write),
+    .tree_code_write  (push_code_write),
+    .action_write     (unused_action_write),
+    .action_code_write(unused_action_code_write)
+  );
+
   cz_bucket_match #(
     .TREE  (TREE),
     .LEAVES(LEAVES),
@@ -61,7 +77,7 @@ module tb_bucket_match;
     .out_candidate(out_candidate),
     .out_error    (out_error),
     .push         (push),
-    .push_write   (push_write),
+    .push_write   (push_code_write),
     .push_full    (push_full),
     .queues_empty (queues_empty),
     .scrub_enable (scrub_enable),

@@ -47,6 +47,26 @@ module tb_ecc_ram;
     if (cycle > 200000) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
   end
 
+  // Encode at the write source, as the RAM owners do
+  logic [CHECK_W-1:0] write_check;
+  logic [CHECK_W-1:0] dual_write_check;
+  logic [CHECK_W-1:0] read_check;
+  logic [CHECK_W-1:0] dual_read_check;
+
+  cz_secded_encode #(
+    .DATA_W(DATA_W)
+  ) u_single_encode (
+    .data (write_data),
+    .check(write_check)
+  );
+
+  cz_secded_encode #(
+    .DATA_W(DATA_W)
+  ) u_dual_encode (
+    .data (dual_write_data),
+    .check(dual_write_check)
+  );
+
   cz_ecc_ram #(
     .DATA_W(DATA_W),
     .DEPTH (DEPTH)
@@ -57,9 +77,10 @@ module tb_ecc_ram;
     .enable            (enable),
     .write             (write),
     .address           (address),
-    .write_data        (write_data),
+    .write_code        ({write_check, write_data}),
     .read_valid        (read_valid),
     .read_data         (read_data),
+    .read_check        (read_check),
     .read_corrected    (read_corrected),
     .read_uncorrectable(read_uncorrectable),
     .inject            (inject),
@@ -77,11 +98,12 @@ module tb_ecc_ram;
     .read_address      (dual_read_address),
     .read_valid        (dual_read_valid),
     .read_data         (dual_read_data),
+    .read_check        (dual_read_check),
     .read_corrected    (dual_read_corrected),
     .read_uncorrectable(dual_read_uncorrectable),
     .write_enable      (dual_write_enable),
     .write_address     (dual_write_address),
-    .write_data        (dual_write_data),
+    .write_code        ({dual_write_check, dual_write_data}),
     .inject            (inject),
     .inject_taken      (dual_inject_taken)
   );
@@ -93,6 +115,9 @@ module tb_ecc_ram;
     end
     return word;
   endfunction
+
+  // Check bits as encoded at each write, before any injected flip
+  logic [CHECK_W-1:0] written_check[int unsigned];
 
   // Write one word through the single-port RAM, optionally with flipped bits
   task automatic write_single(input int unsigned word_address, input logic [DATA_W-1:0] data,
@@ -112,6 +137,7 @@ module tb_ecc_ram;
       inject.bit_second = CODE_BIT_W'(bit_second);
     end
     @(posedge clk);
+    written_check[word_address] = write_check;
     if (flips > 0 && !inject_taken) begin
       $error("injection not taken");
       failures++;
@@ -142,6 +168,11 @@ module tb_ecc_ram;
     end
     if (flips < 2 && read_data !== expected) begin
       $error("address %0d flips %0d: data mismatch", word_address, flips);
+      failures++;
+    end
+    if (flips < 2 && read_check !== written_check[word_address]) begin
+      $error("address %0d flips %0d: corrected check bits differ from the written code word", word_address,
+             flips);
       failures++;
     end
     if (read_corrected !== (flips == 1) || read_uncorrectable !== (flips == 2)) begin

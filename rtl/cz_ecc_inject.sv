@@ -1,33 +1,22 @@
-// SECDED encoder with error injection
+// SECDED error injection
 
-module cz_ecc_encode_inject
+module cz_ecc_inject
   import cz_acl_pkg::*;
 #(
-  parameter  int unsigned DATA_W = 64,
-  localparam int unsigned CODE_W = DATA_W + secded_check_bits(DATA_W)
+  parameter int unsigned CODE_W = 72
 ) (
   input  logic                     write,
-  input  logic        [DATA_W-1:0] write_data,
+  input  logic        [CODE_W-1:0] write_code,
   input  logic                     inject_selected,
   // The memory field is compared by the caller
   /* verilator lint_off UNUSEDSIGNAL */
   input  ecc_inject_t              inject,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                     inject_taken,
-  output logic        [CODE_W-1:0] write_code
+  output logic        [CODE_W-1:0] ram_write_code
 );
 
-  localparam int unsigned CHECK_W = secded_check_bits(DATA_W);
-
-  logic [CHECK_W-1:0] write_check;
-  logic [ CODE_W-1:0] inject_mask;
-
-  cz_secded_encode #(
-    .DATA_W(DATA_W)
-  ) u_encode (
-    .data (write_data),
-    .check(write_check)
-  );
+  logic [CODE_W-1:0] inject_mask;
 
   // Flip the chosen bits on the next write to this memory
   assign inject_taken = write && inject.armed && inject_selected;
@@ -39,6 +28,6 @@ module cz_ecc_encode_inject
     end
   end
 
-  assign write_code = {write_check, write_data} ^ inject_mask;
+  assign ram_write_code = write_code ^ inject_mask;
 
 endmodule
