@@ -59,7 +59,9 @@ commit, in one cycle, so traffic never stops and never sees half a batch.
 - 40-bit packet and 48-bit byte hit counters per rule counter index, with
   read-and-clear.
 - SECDED on every SRAM with scrubbing, error counters, error injection, and a
-  configured fail action for lookups that meet an uncorrectable error.
+  configured fail action for lookups that meet an uncorrectable error. Check
+  bits are computed once where a word is formed, so the two lane copies of
+  every table share one set of encoders.
 - AXI4-Lite register port, AXI4 ring-fetch manager, one interrupt.
 
 The specification is in [doc/interface.rst](doc/interface.rst). The unit
