@@ -44,7 +44,7 @@ internal are sampled by ``dv/tb/cz_coverage_probe.sv``, which is bound into
 the top level and reads the nets between units.
 
 =================================  ===========================================  ============================  ==========================
-cover point                        bins                                         sampled at                    reached by
+cover point                        bins                                         sampled at                    stimulus
 =================================  ===========================================  ============================  ==========================
 ``command_cg.kind_status``         insert, delete, modify, commit, tree-cut     each completion record that   random mixes, r2_commits,
                                    and unknown opcode, each against the eight   the host driver checks        bad commands in the mixes,
