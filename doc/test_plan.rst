@@ -25,7 +25,10 @@ and branches hit, then every cover point bin. It exits with an error when:
   here;
 * an exclusion matches nothing.
 
-Only files under ``rtl/`` count toward the line and branch figures. Every
+Only files under ``rtl/`` count toward the line and branch figures.
+Verilator instruments procedural blocks and functions only, so a continuous
+assignment has no line or branch of its own, and a file made of instances
+and assignments has no figure at all. Every
 exclusion, of a source line or of an unreachable cover point bin, is listed
 with its reason in ``dv/coverage_waivers.txt``. The annotated sources are
 written to ``coverage_annotated`` in the build folder, marking each line

@@ -126,9 +126,17 @@ def main():
     with open(arguments.files) as handle:
         listed = [line.strip() for line in handle if line.strip().startswith("rtl/")]
     reached = {"rtl/" + os.path.basename(path) for path in rtl}
-    absent = [path for path in listed if path not in reached]
-    for path in absent:
-        print(f"coverage: {path} has no line or branch in the coverage data")
+    absent = []
+    for path in listed:
+        no_points = [waiver for waiver in waivers if waiver["file"] == path and waiver["pattern"] == "(no points)"]
+        if path in reached:
+            continue
+        if no_points:
+            no_points[0]["used"] += 1
+            print(f"coverage: {path} has no coverage points: {no_points[0]['reason']}")
+        else:
+            absent.append(path)
+            print(f"coverage: {path} has no line or branch in the coverage data")
 
     # Lines and branches per RTL file, less the waived ones
     print(f"coverage: {'file':32} {'lines':>16} {'branches':>16}")
@@ -139,7 +147,7 @@ def main():
             text = handle.read().split("\n")
         # A waiver matching a function header covers the function to its endfunction
         waived_lines = {}
-        for waiver in (waiver for waiver in waivers if waiver["file"] == short):
+        for waiver in (waiver for waiver in waivers if waiver["file"] == short and waiver["pattern"] != "(no points)"):
             inside = False
             for number, source in enumerate(text, 1):
                 if not inside and re.search(waiver["pattern"], source):
