@@ -463,6 +463,8 @@ offset  name                access  fields
 0x0AC   ECC_LAST_ADDRESS    RO      15:0 word address of the last event
 0x0B0   ECC_INJECT          RW      12:0 memory ID, 16 double, 31 armed
 0x0B4   ECC_INJECT_BITS     RW      9:0 first code-word bit, 25:16 second bit
+0x0B8   SCRUB_INTERVAL      RW      15:0 cycles between scrub reads, 0 for every
+                                    free cycle, reset value 256
 0x0C0   CUT_SELECT          RW      2:0 tree, 8 profile
 0x0C4   CUT_COUNT           RO      3:0 count of the selected cut set
 0x0E0   IRQ_STATUS          W1C     one bit per cause, see Interrupts
@@ -473,8 +475,8 @@ offset  name                access  fields
                                     0x100 + 4i for i = 0 to 11
 ======  ==================  ======  =========================================================
 
-RO/WC registers clear on any write. Every RW register resets to 0, and so do
-the counts and indices.
+RO/WC registers clear on any write. Every RW register except SCRUB_INTERVAL
+resets to 0, and so do the counts and indices.
 
 STATUS.engine_idle is set when the update engine has no command in flight,
 epoch_idle when no drain or cleanup is in progress, and batch_open when a
@@ -523,6 +525,22 @@ ECC_UNCORRECTABLE (IRQ cause 3), and ECC_LAST_MEMORY and ECC_LAST_ADDRESS log
 the last event of either kind. When CONTROL.scrub_enable is set, a scrubber
 reads every word in cycles that lookups and table writes leave free and writes
 corrected words back.
+
+Each scrubber (the banks of every tree, each lane's action table and hit
+counter bank, and the control memories) starts one scrub read every
+SCRUB_INTERVAL cycles. When nothing else uses the memory, the reads of the
+hit counter banks and the action tables are exactly SCRUB_INTERVAL cycles
+apart, one word each. A read that finds its memory busy waits for the next
+free cycle. A scrubber holds at most one waiting read, so a busy memory is
+scrubbed more slowly but never in a burst. With SCRUB_INTERVAL at 0 or 1 a
+scrubber reads in every free cycle. A new value applies from the second cycle
+after its write.
+
+The reset value of 256 suits lanes that are idle one cycle in sixteen. Table
+writes and scrub reads share those idle cycles, and at 256 a scrubber takes at
+most one of the sixteen idle cycles in each 256, leaving the others to table
+writes. A full pass of a 16,384-word hit counter bank then takes 4.2 million
+cycles, 12.6 ms at 333 MHz.
 
 The effect of an uncorrectable error depends on the memory:
 

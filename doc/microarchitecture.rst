@@ -200,6 +200,19 @@ A unit scrubs its RAMs only while ``scrub_enable`` is set, in cycles the
 lookups and writes leave free, and drops a write-back if a write to that word
 was queued after the scrub read.
 
+The register block paces every scrubber with ``scrub_tick``, a one-cycle pulse
+every SCRUB_INTERVAL cycles from a down-counter that is reloaded on each tick
+and on a write to the register. The pulse is registered before it fans out to
+the units, and it stays high while the interval is 0 or 1. Each scrubber keeps
+one credit flop, set by ``scrub_tick`` and cleared when a scrub read issues. A
+read issues when ``scrub_enable`` is set, the port is free, and either the
+credit or ``scrub_tick`` is set in that cycle. A tick that arrives in the
+cycle a read takes the old credit is kept as the new credit. Ticks that come
+while a credit is already waiting are dropped, so a scrubber that was held off
+for a long time catches up with one read, not a burst. The write-back of a
+corrected word needs no credit. The directory scrubber takes four cycles per
+word, so an interval below 4 runs it back to back.
+
 Checkers
 --------
 

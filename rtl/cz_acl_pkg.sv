@@ -411,6 +411,7 @@ package cz_acl_pkg;
   localparam logic [15:0] REG_ECC_LAST_ADDRESS = 16'h00AC;
   localparam logic [15:0] REG_ECC_INJECT = 16'h00B0;
   localparam logic [15:0] REG_ECC_INJECT_BITS = 16'h00B4;
+  localparam logic [15:0] REG_SCRUB_INTERVAL = 16'h00B8;
   localparam logic [15:0] REG_CUT_SELECT = 16'h00C0;
   localparam logic [15:0] REG_CUT_COUNT = 16'h00C4;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h00E0;
@@ -423,6 +424,10 @@ package cz_acl_pkg;
   // Control register bits
   localparam int unsigned CONTROL_RING_ENABLE = 0;
   localparam int unsigned CONTROL_SCRUB_ENABLE = 1;
+
+  // Cycles between scrub reads of each scrubber, 0 for every free cycle
+  localparam int unsigned SCRUB_INTERVAL_W = 16;
+  localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_RESET = 16'd256;
 
   // Status register bits
   localparam int unsigned STATUS_INIT_DONE = 0;

@@ -135,6 +135,7 @@ module cz_acl_top
   logic        [           63:0]      regs_resolver_miss_action;
   logic        [           63:0]      regs_resolver_fail_action;
   logic                               regs_all_scrub_enable;
+  logic                               regs_all_scrub_tick;
   ecc_inject_t                        regs_all_inject;
   logic        [ECC_SOURCES-1:0]      all_regs_inject_taken;
   ecc_event_t  [ECC_SOURCES-1:0]      all_regs_ecc_event;
@@ -321,6 +322,7 @@ module cz_acl_top
       .push_full         (resolver_push_full[lane]),
       .queue_empty       (resolver_queue_empty[lane]),
       .scrub_enable      (regs_all_scrub_enable),
+      .scrub_tick        (regs_all_scrub_tick),
       .init_done         (resolver_init_done[lane]),
       .counter_valid     (resolver_counters_valid[lane]),
       .counter_index     (resolver_counters_index[lane]),
@@ -358,6 +360,7 @@ module cz_acl_top
     .response_valid(counters_regs_response_valid),
     .response      (counters_regs_response),
     .scrub_enable  (regs_all_scrub_enable),
+    .scrub_tick    (regs_all_scrub_tick),
     .init_done     (counters_init_done),
     .inject        (regs_all_inject),
     .inject_taken  (all_regs_inject_taken[ECC_SOURCE_COUNTERS]),
@@ -449,6 +452,7 @@ module cz_acl_top
     .live_rules               (engine_regs_live_rules),
     .engine_init_done         (engine_init_done),
     .scrub_enable             (regs_all_scrub_enable),
+    .scrub_tick               (regs_all_scrub_tick),
     .inject                   (regs_all_inject),
     .inject_taken             (all_regs_inject_taken[ECC_SOURCE_ENGINE]),
     .ecc_event                (all_regs_ecc_event[ECC_SOURCE_ENGINE])
@@ -493,6 +497,7 @@ module cz_acl_top
     .shadow_read_uncorrectable(epoch_engine_shadow_read_uncorrectable),
     .init_done                (epoch_init_done),
     .scrub_enable             (regs_all_scrub_enable),
+    .scrub_tick               (regs_all_scrub_tick),
     .inject                   (regs_all_inject),
     .inject_taken             (all_regs_inject_taken[ECC_SOURCE_EPOCH]),
     .ecc_event                (all_regs_ecc_event[ECC_SOURCE_EPOCH])
@@ -628,6 +633,7 @@ module cz_acl_top
     .miss_action           (regs_resolver_miss_action),
     .fail_action           (regs_resolver_fail_action),
     .scrub_enable          (regs_all_scrub_enable),
+    .scrub_tick            (regs_all_scrub_tick),
     .counter_request_valid (regs_counters_request_valid),
     .counter_request       (regs_counters_request),
     .counter_request_ready (counters_regs_request_ready),

@@ -60,6 +60,7 @@ module cz_epoch_ctrl
   output logic        [TREES-1:0] shadow_read_uncorrectable,
   output logic                    init_done,
   input  logic                    scrub_enable,
+  input  logic                    scrub_tick,
   input  ecc_inject_t             inject,
   output logic                    inject_taken,
   output ecc_event_t              ecc_event
@@ -127,6 +128,7 @@ module cz_epoch_ctrl
   logic                                                  scrub_writeback_q;
   logic                                                  scrub_dirty_q;
   logic          [   SCRUB_DATA_W-1:0]                   scrub_data_q;
+  logic                                                  scrub_credit_q;
   logic                                                  scrub_issue;
   logic                                                  scrub_store;
   logic                                                  scrub_advance;
@@ -456,8 +458,8 @@ module cz_epoch_ctrl
   // write reached the RAM after the read, or when the port is taken in the
   // write-back cycle, so a stale word never lands over newer state.
   assign scrub_allowed = scrub_enable && engine_idle && idle_now;
-  assign scrub_issue = scrub_allowed && scrub_pending_q == '0 && !scrub_writeback_q &&
-                       !target_access[scrub_target_q];
+  assign scrub_issue = scrub_allowed && (scrub_credit_q || scrub_tick) && scrub_pending_q == '0 &&
+                       !scrub_writeback_q && !target_access[scrub_target_q];
   assign scrub_store = scrub_writeback_q && scrub_allowed && !scrub_dirty_q &&
                        !target_access[scrub_target_q];
   assign scrub_advance = (scrub_pending_q[1] && !target_corrected[scrub_target_q]) || scrub_writeback_q;
@@ -512,6 +514,17 @@ module cz_epoch_ctrl
   always_ff @(posedge clk) begin
     if (scrub_pending_q[1]) begin
       scrub_data_q <= target_read_data[scrub_target_q];
+    end
+  end
+
+  // Hold one scrub tick until a read can take it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_credit_q <= 1'b0;
+    end else if (scrub_issue) begin
+      scrub_credit_q <= scrub_credit_q && scrub_tick;
+    end else begin
+      scrub_credit_q <= scrub_credit_q || scrub_tick;
     end
   end
 

@@ -19,6 +19,7 @@ module cz_hit_counters
   output counter_value_t   response,
 
   input  logic scrub_enable,
+  input  logic scrub_tick,
   output logic init_done,
 
   input  ecc_inject_t inject,
@@ -170,11 +171,13 @@ module cz_hit_counters
     logic                             valid_p3;
     operation_t                       operation_p3;
     logic       [COUNTER_INDEX_W-1:0] scrub_address_q;
+    logic                             scrub_credit_q;
     logic                             scrub_issue;
 
     // Pick this cycle's operation: hit, then host request, then scrub
     assign request_issue[lane] = init_done_q && !hit_valid[lane] && request_pending_q[lane];
-    assign scrub_issue = init_done_q && !hit_valid[lane] && !request_pending_q[lane] && scrub_enable;
+    assign scrub_issue = init_done_q && !hit_valid[lane] && !request_pending_q[lane] && scrub_enable &&
+                         (scrub_credit_q || scrub_tick);
 
     always_comb begin
       valid_p0 = 1'b1;
@@ -203,6 +206,17 @@ module cz_hit_counters
         scrub_address_q <= '0;
       end else if (scrub_issue) begin
         scrub_address_q <= scrub_address_q + 1'b1;
+      end
+    end
+
+    // Hold one scrub tick until a free cycle takes it
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scrub_credit_q <= 1'b0;
+      end else if (scrub_issue) begin
+        scrub_credit_q <= scrub_credit_q && scrub_tick;
+      end else begin
+        scrub_credit_q <= scrub_credit_q || scrub_tick;
       end
     end
 

@@ -65,6 +65,7 @@ module cz_regs
   output logic [ACTION_W-1:0] miss_action,
   output logic [ACTION_W-1:0] fail_action,
   output logic                scrub_enable,
+  output logic                scrub_tick,
 
   // Hit counter window
   output logic             counter_request_valid,
@@ -185,6 +186,7 @@ module cz_regs
   logic write_ecc_uncorrectable;
   logic write_ecc_inject;
   logic write_ecc_inject_bits;
+  logic write_scrub_interval;
   logic write_cut_select;
   logic write_irq_status;
   logic write_irq_enable;
@@ -211,6 +213,7 @@ module cz_regs
     write_ecc_uncorrectable = 1'b0;
     write_ecc_inject = 1'b0;
     write_ecc_inject_bits = 1'b0;
+    write_scrub_interval = 1'b0;
     write_cut_select = 1'b0;
     write_irq_status = 1'b0;
     write_irq_enable = 1'b0;
@@ -236,6 +239,7 @@ module cz_regs
       word_of(REG_ECC_UNCORRECTABLE): write_ecc_uncorrectable = axil_write_valid;
       word_of(REG_ECC_INJECT): write_ecc_inject = axil_write_valid;
       word_of(REG_ECC_INJECT_BITS): write_ecc_inject_bits = axil_write_valid;
+      word_of(REG_SCRUB_INTERVAL): write_scrub_interval = axil_write_valid;
       word_of(REG_CUT_SELECT): write_cut_select = axil_write_valid;
       word_of(REG_IRQ_STATUS): write_irq_status = axil_write_valid;
       word_of(REG_IRQ_ENABLE): write_irq_enable = axil_write_valid;
@@ -294,7 +298,7 @@ module cz_regs
                         write_bus_error || write_miss_low || write_miss_high ||
                         write_fail_low || write_fail_high || write_counter_index ||
                         write_ecc_corrected || write_ecc_uncorrectable || write_ecc_inject ||
-                        write_ecc_inject_bits || write_cut_select || write_irq_status ||
+                        write_ecc_inject_bits || write_scrub_interval || write_cut_select || write_irq_status ||
                         write_irq_enable || write_idle_violations || write_read_only;
 
   // Unmapped writes answer SLVERR
@@ -493,6 +497,45 @@ module cz_regs
   assign inject.memory = inject_memory_q;
   assign inject.bit_first = inject_bit_first_q;
   assign inject.bit_second = inject_bit_second_q;
+
+  // Scrub interval and tick
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_q;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_written;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_count_q;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_count_reload;
+  logic                        scrub_tick_q;
+
+  assign scrub_interval_written = SCRUB_INTERVAL_W'(byte_merge(
+      32'(scrub_interval_q), axil_write_data, axil_write_strobe
+  ));
+
+  // Reload one below the interval, so a count of 0 marks the tick cycle
+  always_comb begin
+    scrub_count_reload = scrub_interval_q - 1'b1;
+    if (scrub_interval_q == '0) begin
+      scrub_count_reload = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_interval_q <= SCRUB_INTERVAL_RESET;
+      scrub_count_q <= SCRUB_INTERVAL_RESET - 1'b1;
+      scrub_tick_q <= 1'b0;
+    end else begin
+      if (write_scrub_interval) begin
+        scrub_interval_q <= scrub_interval_written;
+        scrub_count_q <= scrub_interval_written == '0 ? '0 : scrub_interval_written - 1'b1;
+      end else if (scrub_count_q == '0) begin
+        scrub_count_q <= scrub_count_reload;
+      end else begin
+        scrub_count_q <= scrub_count_q - 1'b1;
+      end
+      scrub_tick_q <= scrub_count_q == '0;
+    end
+  end
+
+  assign scrub_tick = scrub_tick_q;
 
   // Count and pick the reported ECC events
   logic [ECC_COUNT_W-1:0] ecc_corrected_sum;
@@ -750,6 +793,7 @@ module cz_regs
       word_of(REG_ECC_LAST_ADDRESS):   read_value = 32'(ecc_last_address_q);
       word_of(REG_ECC_INJECT):         read_value = {inject_armed_q, 14'd0, inject_double_q, 3'd0, inject_memory_q};
       word_of(REG_ECC_INJECT_BITS):    read_value = {6'd0, inject_bit_second_q, 6'd0, inject_bit_first_q};
+      word_of(REG_SCRUB_INTERVAL):     read_value = 32'(scrub_interval_q);
       word_of(REG_CUT_SELECT):         read_value = {23'd0, cut_profile_q, 5'd0, cut_tree_q};
       word_of(REG_CUT_COUNT):          read_value = 32'(cut_selected_q.count);
       word_of(REG_IRQ_STATUS):         read_value = 32'(irq_status_q);

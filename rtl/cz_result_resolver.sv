@@ -31,6 +31,7 @@ module cz_result_resolver
   output logic          queue_empty,
 
   input  logic scrub_enable,
+  input  logic scrub_tick,
   output logic init_done,
 
   // Hit to the counters at stage 20
@@ -177,6 +178,7 @@ module cz_result_resolver
   logic          [ACTION_ADDRESS_W-1:0] scrub_address_q;
   action_entry_t                        scrub_entry_q;
   logic                                 scrub_pushed_q;
+  logic                                 scrub_credit_q;
   logic                                 scrub_read_issue;
   logic                                 scrub_write_issue;
   logic                                 scrub_read_s1;
@@ -210,7 +212,7 @@ module cz_result_resolver
   assign scrub_write_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_WRITE &&
                              !scrub_pushed_q && queue_empty;
   assign scrub_read_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_IDLE &&
-                            scrub_enable && queue_empty;
+                            scrub_enable && (scrub_credit_q || scrub_tick) && queue_empty;
 
   always_comb begin
     ram_enable = 1'b1;
@@ -285,6 +287,17 @@ module cz_result_resolver
     end
     if (scrub_read_s1 || lookup_read_s18) begin
       read_address_s2 <= read_address_s1;
+    end
+  end
+
+  // Hold one scrub tick until a read can take it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_credit_q <= 1'b0;
+    end else if (scrub_read_issue) begin
+      scrub_credit_q <= scrub_credit_q && scrub_tick;
+    end else begin
+      scrub_credit_q <= scrub_credit_q || scrub_tick;
     end
   end
 

@@ -23,6 +23,7 @@ module cz_rule_directory
   // Initialization, scrub and protection
   output logic        init_done,      // sweep finished
   input  logic        scrub_enable,   // scrubbing enabled by the host
+  input  logic        scrub_tick,     // one scrub read allowed
   input  logic        scrub_allowed,  // engine and epoch controller idle
   output logic        fatal,          // uncorrectable word seen, one cycle after the data
   input  ecc_inject_t inject,         // error injection request
@@ -45,6 +46,8 @@ module cz_rule_directory
   logic             [ADDRESS_W-1:0] scrub_address_q;
   logic                             scrub_write;
   logic                             scrub_busy;
+  logic                             scrub_start;
+  logic                             scrub_credit_q;
 
   logic                             ram_enable;
   logic                             ram_write;
@@ -72,6 +75,21 @@ module cz_rule_directory
 
   assign init_done = !sweep_q;
 
+  // Start a scrub on a tick while the port is free
+  assign scrub_start = scrub_state_q == SCRUB_IDLE && init_done && scrub_enable &&
+                       (scrub_credit_q || scrub_tick) && scrub_allowed && !read && !write;
+
+  // Hold one scrub tick until a scrub can start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_credit_q <= 1'b0;
+    end else if (scrub_start) begin
+      scrub_credit_q <= scrub_credit_q && scrub_tick;
+    end else begin
+      scrub_credit_q <= scrub_credit_q || scrub_tick;
+    end
+  end
+
   // Scrub one word at a time as an atomic read, correct and write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,7 +98,7 @@ module cz_rule_directory
     end else begin
       case (scrub_state_q)
         SCRUB_IDLE: begin
-          if (init_done && scrub_enable && scrub_allowed && !read && !write) begin
+          if (scrub_start) begin
             scrub_state_q <= SCRUB_READ;
           end
         end

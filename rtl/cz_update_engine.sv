@@ -66,6 +66,7 @@ module cz_update_engine
 
   // Protection
   input  logic        scrub_enable,
+  input  logic        scrub_tick,
   input  ecc_inject_t inject,
   output logic        inject_taken,
   output ecc_event_t  ecc_event
@@ -199,6 +200,7 @@ module cz_update_engine
     .directory_init_done  (engine_init_done),
     .directory_fatal      (directory_fatal),
     .scrub_enable         (scrub_enable),
+    .scrub_tick           (scrub_tick),
     .scrub_allowed        (scrub_allowed),
     .inject               (inject),
     .inject_taken         (inject_taken),

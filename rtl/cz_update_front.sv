@@ -45,6 +45,7 @@ module cz_update_front
   output logic                             directory_init_done,
   output logic                             directory_fatal,        // uncorrectable directory word
   input  logic                             scrub_enable,
+  input  logic                             scrub_tick,
   input  logic                             scrub_allowed,          // engine and epoch controller idle
   input  ecc_inject_t                      inject,
   output logic                             inject_taken,
@@ -253,6 +254,7 @@ module cz_update_front
     .write_entry  (directory_write_entry),
     .init_done    (directory_init_done),
     .scrub_enable (scrub_enable),
+    .scrub_tick   (scrub_tick),
     .scrub_allowed(scrub_allowed),
     .fatal        (directory_fatal),
     .inject       (inject),

@@ -47,6 +47,7 @@ module tb_hit_counters;
     .response_valid(response_valid),
     .response      (response),
     .scrub_enable  (1'b0),
+    .scrub_tick    (1'b0),
     .init_done     (init_done),
     .inject        ('0),
     .inject_taken  (inject_taken),

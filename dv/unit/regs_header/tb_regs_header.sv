@@ -92,6 +92,7 @@ module tb_regs_header;
     check("CZ_ACL_REG_ECC_LAST_ADDRESS", 32'(REG_ECC_LAST_ADDRESS));
     check("CZ_ACL_REG_ECC_INJECT", 32'(REG_ECC_INJECT));
     check("CZ_ACL_REG_ECC_INJECT_BITS", 32'(REG_ECC_INJECT_BITS));
+    check("CZ_ACL_REG_SCRUB_INTERVAL", 32'(REG_SCRUB_INTERVAL));
     check("CZ_ACL_REG_CUT_SELECT", 32'(REG_CUT_SELECT));
     check("CZ_ACL_REG_CUT_COUNT", 32'(REG_CUT_COUNT));
     check("CZ_ACL_REG_IRQ_STATUS", 32'(REG_IRQ_STATUS));
@@ -128,6 +129,8 @@ module tb_regs_header;
     check("CZ_ACL_ECC_INJECT_MEMORY_MASK", low_mask(MEMORY_ID_W));
     check("CZ_ACL_ECC_INJECT_FIRST_MASK", low_mask(CODE_BIT_W));
     check("CZ_ACL_ECC_INJECT_SECOND_MASK", low_mask(CODE_BIT_W) << 16);
+    check("CZ_ACL_SCRUB_INTERVAL_MASK", low_mask(SCRUB_INTERVAL_W));
+    check("CZ_ACL_SCRUB_INTERVAL_RESET", 32'(SCRUB_INTERVAL_RESET));
 
     check("CZ_ACL_MEMORY_ID(CZ_ACL_MEMORY_SLOT, 1, 3, 7)", 32'(memory_id(MEMORY_SLOT, 1, 3, 7)));
     check("CZ_ACL_MEMORY_ID(CZ_ACL_MEMORY_VISIBILITY, 0, 7, 0)",
