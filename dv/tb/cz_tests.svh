@@ -1115,6 +1115,124 @@ class cz_test_idle_violation extends cz_test;
   endtask
 endclass
 
+// Scrub interval measured at the interrupt pin. Single-bit errors sit in
+// known words of the lane 0 counter bank, and with no other traffic each
+// corrected-error interrupt comes one interval per word after the last.
+class cz_test_scrub_interval extends cz_test;
+  // Reset value of SCRUB_INTERVAL in the specification
+  localparam int unsigned RESET_INTERVAL = 256;
+
+  longint unsigned event_cycle;
+  int unsigned     event_address;
+  int unsigned     corrected;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Plant a single-bit error in one counter word through a read-and-clear
+  task plant_error(int unsigned index);
+    longint unsigned packets;
+    longint unsigned bytes;
+    logic [31:0]     value;
+    arm_injection(MEMORY_COUNTER, 0, 0, 0, 0, $urandom % 40, 0);
+    env.read_counter(index, 1'b1, packets, bytes);
+    wait_injection(20);
+    read_register(REG_ECC_INJECT, value);
+    if (value[31]) cz_tb_log::error($sformatf("injection into counter word %0d was not taken", index));
+    if (packets != 0 || bytes != 0) cz_tb_log::error($sformatf("counter %0d read %0d packets before any hit", index, packets));
+  endtask
+
+  // Wait for the next corrected-error interrupt, log it and clear its cause
+  task next_event(int unsigned limit);
+    logic [31:0]     value;
+    longint unsigned start;
+    start = env.cycle;
+    while (env.tb_vif.irq) begin
+      env.wait_cycles(1);
+      if (env.cycle - start > limit) cz_tb_log::fatal("irq stayed high after its cause was cleared");
+    end
+    while (!env.tb_vif.irq) begin
+      env.wait_cycles(1);
+      if (env.cycle - start > limit) cz_tb_log::fatal($sformatf("no corrected-error interrupt in %0d cycles", limit));
+    end
+    event_cycle = env.cycle;
+    corrected++;
+    read_register(REG_ECC_LAST_ADDRESS, value);
+    event_address = value[15:0];
+    read_register(REG_ECC_CORRECTED, value);
+    if (value != corrected) cz_tb_log::error($sformatf("ECC_CORRECTED reads %0d after %0d interrupts", value, corrected));
+    read_register(REG_ECC_LAST_MEMORY, value);
+    if (value[MEMORY_ID_W-1:0] != memory_id(MEMORY_COUNTER, 0, 0, 0) || value[16]) begin
+      cz_tb_log::error($sformatf("ECC_LAST_MEMORY reads 0x%08h", value));
+    end
+    env.registers.write_checked(REG_IRQ_STATUS, 1 << IRQ_ECC_CORRECTED);
+  endtask
+
+  // Measure the cycles between the interrupts of the planted words
+  task measure(int unsigned interval, int unsigned words[$]);
+    longint unsigned last_cycle;
+    int unsigned     step;
+    step = interval == 0 ? 1 : interval;
+    foreach (words[position]) begin
+      next_event(step * 2000 + 1000);
+      if (event_address != words[position]) begin
+        cz_tb_log::error($sformatf("interrupt for counter word %0d, expected word %0d", event_address, words[position]));
+      end
+      if (position > 0) begin
+        longint unsigned measured;
+        longint unsigned expected;
+        measured = event_cycle - last_cycle;
+        expected = longint'(step) * (words[position] - words[position-1]);
+        cz_tb_log::info($sformatf("SCRUB_INTERVAL %0d: words %0d to %0d scrubbed %0d cycles apart, expected %0d",
+                                  interval, words[position-1], words[position], measured, expected));
+        if (measured != expected) cz_tb_log::error($sformatf("scrub interval %0d measured as %0d cycles per %0d words",
+                                                             interval, measured, words[position] - words[position-1]));
+      end
+      last_cycle = event_cycle;
+    end
+  endtask
+
+  virtual task run();
+    int unsigned words_reset[$] = '{8, 9, 10, 11};
+    int unsigned words_short[$] = '{40, 41, 42, 43};
+    int unsigned words_zero[$] = '{100, 1100};
+    logic [31:0] value;
+    env.bring_up();
+
+    // Errors go in with the scrubber off, so every one waits for it
+    cz_tb_log::info("planting single-bit errors in counter words of lane 0");
+    foreach (words_reset[position]) plant_error(words_reset[position]);
+    foreach (words_short[position]) plant_error(words_short[position]);
+    foreach (words_zero[position]) plant_error(words_zero[position]);
+    read_register(REG_ECC_CORRECTED, value);
+    if (value != 0) cz_tb_log::error($sformatf("ECC_CORRECTED reads %0d before scrubbing", value));
+    corrected = 0;
+
+    read_register(REG_SCRUB_INTERVAL, value);
+    if (value != RESET_INTERVAL) cz_tb_log::error($sformatf("SCRUB_INTERVAL resets to %0d", value));
+    env.registers.write_checked(REG_IRQ_ENABLE, 1 << IRQ_ECC_CORRECTED);
+    env.registers.write_checked(REG_CONTROL, (1 << CONTROL_RING_ENABLE) | (1 << CONTROL_SCRUB_ENABLE));
+
+    cz_tb_log::info($sformatf("measuring the reset interval of %0d cycles", RESET_INTERVAL));
+    measure(RESET_INTERVAL, words_reset);
+
+    env.registers.write_checked(REG_SCRUB_INTERVAL, 37);
+    read_register(REG_SCRUB_INTERVAL, value);
+    if (value != 37) cz_tb_log::error($sformatf("SCRUB_INTERVAL reads %0d after a write of 37", value));
+    cz_tb_log::info("measuring an interval of 37 cycles");
+    measure(37, words_short);
+
+    env.registers.write_checked(REG_SCRUB_INTERVAL, 0);
+    cz_tb_log::info("measuring an interval of 0, one word per free cycle");
+    measure(0, words_zero);
+
+    read_register(REG_ECC_UNCORRECTABLE, value);
+    if (value != 0) cz_tb_log::error($sformatf("%0d uncorrectable errors after single-bit injections", value));
+    finish_checks();
+  endtask
+endclass
+
 // Test selected by +CZ_TEST
 function automatic cz_test create_test(string name, cz_tb_env env);
   case (name)
@@ -1145,6 +1263,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "bus_error_completion": begin cz_test_bus_error test = new(env, name, 1'b1); return test; end
     "idle_violation": begin cz_test_idle_violation test = new(env, name); return test; end
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
+    "scrub_interval": begin cz_test_scrub_interval test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction
