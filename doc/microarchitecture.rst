@@ -135,6 +135,14 @@ module                 work
                        completion FIFO
 =====================  ======================================================
 
+The engine pushes one tree's lane write per cycle. The tree is picked by a
+rotating priority: a one-hot priority register selects the first ready tree
+at or after it, found with a find-first-set over the ready vector written
+twice side by side (so the search wraps), and the priority moves to the tree
+after the one granted. A tree whose queue is full or empty is skipped, so no
+tree waits behind a full one, and a ready tree is granted within ``TREES``
+grants.
+
 A command takes its tree-lane queue entries and its free action index as
 credits at issue, so stage 5 never waits. Credits are taken in every tree the
 rule is eligible for, because the tree is not known until stage 4. One full
@@ -235,7 +243,8 @@ checker                         what it asserts
                                 sweep
 ``cz_update_checker``           command and completion handshakes, no state
                                 change while the epoch controller is busy,
-                                leaf counters against their shadow words
+                                leaf counters against their shadow words, a
+                                ready tree pushed within ``TREES`` grants
 ``cz_epoch_checker``            commit only when idle, the drain before any
                                 cleanup write, the epoch stepping by one
 ``cz_axi_checker``              AXI4 manager handshakes, bursts inside one 4 KB

@@ -37,13 +37,10 @@ module cz_update_lanes
   output logic                               free_pop             // take the free list head
 );
 
-  localparam int unsigned TREE_BITS = $clog2(TREES);
-
-  logic        [    TREES-1:0] lane_pop;
-  tree_write_t [    TREES-1:0] lane_head;
-  logic        [    TREES-1:0] lane_full;
-  logic        [TREE_BITS-1:0] lane_pointer_q;
-  logic        [    TREES-1:0] lane_ready;
+  logic        [TREES-1:0] lane_pop;
+  tree_write_t [TREES-1:0] lane_head;
+  logic        [TREES-1:0] lane_full;
+  logic        [TREES-1:0] lane_ready;
 
   for (genvar tree = 0; tree < TREES; tree++) begin : g_lane
     cz_write_queue #(
@@ -63,27 +60,22 @@ module cz_update_lanes
     assign lane_ready[tree] = !lane_empty[tree] && !match_push_full[tree] && !epoch_busy;
   end
 
-  // Push one tree per cycle, round robin so no tree waits behind a full one
-  always_comb begin
-    logic [TREE_BITS-1:0] candidate;
-    logic                 found;
+  // Push one tree per cycle by rotating priority, so no tree waits behind a
+  // full one. The priority is one-hot and moves to the tree after each grant.
+  logic [  TREES-1:0] lane_priority_q;
+  logic [2*TREES-1:0] lane_request_double;
+  logic [2*TREES-1:0] lane_grant_double;
 
-    lane_pop = '0;
-    found = 1'b0;
-    for (int unsigned offset = 0; offset < TREES; offset++) begin
-      candidate = TREE_BITS'((32'(lane_pointer_q) + offset) % TREES);
-      if (!found && lane_ready[candidate]) begin
-        found = 1'b1;
-        lane_pop[candidate] = 1'b1;
-      end
-    end
-  end
+  // Find the first ready tree at or above the priority, wrapping once
+  assign lane_request_double = {lane_ready, lane_ready} & ~({{TREES{1'b0}}, lane_priority_q} - 1'b1);
+  assign lane_grant_double = lane_request_double & (~lane_request_double + 1'b1);
+  assign lane_pop = lane_grant_double[TREES-1:0] | lane_grant_double[2*TREES-1:TREES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_pointer_q <= '0;
+      lane_priority_q <= TREES'(1);
     end else if (|lane_pop) begin
-      lane_pointer_q <= 32'(lane_pointer_q) == TREES - 1 ? '0 : lane_pointer_q + 1'b1;
+      lane_priority_q <= {lane_pop[TREES-2:0], lane_pop[TREES-1]};
     end
   end
 

@@ -9,7 +9,8 @@ module cz_update_checker
   parameter int unsigned BACK_STAGES = 5,
   localparam int unsigned COUNT_W = SLOT_W + 1,
   localparam int unsigned LEAF_BITS = $clog2(LEAVES),
-  localparam int unsigned TREE_BITS = $clog2(TREES)
+  localparam int unsigned TREE_BITS = $clog2(TREES),
+  localparam int unsigned WAIT_W = $clog2(TREES + 1) + 1
 ) (
   input logic                               clk,
   input logic                               rst_n,
@@ -21,6 +22,7 @@ module cz_update_checker
   input logic                               completion_ready,
   input logic [TREES-1:0]                   match_push,
   input logic [TREES-1:0]                   match_push_full,
+  input logic [TREES-1:0]                   lane_ready,
   input logic                               resolver_push,
   input logic                               resolver_push_full,
   input logic                               overflow_write_valid,
@@ -73,6 +75,32 @@ module cz_update_checker
 
   assert_match_push_not_full: assert property ((match_push & match_push_full) == '0)
     else $error("push to a full lane queue");
+
+  // Rotating priority: a ready tree waits for fewer than TREES grants to
+  // other trees. The count restarts when the tree is not ready.
+  logic [TREES-1:0][WAIT_W-1:0] lane_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_wait_q <= '0;
+    end else begin
+      for (int unsigned tree = 0; tree < TREES; tree++) begin
+        if (!lane_ready[tree] || match_push[tree]) begin
+          lane_wait_q[tree] <= '0;
+        end else if (match_push != '0 && lane_wait_q[tree] != '1) begin
+          lane_wait_q[tree] <= lane_wait_q[tree] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_fair
+    assert_lane_grant_within_trees: assert property (lane_wait_q[tree] < WAIT_W'(TREES))
+      else $error("tree %0d ready through %0d grants to other trees", tree, lane_wait_q[tree]);
+
+    assert_ready_tree_granted_or_other: assert property (lane_ready[tree] |-> match_push != '0)
+      else $error("tree %0d ready but no tree pushed", tree);
+  end
 
   assert_resolver_push_not_full: assert property (resolver_push |-> !resolver_push_full)
     else $error("push to a full action queue");
@@ -209,6 +237,7 @@ bind cz_update_engine cz_update_checker #(
   .completion_ready    (completion_ready),
   .match_push          (match_push),
   .match_push_full     (match_push_full),
+  .lane_ready          (u_lanes.lane_ready),
   .resolver_push       (resolver_push),
   .resolver_push_full  (resolver_push_full),
   .overflow_write_valid(overflow_write_valid),
