@@ -134,7 +134,10 @@ unit regression of this landing. The targets are the requirements' figures.
 
 Other figures, with no target: single-command batches run at 50.6 cycles per
 update with a worst visibility of 45 cycles (`make test-top-r6_single_batches`,
-design review finding R6). The Murphi models pass in 69 s and under 1 s
+design review finding R6). Corrected-error interrupts from planted errors in
+consecutive hit counter words come exactly one scrub interval apart at 256
+(the reset value), 37 and 0 (one word per cycle) cycles
+(`make test-top-scrub_interval`). The Murphi models pass in 69 s and under 1 s
 (`make model`, see doc/epoch_model.rst).
 
 Place and route runs unit by unit at the minimum build (TREES 2, LEAVES 64,
