@@ -527,14 +527,14 @@ reads every word in cycles that lookups and table writes leave free and writes
 corrected words back.
 
 Each scrubber (the banks of every tree, each lane's action table and hit
-counter bank, and the control memories) starts one scrub read every
-SCRUB_INTERVAL cycles. When nothing else uses the memory, the reads of the
-hit counter banks and the action tables are exactly SCRUB_INTERVAL cycles
-apart, one word each. A read that finds its memory busy waits for the next
+counter bank, and the control memories) starts at most one scrub read every
+SCRUB_INTERVAL cycles. A read that finds its memory busy waits for the next
 free cycle. A scrubber holds at most one waiting read, so a busy memory is
 scrubbed more slowly but never in a burst. With SCRUB_INTERVAL at 0 or 1 a
 scrubber reads in every free cycle. A new value applies from the second cycle
-after its write.
+after its write. While a hit counter bank sees no hits and no counter
+requests, its scrub reads are exactly SCRUB_INTERVAL cycles apart (one cycle
+at 0), one word each, in increasing address order.
 
 The reset value of 256 suits lanes that are idle one cycle in sixteen. Table
 writes and scrub reads share those idle cycles, and at 256 a scrubber takes at
