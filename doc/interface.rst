@@ -527,10 +527,10 @@ reads every word in cycles that lookups and table writes leave free and writes
 corrected words back.
 
 Each scrubber (the banks of every tree, each lane's action table and hit
-counter bank, and the control memories) starts at most one scrub read every
+counter bank, and the control memories) starts one scrub read per
 SCRUB_INTERVAL cycles. A read that finds its memory busy waits for the next
-free cycle. A scrubber holds at most one waiting read, so a busy memory is
-scrubbed more slowly but never in a burst. With SCRUB_INTERVAL at 0 or 1 a
+free cycle, and a scrubber holds at most one waiting read, so a busy memory is
+scrubbed more slowly and never catches up in a burst. With SCRUB_INTERVAL at 0 or 1 a
 scrubber reads in every free cycle. A new value applies from the second cycle
 after its write. While a hit counter bank sees no hits and no counter
 requests, its scrub reads are exactly SCRUB_INTERVAL cycles apart (one cycle
