@@ -160,6 +160,7 @@ Each line is an open item with its reason.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
+- The update checker's assertion that a ready tree is pushed within TREES grants did not fire against a deliberately planted fixed-priority arbiter, applied to a copy, in `random_mix_min_birch`, `random_mix_default_amber` or `update_rate_mix_default_delta`. No test keeps a tree ready through several grants to other trees, so the bound rests on reasoning about the rotating priority.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
 - At the maximum build the leaf counters are 196,608 reset flops.
