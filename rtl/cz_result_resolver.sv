@@ -25,10 +25,10 @@ module cz_result_resolver
   input logic [ACTION_W-1:0] fail_action,
 
   // Action table writes
-  input  logic          push,
+  input  logic               push,
   input  action_code_write_t push_write,
-  output logic          push_full,
-  output logic          queue_empty,
+  output logic               push_full,
+  output logic               queue_empty,
 
   input  logic scrub_enable,
   input  logic scrub_tick,
@@ -170,30 +170,30 @@ module cz_result_resolver
   end
 
   // Action table port
-  logic                                 queue_pop;
-  action_code_write_t                   queue_head;
-  logic                                 init_done_q;
-  logic          [ACTION_ADDRESS_W-1:0] init_address_q;
-  scrub_state_e                         scrub_state_q;
-  logic          [ACTION_ADDRESS_W-1:0] scrub_address_q;
-  action_code_t                         scrub_code_q;
-  logic                                 scrub_pushed_q;
-  logic                                 scrub_credit_q;
-  logic                                 scrub_read_issue;
-  logic                                 scrub_write_issue;
-  logic                                 scrub_read_s1;
-  logic                                 scrub_read_s2;
-  logic                                 ram_enable;
-  logic                                 ram_write;
-  logic          [ACTION_ADDRESS_W-1:0] ram_address;
-  action_code_t                         ram_write_code;
-  logic                                 ram_read_valid;
-  action_entry_t                        ram_read_data;
-  logic          [  ACTION_CHECK_W-1:0] ram_read_check;
-  logic                                 ram_read_corrected;
-  logic                                 ram_read_uncorrectable;
-  logic          [ACTION_ADDRESS_W-1:0] read_address_s1;
-  logic          [ACTION_ADDRESS_W-1:0] read_address_s2;
+  logic                                      queue_pop;
+  action_code_write_t                        queue_head;
+  logic                                      init_done_q;
+  logic               [ACTION_ADDRESS_W-1:0] init_address_q;
+  scrub_state_e                              scrub_state_q;
+  logic               [ACTION_ADDRESS_W-1:0] scrub_address_q;
+  action_code_t                              scrub_code_q;
+  logic                                      scrub_pushed_q;
+  logic                                      scrub_credit_q;
+  logic                                      scrub_read_issue;
+  logic                                      scrub_write_issue;
+  logic                                      scrub_read_s1;
+  logic                                      scrub_read_s2;
+  logic                                      ram_enable;
+  logic                                      ram_write;
+  logic               [ACTION_ADDRESS_W-1:0] ram_address;
+  action_code_t                              ram_write_code;
+  logic                                      ram_read_valid;
+  action_entry_t                             ram_read_data;
+  logic               [  ACTION_CHECK_W-1:0] ram_read_check;
+  logic                                      ram_read_corrected;
+  logic                                      ram_read_uncorrectable;
+  logic               [ACTION_ADDRESS_W-1:0] read_address_s1;
+  logic               [ACTION_ADDRESS_W-1:0] read_address_s2;
 
   cz_write_queue #(
     .WIDTH($bits(action_code_write_t))
