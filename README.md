@@ -127,9 +127,9 @@ unit regression of this landing. The targets are the requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 134,964 lookups in 71,972 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 135,277 lookups in 72,137 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
 | sustained update rate over 4,096 commands in batches of 1 to 256 | at most 40 cycles per update | 17.6 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
-| batch visibility after the batch's last lane write | within 64 cycles | worst 48, mean 26.8 cycles over 33 batches | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write | within 64 cycles | worst 48, mean 25.2 cycles over 35 batches | `make test-top-update_rate_mix` |
 | batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 53 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
