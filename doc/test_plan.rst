@@ -50,10 +50,11 @@ the top level and reads the nets between units.
 cover point                        bins                                         sampled at                    stimulus
 =================================  ===========================================  ============================  ==========================
 ``command_cg.kind_status``         insert, delete, modify, commit, tree-cut     each completion record that   random mixes, r2_commits,
-                                   and unknown opcode, each against the eight   the host driver checks        bad commands in the mixes,
-                                   status codes                                                               batch_limit
-``batch_cg.size_point``            commit batch count 0, 1, 2 to 255, 256,      each commit completion        r2_commits, r6_single,
-                                   257 and more                                                               r1_modify_batch,
+                                   and unknown opcode, each against the eight   the host driver checks        bad_commands, batch_limit
+                                   status codes
+``batch_cg.size_point``            commit batch count 0, 1, 2 to 255, 256,      each commit completion        r2_commits,
+                                   257 and more                                                               r6_single_batches,
+                                                                                                              r1_modify_batch,
                                                                                                               batch_limit
 ``placement_cg.profile_where``     IPv4 and IPv6 rules placed in a bucket and   each insert or modify with    random mixes,
                                    in the overflow                              status OK                     overflow_spill

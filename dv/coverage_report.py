@@ -183,12 +183,12 @@ def main():
     if not bins:
         fail(f"no cover point in {merged}")
     with open(arguments.plan) as handle:
-        planned = set(re.findall(r"``(\w+_cg\.\w+)``", handle.read()))
-    measured = {".".join(name.split(".")[:2]) for name in bins}
-    for point in sorted(planned - measured):
-        print(f"coverage: cover point {point} is in the test plan but has no data")
-    for point in sorted(measured - planned):
-        print(f"coverage: cover point {point} has data but is not in the test plan")
+        planned = set(re.findall(r"``(\w+_cg)\.\w+``", handle.read()))
+    measured = {name.split(".")[0] for name in bins}
+    for group in sorted(planned - measured):
+        print(f"coverage: covergroup {group} is in the test plan but has no data")
+    for group in sorted(measured - planned):
+        print(f"coverage: covergroup {group} has data but is not in the test plan")
     bin_waivers = [waiver for waiver in waivers if waiver["file"] == "cover"]
     missed = 0
     waived_bins = 0
@@ -216,7 +216,7 @@ def main():
     for waiver in stale:
         print(f"coverage: waiver {waiver['where']} ({waiver['file']}; {waiver['pattern']}) matches nothing")
     for waiver in waivers:
-        if waiver["used"] and waiver["file"] != "cover":
+        if waiver["used"] and waiver["file"] != "cover" and waiver["pattern"] != "(no points)":
             print(f"coverage: waived {waiver['used']} points in {waiver['file']} matching '{waiver['pattern']}': {waiver['reason']}")
 
     failures = []

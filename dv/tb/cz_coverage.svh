@@ -80,7 +80,7 @@ class cz_coverage;
     position_point: coverpoint position {
       bins first = {PAIR_FIRST};
       bins inner = {PAIR_INNER};
-      bins last_pair = {PAIR_LAST};
+      bins last = {PAIR_LAST};
     }
     where_point: coverpoint in_overflow {
       bins bucket = {1'b0};

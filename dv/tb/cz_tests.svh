@@ -1322,6 +1322,76 @@ class cz_test_batch_limit extends cz_test;
   endtask
 endclass
 
+// Malformed commands of every type, each completing with BAD_COMMAND and no effect
+class cz_test_bad_commands extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    command_t    command;
+    rule_t       rule;
+    int unsigned positions[$];
+    int unsigned first;
+    int unsigned leaf_bits;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    for (int unsigned id = 0; id < 64; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts");
+
+    // A reserved bit in each command type, a port with low above high and an
+    // IPv4 modify with a mask bit above bit 147
+    cz_tb_log::info("malformed commands");
+    commands.delete();
+    first = env.host.tail;
+    command = cz_tb_stimulus::delete_command(1);
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    command = cz_tb_stimulus::modify_command(env.stimulus.random_rule(2));
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    command = cz_tb_stimulus::commit_command();
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    command = env.stimulus.default_cut(0, PROFILE_IPV4);
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    rule = env.stimulus.make_rule(3, PROFILE_IPV4);
+    rule.value[V4_DST_PORT_LSB+:PORT_W] = 16'h0200;
+    rule.mask[V4_DST_PORT_LSB+:PORT_W] = 16'h01FF;
+    commands.push_back(cz_tb_stimulus::modify_command(rule));
+    rule = env.stimulus.make_rule(4, PROFILE_IPV4);
+    rule.mask[200] = 1'b1;
+    commands.push_back(cz_tb_stimulus::modify_command(rule));
+
+    // Tree-cuts naming a missing tree, too many cut bits, or a position
+    // outside the IPv4 profile among the first count positions
+    for (int unsigned index = 0; index < CUT_BITS_MAX; index++) positions.push_back(index);
+    leaf_bits = $clog2(env.leaves);
+    if (env.trees < TREES_MAX) commands.push_back(cz_tb_stimulus::cut_command(env.trees, PROFILE_IPV4, 1, positions));
+    else commands.push_back(cz_tb_stimulus::cut_command(1, PROFILE_IPV6, leaf_bits + 1, positions));
+    commands.push_back(cz_tb_stimulus::cut_command(0, PROFILE_IPV4, leaf_bits + 1, positions));
+    positions[0] = 150;
+    commands.push_back(cz_tb_stimulus::cut_command(0, PROFILE_IPV4, 1, positions));
+
+    // A modify of an absent rule ID, then a commit
+    commands.push_back(cz_tb_stimulus::modify_command(env.stimulus.random_rule(900)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "malformed commands");
+    for (int unsigned index = 0; index < 9; index++) begin
+      if (env.host.received[first + index].status != STATUS_BAD_COMMAND) begin
+        cz_tb_log::error($sformatf("malformed command %0d of the batch completed with status %0d, not BAD_COMMAND",
+                                   index, env.host.received[first + index].status));
+      end
+    end
+    if (env.host.received[first + 9].status != STATUS_NOT_FOUND) cz_tb_log::error("modify of an absent rule ID was not NOT_FOUND");
+    finish_checks();
+  endtask
+endclass
+
 // Test selected by +CZ_TEST
 function automatic cz_test create_test(string name, cz_tb_env env);
   case (name)
@@ -1354,6 +1424,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
     "scrub_interval": begin cz_test_scrub_interval test = new(env, name); return test; end
     "batch_limit": begin cz_test_batch_limit test = new(env, name); return test; end
+    "bad_commands": begin cz_test_bad_commands test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction
