@@ -11,7 +11,11 @@ Running the coverage
 
 ``make coverage`` builds every run of ``make test`` with Verilator line,
 branch and cover point coverage (``COVERAGE=1``), runs the whole regression
-once, and then runs ``make coverage-report``. You can run CI's coverage
+once, and then runs ``make coverage-report``. The maximum build is the
+exception: it is built and run without coverage (``COVERAGE_PLAIN_BUILDS`` in
+``dv/dv.mk``), because its coverage build is about 166 MB of C++ and would be
+the longest compile of the regression. Its run still passes or fails as in
+``make test``, but its lines and cover points are not counted. You can run CI's coverage
 target instead of ``make test``, because the same runs pass or fail either
 way. The report merges the coverage file of every run with
 ``verilator_coverage`` and prints, for each RTL file and in total, the lines

@@ -27,6 +27,11 @@ test-top-%:
 COVERAGE ?= 0
 export COVERAGE
 
+# The maximum build is run but not instrumented. Its coverage build is about
+# 166 MB of C++, which would make it the longest compile of the regression.
+COVERAGE_PLAIN_BUILDS ?= $(strip $(call build_params,max))
+export COVERAGE_PLAIN_BUILDS
+
 .PHONY: coverage coverage-report
 
 coverage:

@@ -8,7 +8,9 @@
 # together, and the runs of a build start as soon as that build is done.
 # ONLY, when set, keeps the lines whose plus-args contain it. COVERAGE=1
 # builds with line, branch and cover point coverage and writes one coverage
-# file per run under <build dir>/coverage.
+# file per run under <build dir>/coverage, except for the parameter sets
+# listed in COVERAGE_PLAIN_BUILDS (separated by commas), which are built and
+# run without it.
 set -uo pipefail
 
 name=$1
@@ -44,17 +46,23 @@ done < "$runs"
 # Keep coverage builds apart from plain ones
 build_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   -O2 --x-assign unique --x-initial unique -CFLAGS -O1)
-key_suffix=
-if [ "$coverage" = 1 ]; then
-  build_flags+=(--coverage-line --coverage-user dv/coverage.vlt)
-  key_suffix=_coverage
-  mkdir -p "$coverage_dir"
-fi
+coverage_flags=(--coverage-line --coverage-user dv/coverage.vlt)
+[ "$coverage" = 1 ] && mkdir -p "$coverage_dir"
+
+instrumented() {
+  local plain
+  [ "$coverage" = 1 ] || return 1
+  IFS=',' read -ra plain <<< "${COVERAGE_PLAIN_BUILDS:-}"
+  for entry in "${plain[@]}"; do
+    [ "$(echo "$entry" | xargs)" = "$1" ] && return 1
+  done
+  return 0
+}
 
 key_of() {
   local key
   key=$(echo "$1" | tr -c 'A-Za-z0-9' '_')
-  echo "obj_${key:-plain}$key_suffix"
+  if instrumented "$1"; then echo "obj_${key:-plain}_coverage"; else echo "obj_${key:-plain}"; fi
 }
 
 # Collect the parameter sets, each built once
@@ -75,9 +83,15 @@ build_jobs=$(( jobs / builds > 0 ? jobs / builds : 1 ))
 for key in "${build_keys[@]}"; do
   params=${build_params[$key]}
   rm -f "$log_dir/build_$key.status"
-  echo "$name: building $top ${params:-with default parameters}"
+  flags=("${build_flags[@]}")
+  if instrumented "$params"; then
+    flags+=("${coverage_flags[@]}")
+    echo "$name: building $top ${params:-with default parameters}, with coverage"
+  else
+    echo "$name: building $top ${params:-with default parameters}"
+  fi
   ( TIMEFORMAT="$name: built ${params:-default parameters} in %R s, CPU %U s user %S s system"
-    time { verilator "${build_flags[@]}" -j "$build_jobs" \
+    time { verilator "${flags[@]}" -j "$build_jobs" \
       --top-module "$top" dv/sim.vlt -f "$files" $params --Mdir "$build/$key" \
       > "$log_dir/build_$key.log" 2>&1; echo $? > "$log_dir/build_$key.code"; }
     mv "$log_dir/build_$key.code" "$log_dir/build_$key.status" ) &
@@ -119,7 +133,7 @@ while [ $pending -gt 0 ]; do
     fi
     [ $(( $(running_runs) + $(building_jobs) )) -lt "$jobs" ] || break
     coverage_args=()
-    [ "$coverage" = 1 ] && coverage_args=(+verilator+coverage+file+"$coverage_dir/$run.dat")
+    instrumented "${run_params[$index]}" && coverage_args=(+verilator+coverage+file+"$coverage_dir/$run.dat")
     echo "$name: starting $run"
     ( TIMEFORMAT="$name: ran $run in %R s, CPU %U s user %S s system"
       time { "$build/$key/V$top" ${run_plusargs[$index]} +verilator+seed+1 +verilator+rand+reset+2 \
@@ -157,7 +171,10 @@ for index in "${!run_names[@]}"; do
   fi
   grep -E " target | measured " "$log" | sed "s/^/$name: $run: /"
   if [ "$expect" = "pass" ]; then
-    if [ $result = pass ] && [ "$coverage" = 1 ] && [ ! -s "$coverage_dir/$run.dat" ]; then
+    if [ "$coverage" = 1 ] && ! instrumented "${run_params[$index]}"; then
+      echo "$name: $run runs without coverage, its build is listed in COVERAGE_PLAIN_BUILDS"
+    fi
+    if [ $result = pass ] && instrumented "${run_params[$index]}" && [ ! -s "$coverage_dir/$run.dat" ]; then
       failed=$((failed + 1))
       echo "$name: $run FAILED, it passed but wrote no coverage file $coverage_dir/$run.dat"
     elif [ $result = pass ]; then

@@ -102,7 +102,7 @@ the rtl-flow machines, and g++ and make, which it installs when missing.
 | `elab` | Yosys `read_slang` of the default and minimum builds, failing on latches, combinational loops, undriven or multiply driven nets (`elab-max` for the maximum build, outside CI) |
 | `test` | unit testbenches (`dv/unit/*`) and the top-level regression (`dv/tests/cases/top.list`), assertions on |
 | `test-top-<name>` | one top-level test, for example `make test-top-random_mix` |
-| `coverage` | `test` built with line, branch and cover point coverage, then `coverage-report`, which prints the figures per RTL file and every cover point of doc/test_plan.rst and fails below 90% of lines or branches or on a missed cover point; exclusions with reasons in `dv/coverage_waivers.txt` |
+| `coverage` | `test` built with line, branch and cover point coverage (the maximum build runs without it), then `coverage-report`, which prints the figures per RTL file and every cover point of doc/test_plan.rst and fails below 90% of lines or branches or on a missed cover point; exclusions with reasons in `dv/coverage_waivers.txt` |
 | `model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `synth`, `pnr` | synthesis and place and route through OpenROAD-flow-scripts on ASAP7 (outside CI), see [doc/implementation.rst](doc/implementation.rst) |
 | `format` | Verible formatting of the RTL |
@@ -156,6 +156,7 @@ Each line is an open item with its reason.
 - `make elab-max` (Yosys on the maximum build) had not finished after 50 minutes and is not part of `make elab`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys.
 - Coverage, formal (SymbiYosys) and mutant targets are not built yet.
 - `make coverage` has not yet run to completion. On the shared machine of this landing the coverage builds of the top level did not finish in time, so there is no line, branch or cover point figure for the whole regression, and no test has yet been added for what it misses.
+- `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
 - `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
 - The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
