@@ -384,9 +384,10 @@ index, and the block advances CMD_HEAD, the free-running index of the next
 descriptor to execute. (CMD_TAIL - CMD_HEAD) mod 2^16 descriptors are
 waiting.
 
-The block fetches with INCR bursts of 128-bit beats (ARSIZE 4) that never
-cross a 4 KB boundary, and it can have several reads outstanding. Read data
-returns in order.
+The block fetches up to four consecutive descriptors in one read burst. A
+burst never reaches past CMD_TAIL, the end of the ring or a 4 KB boundary,
+so a short burst is issued where the ring allows no more. Up to 32
+descriptors can be requested or buffered in the block at once.
 
 Completion ring
 ~~~~~~~~~~~~~~~
@@ -394,10 +395,43 @@ Completion ring
 The completion ring holds 2^CPL_SIZE records from CPL_BASE, which must be
 16-byte aligned. Record i is at CPL_BASE + (i mod 2^CPL_SIZE) * 16. The block
 advances CPL_TAIL, and you write CPL_HEAD as you consume records. The ring is
-full when (CPL_TAIL - CPL_HEAD) mod 2^16 equals 2^CPL_SIZE, and then no
-command completes until you free a record. Each record is a single-beat
-16-byte write, and IRQ cause 0 is set when it has been written (its B
-response received).
+full when the records completed but not yet consumed, together with those
+still buffered in the block or being written, number 2^CPL_SIZE. Then no
+command completes until you free a record.
+
+The block buffers up to 16 records and writes every record it holds in one
+burst of up to eight, in ring order. A write burst never reaches past the end
+of the ring or a 4 KB boundary. Records therefore go out one at a time while
+write responses are fast, and coalesce into longer bursts while they are
+slow. When a burst's OKAY response arrives, CPL_TAIL advances by its records
+and IRQ cause 0 is set.
+
+Memory port
+~~~~~~~~~~~
+
+Every transfer on ``m_axi_*`` is an INCR burst of full 16-byte beats (ARSIZE
+and AWSIZE 4, WSTRB all ones) with ARCACHE and AWCACHE 0b0010 and ARPROT and
+AWPROT 0. The port has no ID signals, so read data and write responses must
+return in request order. A read burst is requested only when the block has
+reserved buffer space for all of its data, so RREADY and BREADY are high
+whenever the block is out of reset. WVALID can rise before AWREADY.
+
+The fabric must accept these limits. A request counts as outstanding from
+the cycle its valid rises until its last read beat or its write response.
+
+====================================================  ==========
+limit                                                 value
+====================================================  ==========
+descriptors per read burst (8 beats each)             1 to 4
+descriptors outstanding on reads                      32
+records per write burst (1 beat each)                 1 to 8
+write bursts outstanding                              8
+====================================================  ==========
+
+At a read latency of L cycles the 32 descriptors in flight carry the fetch to
+at most one descriptor every (L + 40) / 32 cycles or so, which is 11 cycles at
+L = 300. Eight write bursts of up to eight records carry up to 64 records
+per write latency, so at that latency the completions are not the limit.
 
 Ring control
 ~~~~~~~~~~~~
@@ -411,11 +445,15 @@ and BUS_ERROR are set (bit 0 read error, bit 1 write error, bits 3:2 the
 response), BUS_ERROR_ADDR holds the burst address, and IRQ cause 1 is set.
 The block issues no new bursts, drains the outstanding ones and discards
 their data. A descriptor already offered to the update engine is still
-executed. Later descriptors are dropped, so CMD_HEAD stays at the first of
-them. Commands already in the engine finish,
-and their completions are written only if no write error occurred. To
-restart, clear BUS_ERROR by writing 1s and set ring_enable again (0, then 1).
-Fetching resumes at CMD_HEAD and completions at CPL_TAIL.
+executed. Later descriptors, including the buffered ones, are dropped, so
+CMD_HEAD stays at the first of them. Commands already in the engine finish,
+and their completions are written only if no write error occurred. After a
+write error the buffered records are discarded, a burst whose data has
+started is completed on the bus, and no response that arrives after the error
+advances CPL_TAIL. To restart, clear BUS_ERROR by writing 1s and set
+ring_enable again (0, then 1). Fetching resumes at CMD_HEAD and completions
+at CPL_TAIL, so any record that reached memory after the error is
+overwritten.
 
 Registers
 ---------

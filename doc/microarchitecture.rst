@@ -114,7 +114,43 @@ holds the register bank, the event counters and the interrupt logic.
 
 ``cz_ring_fetch`` delivers parsed ``command_t`` values to
 ``cz_update_engine`` on a valid/ready handshake and takes ``completion_t``
-values back in order. The engine instantiates ``cz_placement`` and
+values back in order. It keeps its transfers in four ``cz_update_fifo``
+queues.
+
+=======================  =======  ==============================================
+queue                    entries  contents
+=======================  =======  ==============================================
+``u_read_bursts``        32       address of each read burst in flight, for
+                                  BUS_ERROR_ADDR
+``u_descriptor_buffer``  32       beats 0 to 5 of each descriptor and one flag
+                                  that ORs beats 6 and 7
+``u_record_buffer``      16       packed completion records waiting to be
+                                  written
+``u_write_bursts``       8        address and record count of each write burst
+                                  waiting for its response
+=======================  =======  ==============================================
+
+A read burst of up to four descriptors is issued when the descriptors it
+covers, those already requested and those in the buffer fit in 32 entries,
+so read data always has a place and RREADY stays high. At 300 cycles of read
+latency 32 entries keep the fetch ahead of the engine, so a batch's commit is
+already buffered when its last command finishes. With 16 entries the fetch
+fell behind and the commit arrived late enough to break the visibility
+target. Beats 6 and 7 of a
+descriptor are reserved in every layout, so only their OR is kept. The
+descriptor is parsed from the buffer head into a command register, which
+keeps the 32-to-1 buffer mux and the parse off the engine's input paths.
+After a stop the buffer is emptied one entry per cycle, and a restart waits
+until it is empty and every requested descriptor has returned.
+
+A write burst takes every buffered record up to eight, the ring end and the
+page, and is issued once the previous burst's W beats have gone. While
+responses are slow the records pile up behind the eight outstanding bursts,
+so each burst grows and the record rate keeps up with the engine. A write
+error empties the record buffer outside a burst, and ``write_drain_q`` holds
+completions back until every burst has answered.
+
+The engine instantiates ``cz_placement`` and
 ``cz_rule_directory``, keeps the tree cut configuration in flops (output
 ``cut``), and starts a command at most every second cycle.
 
@@ -226,8 +262,11 @@ checker                         what it asserts
 ``cz_epoch_checker``            commit only when idle, the drain before any
                                 cleanup write, the epoch stepping by one
 ``cz_axi_checker``              AXI4 manager handshakes, bursts inside one 4 KB
-                                page and inside the rings, outstanding limits
+                                page, inside the rings and short of CMD_TAIL,
+                                burst lengths and outstanding limits as the
+                                specification states them
 ``cz_axil_checker``             AXI4-Lite response handshakes and quiet reset
-``cz_ring_checker``             the command and completion handshakes and the
-                                CMD_HEAD count
+``cz_ring_checker``             the command and completion handshakes, the
+                                CMD_HEAD count, the record order on W and the
+                                push and pop of every ring fetch queue
 ==============================  ==============================================

@@ -67,17 +67,25 @@ module cz_ring_fetch
   localparam int unsigned BEAT_BYTES = 16;
   localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
   localparam int unsigned BEAT_INDEX_W = $clog2(DESCRIPTOR_BEATS);
-  localparam int unsigned DESCRIPTOR_WORDS = DESCRIPTOR_BYTES / 4;
   localparam int unsigned DESCRIPTOR_SHIFT = $clog2(DESCRIPTOR_BYTES);
   localparam int unsigned COMPLETION_SHIFT = $clog2(COMPLETION_BYTES);
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned PAGE_DESCRIPTORS = PAGE_BYTES / DESCRIPTOR_BYTES;
+  localparam int unsigned PAGE_RECORDS = PAGE_BYTES / COMPLETION_BYTES;
 
-  // Descriptor buffer and completion write depth
-  localparam int unsigned READS_MAX = 4;
-  localparam int unsigned READ_SLOT_W = $clog2(READS_MAX);
-  localparam int unsigned READ_COUNT_W = $clog2(READS_MAX + 1);
-  localparam int unsigned WRITES_MAX = 4;
-  localparam int unsigned WRITE_SLOT_W = $clog2(WRITES_MAX);
-  localparam int unsigned WRITE_COUNT_W = $clog2(WRITES_MAX + 1);
+  // Descriptor fetch: burst length and buffer, in descriptors
+  localparam int unsigned BURST_DESCRIPTORS = 4;
+  localparam int unsigned BUFFER_DESCRIPTORS = 32;
+  localparam int unsigned BURST_DESCRIPTORS_W = $clog2(BURST_DESCRIPTORS + 1);
+  localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DESCRIPTORS + 1);
+
+  // Completion writes: burst length, record buffer and bursts in flight
+  localparam int unsigned BURST_RECORDS = 8;
+  localparam int unsigned RECORD_BUFFER = 16;
+  localparam int unsigned WRITE_BURSTS = 8;
+  localparam int unsigned BURST_RECORDS_W = $clog2(BURST_RECORDS + 1);
+  localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_BUFFER + 1);
+  localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_BURSTS + 1);
 
   // Fixed AXI attributes: INCR bursts of full beats, normal non-cacheable
   // non-bufferable, so a completion's B response means the record is in memory
@@ -96,7 +104,22 @@ module cz_ring_fetch
   localparam int unsigned WORD_CUT_POSITION = 4;
   localparam int unsigned WORD_CUT_END = WORD_CUT_POSITION + CUT_BITS_MAX / 2;
 
-  typedef logic [DESCRIPTOR_WORDS-1:0][31:0] descriptor_t;
+  // Words past the rule are reserved in every layout, so the buffer keeps
+  // only the beats before them and one flag for the rest
+  localparam int unsigned KEPT_BEATS = WORD_RULE_END * 4 / BEAT_BYTES;
+  localparam int unsigned KEPT_WORDS = WORD_RULE_END;
+
+  typedef logic [KEPT_WORDS-1:0][31:0] kept_words_t;
+
+  typedef struct packed {
+    logic                              tail_reserved;
+    logic [KEPT_BEATS-1:0][BEAT_W-1:0] beats;
+  } buffered_descriptor_t;
+
+  typedef struct packed {
+    logic [63:0]                address;
+    logic [BURST_RECORDS_W-1:0] records;
+  } write_burst_t;
 
   // Ring offset of a free-running index, masked to 2^size entries
   function automatic logic [15:0] ring_offset(input logic [15:0] index, input logic [3:0] size);
@@ -107,8 +130,14 @@ module cz_ring_fetch
     return index & mask;
   endfunction
 
+  // Entries from a ring offset to the ring end
+  function automatic logic [16:0] ring_remaining(input logic [15:0] index, input logic [3:0] size);
+    return (17'd1 << size) - {1'b0, ring_offset(index, size)};
+  endfunction
+
   // Parse a descriptor; reserved bits depend on the layout of the opcode
-  function automatic command_t parse_descriptor(input descriptor_t words, input logic [15:0] ring_index);
+  function automatic command_t parse_descriptor(input kept_words_t words, input logic tail_reserved,
+                                                input logic [15:0] ring_index);
     command_t parsed;
     logic     tree_cut;
     logic     reserved;
@@ -130,8 +159,9 @@ module cz_ring_fetch
     end
 
     tree_cut = words[WORD_HEADER][7:0] == OPCODE_TREE_CUT;
+    reserved = tail_reserved;
     if (tree_cut) begin
-      reserved = |words[WORD_HEADER][31:8];
+      reserved |= |words[WORD_HEADER][31:8];
       reserved |= |words[WORD_RULE][7:TREE_W];
       reserved |= |words[WORD_RULE][15:9];
       reserved |= |words[WORD_RULE][31:16+CUT_COUNT_W];
@@ -139,16 +169,13 @@ module cz_ring_fetch
       for (int unsigned position = 0; position < CUT_BITS_MAX; position++) begin
         reserved |= |words[WORD_CUT_POSITION+position/2][16*(position%2)+CUT_POSITION_W+:16-CUT_POSITION_W];
       end
-      for (int unsigned word = WORD_CUT_END; word < DESCRIPTOR_WORDS; word++) begin
+      for (int unsigned word = WORD_CUT_END; word < KEPT_WORDS; word++) begin
         reserved |= |words[word];
       end
     end else begin
-      reserved = |words[WORD_HEADER][15:9];
+      reserved |= |words[WORD_HEADER][15:9];
       reserved |= words[WORD_RULE][RULE_ID_W];
       reserved |= |words[WORD_RULE][31:16+COUNTER_INDEX_W];
-      for (int unsigned word = WORD_RULE_END; word < DESCRIPTOR_WORDS; word++) begin
-        reserved |= |words[word];
-      end
     end
     parsed.reserved_nonzero = reserved;
     return parsed;
@@ -165,7 +192,8 @@ module cz_ring_fetch
     end
   end
 
-  // Handshakes
+  // Handshakes. Reads are issued only into reserved buffer space and
+  // responses are always taken, so R and B are never held back.
   logic read_beat;
   logic read_last;
   logic read_error;
@@ -185,24 +213,26 @@ module cz_ring_fetch
   assign completion_taken = completion_valid && completion_ready;
 
   // Ring state
-  logic                    running_q;
-  logic                    command_valid_q;
-  logic                    stopped_q;
-  logic                    restart_blocked_q;
-  logic [             3:0] error_q;
-  logic [            63:0] error_address_q;
-  logic [READ_COUNT_W-1:0] reads_in_flight_q;
-  logic                    start;
-  logic                    stop;
-  logic [            63:0] read_error_address;
-  logic [            63:0] write_error_address;
+  logic                      running_q;
+  logic                      command_valid_q;
+  logic                      stopped_q;
+  logic                      restart_blocked_q;
+  logic [               3:0] error_q;
+  logic [              63:0] error_address_q;
+  logic [BUFFER_COUNT_W-1:0] requested_q;
+  logic                      buffer_empty;
+  logic                      start;
+  logic                      stop;
+  logic [              63:0] read_error_address;
+  logic [              63:0] write_error_address;
 
-  // Fetch starts afresh from CMD_HEAD once every earlier burst has drained and
-  // the command on offer has been taken. A stop never withdraws that command,
-  // so the engine's handshake stays stable and CMD_HEAD counts it.
-  // After a bus error the host must clear BUS_ERROR and toggle ring_enable.
+  // Fetch starts afresh from CMD_HEAD once every earlier burst has drained,
+  // the buffer is emptied and the command on offer has been taken. A stop
+  // never withdraws that command, so the engine's handshake stays stable and
+  // CMD_HEAD counts it. After a bus error the host must clear BUS_ERROR and
+  // toggle ring_enable.
   assign start = !running_q && ring_enable && init_done && !stopped_q && !restart_blocked_q &&
-                 reads_in_flight_q == '0 && !command_valid_q;
+                 requested_q == '0 && buffer_empty && !command_valid_q;
   assign stop = running_q && (!ring_enable || read_error || write_error);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,44 +280,57 @@ module cz_ring_fetch
   assign error = error_q;
   assign error_address = error_address_q;
 
-  // Descriptor read issue
-  logic [            15:0]       fetch_index_q;
-  logic [READ_COUNT_W-1:0]       descriptors_filled_q;
-  logic [ READ_SLOT_W-1:0]       issue_slot_q;
-  logic [ READ_SLOT_W-1:0]       fill_slot_q;
-  logic [ READ_SLOT_W-1:0]       take_slot_q;
-  logic [BEAT_INDEX_W-1:0]       beat_q;
-  logic                          read_issue;
-  logic                          descriptor_available;
-  logic [  READ_COUNT_W:0]       buffer_used;
-  logic [            63:0]       read_address;
-  logic                          arvalid_q;
-  logic [            63:0]       araddr_q;
-  logic [   READS_MAX-1:0][15:0] slot_index_q;
-  logic [   READS_MAX-1:0][63:0] slot_address_q;
+  // Read burst length: what the ring holds up to the tail, the ring end, the
+  // 4 KB page and the burst limit
+  logic [                   15:0] fetch_index_q;
+  logic [                   15:0] descriptors_waiting;
+  logic [                   16:0] descriptors_to_end;
+  logic [                   63:0] read_address;
+  logic [                    5:0] descriptors_to_page;
+  logic [BURST_DESCRIPTORS_W-1:0] read_descriptors;
+  logic [     BUFFER_COUNT_W-1:0] buffer_count;
+  logic [       BUFFER_COUNT_W:0] buffer_claimed;
 
-  assign descriptor_available = command_tail != fetch_index_q;
-  assign buffer_used = {1'b0, reads_in_flight_q} + {1'b0, descriptors_filled_q};
-  assign read_issue = running_q && !stop && descriptor_available &&
-                      buffer_used < (READ_COUNT_W + 1)'(READS_MAX) &&
-                      (!arvalid_q || m_axi_arready);
+  assign descriptors_waiting = command_tail - fetch_index_q;
+  assign descriptors_to_end = ring_remaining(fetch_index_q, command_size);
   // The register file keeps the base aligned
   assign read_address = command_base +
                         64'({ring_offset(fetch_index_q, command_size), {DESCRIPTOR_SHIFT{1'b0}}});
-  assign read_error_address = slot_address_q[fill_slot_q];
+  assign descriptors_to_page = 6'(PAGE_DESCRIPTORS) - {1'b0, read_address[DESCRIPTOR_SHIFT+:5]};
+
+  always_comb begin
+    read_descriptors = BURST_DESCRIPTORS_W'(BURST_DESCRIPTORS);
+    if (descriptors_waiting < 16'(BURST_DESCRIPTORS)) begin
+      read_descriptors = BURST_DESCRIPTORS_W'(descriptors_waiting);
+    end
+    if (descriptors_to_end < 17'(read_descriptors)) begin
+      read_descriptors = BURST_DESCRIPTORS_W'(descriptors_to_end);
+    end
+    if (descriptors_to_page < 6'(read_descriptors)) begin
+      read_descriptors = BURST_DESCRIPTORS_W'(descriptors_to_page);
+    end
+  end
+
+  // Issue a read burst only when the buffer has room for all of it
+  logic        read_issue;
+  logic        arvalid_q;
+  logic [63:0] araddr_q;
+  logic [ 7:0] arlen_q;
+
+  assign buffer_claimed = {1'b0, requested_q} + {1'b0, buffer_count} + (BUFFER_COUNT_W + 1)'(read_descriptors);
+  assign read_issue = running_q && !stop && descriptors_waiting != '0 &&
+                      buffer_claimed <= (BUFFER_COUNT_W + 1)'(BUFFER_DESCRIPTORS) &&
+                      (!arvalid_q || m_axi_arready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arvalid_q <= 1'b0;
       fetch_index_q <= '0;
-      issue_slot_q <= '0;
     end else begin
       if (start) begin
         fetch_index_q <= command_head;
-        issue_slot_q <= '0;
       end else if (read_issue) begin
-        fetch_index_q <= fetch_index_q + 16'd1;
-        issue_slot_q <= issue_slot_q + 1'b1;
+        fetch_index_q <= fetch_index_q + 16'(read_descriptors);
       end
       if (read_issue) begin
         arvalid_q <= 1'b1;
@@ -300,84 +343,119 @@ module cz_ring_fetch
   always_ff @(posedge clk) begin
     if (read_issue) begin
       araddr_q <= read_address;
-      slot_index_q[issue_slot_q] <= fetch_index_q;
-      slot_address_q[issue_slot_q] <= read_address;
+      arlen_q <= 8'(32'(read_descriptors) * DESCRIPTOR_BEATS - 1);
     end
   end
 
   assign m_axi_arvalid = arvalid_q;
   assign m_axi_araddr = araddr_q;
-  assign m_axi_arlen = 8'(DESCRIPTOR_BEATS - 1);
+  assign m_axi_arlen = arlen_q;
   assign m_axi_arsize = SIZE_BEAT;
   assign m_axi_arburst = BURST_INCR;
   assign m_axi_arcache = CACHE_NORMAL;
   assign m_axi_arprot = PROT_DATA;
 
-  // Descriptor buffer. Data is kept only while the ring runs; bursts that
-  // drain after a stop are counted and dropped.
-  logic [READS_MAX-1:0][DESCRIPTOR_BEATS-1:0][BEAT_W-1:0] buffer_q;
-  logic                                                   descriptor_filled;
-  logic                                                   descriptor_load;
+  // Addresses of the read bursts in flight, for BUS_ERROR_ADDR. Every burst
+  // carries at least one requested descriptor, so the queue cannot overflow.
+  logic                      read_burst_push;
+  logic                      read_burst_pop;
+  logic                      read_bursts_empty;
+  logic                      read_bursts_full;
+  logic [BUFFER_COUNT_W-1:0] read_bursts_count;
 
-  assign descriptor_filled = read_last && running_q && !stop;
+  assign read_burst_push = read_issue;
+  assign read_burst_pop = read_last;
+
+  cz_update_fifo #(
+    .WIDTH(64),
+    .DEPTH(BUFFER_DESCRIPTORS)
+  ) u_read_bursts (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (read_burst_push),
+    .push_data(read_address),
+    .pop      (read_burst_pop),
+    .head_data(read_error_address),
+    .empty    (read_bursts_empty),
+    .full     (read_bursts_full),
+    .count    (read_bursts_count)
+  );
+
+  // Collect each descriptor's kept beats. Data is kept only while the ring
+  // runs; bursts that drain after a stop are counted and dropped.
+  logic                 [BEAT_INDEX_W-1:0]             beat_q;
+  logic                 [  KEPT_BEATS-1:0][BEAT_W-1:0] assembly_q;
+  logic                                                tail_reserved_q;
+  logic                                                descriptor_done;
+  logic                                                buffer_push;
+  logic                                                buffer_pop;
+  logic                                                buffer_full;
+  logic                                                descriptor_load;
+  buffered_descriptor_t                                buffer_push_data;
+  buffered_descriptor_t                                buffer_head;
+
+  assign descriptor_done = read_beat && beat_q == BEAT_INDEX_W'(DESCRIPTOR_BEATS - 1);
+  assign buffer_push = descriptor_done && running_q && !stop;
+  assign buffer_push_data.beats = assembly_q;
+  assign buffer_push_data.tail_reserved = tail_reserved_q || |m_axi_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reads_in_flight_q <= '0;
-      descriptors_filled_q <= '0;
-      fill_slot_q <= '0;
-      take_slot_q <= '0;
+      requested_q <= '0;
       beat_q <= '0;
+      tail_reserved_q <= 1'b0;
     end else begin
-      reads_in_flight_q <= reads_in_flight_q + READ_COUNT_W'(read_issue) - READ_COUNT_W'(read_last);
-
-      if (start || stop) begin
-        descriptors_filled_q <= '0;
-      end else begin
-        descriptors_filled_q <= descriptors_filled_q + READ_COUNT_W'(descriptor_filled) -
-                                READ_COUNT_W'(descriptor_load);
-      end
-
-      if (start) begin
-        fill_slot_q <= '0;
-        take_slot_q <= '0;
-      end else begin
-        if (read_last) begin
-          fill_slot_q <= fill_slot_q + 1'b1;
-        end
-        if (descriptor_load) begin
-          take_slot_q <= take_slot_q + 1'b1;
-        end
-      end
-
-      if (read_last) begin
-        beat_q <= '0;
-      end else if (read_beat) begin
+      requested_q <= requested_q + BUFFER_COUNT_W'(read_issue ? read_descriptors : '0) -
+                     BUFFER_COUNT_W'(descriptor_done);
+      if (read_beat) begin
         beat_q <= beat_q + 1'b1;
       end
-    end
-  end
-
-  for (genvar slot = 0; slot < READS_MAX; slot++) begin : g_slot
-    for (genvar beat = 0; beat < DESCRIPTOR_BEATS; beat++) begin : g_beat
-      always_ff @(posedge clk) begin
-        if (read_beat && running_q && fill_slot_q == READ_SLOT_W'(slot) && beat_q == BEAT_INDEX_W'(beat)) begin
-          buffer_q[slot][beat] <= m_axi_rdata;
-        end
+      if (descriptor_done) begin
+        tail_reserved_q <= 1'b0;
+      end else if (read_beat && beat_q >= BEAT_INDEX_W'(KEPT_BEATS)) begin
+        tail_reserved_q <= tail_reserved_q || |m_axi_rdata;
       end
     end
   end
+
+  for (genvar beat = 0; beat < KEPT_BEATS; beat++) begin : g_beat
+    always_ff @(posedge clk) begin
+      if (read_beat && beat_q == BEAT_INDEX_W'(beat)) begin
+        assembly_q[beat] <= m_axi_rdata;
+      end
+    end
+  end
+
+  // Descriptor buffer. After a stop it is emptied one entry per cycle.
+  assign buffer_pop = descriptor_load || (!running_q && !buffer_empty);
+
+  cz_update_fifo #(
+    .WIDTH($bits(buffered_descriptor_t)),
+    .DEPTH(BUFFER_DESCRIPTORS)
+  ) u_descriptor_buffer (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (buffer_push),
+    .push_data(buffer_push_data),
+    .pop      (buffer_pop),
+    .head_data(buffer_head),
+    .empty    (buffer_empty),
+    .full     (buffer_full),
+    .count    (buffer_count)
+  );
 
   // Command register toward the engine
   command_t        command_q;
   logic     [15:0] command_head_q;
+  logic     [15:0] load_index_q;
 
-  assign descriptor_load = running_q && !stop && descriptors_filled_q != '0 && (!command_valid_q || command_ready);
+  assign descriptor_load = running_q && !stop && !buffer_empty && (!command_valid_q || command_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       command_valid_q <= 1'b0;
       command_head_q <= '0;
+      load_index_q <= '0;
     end else begin
       if (descriptor_load) begin
         command_valid_q <= 1'b1;
@@ -387,12 +465,17 @@ module cz_ring_fetch
       if (command_taken) begin
         command_head_q <= command_head_q + 16'd1;
       end
+      if (start) begin
+        load_index_q <= command_head;
+      end else if (descriptor_load) begin
+        load_index_q <= load_index_q + 16'd1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (descriptor_load) begin
-      command_q <= parse_descriptor(descriptor_t'(buffer_q[take_slot_q]), slot_index_q[take_slot_q]);
+      command_q <= parse_descriptor(kept_words_t'(buffer_head.beats), buffer_head.tail_reserved, load_index_q);
     end
   end
 
@@ -400,108 +483,190 @@ module cz_ring_fetch
   assign command = command_q;
   assign command_head = command_head_q;
 
-  // Completion writes
-  logic [             15:0]       write_index_q;
-  logic [             15:0]       completion_tail_q;
-  logic [WRITE_COUNT_W-1:0]       writes_outstanding_q;
-  logic                           write_failed_q;
-  logic                           write_drain_q;
-  logic                           awvalid_q;
-  logic                           wvalid_q;
-  logic [             63:0]       awaddr_q;
-  logic [       BEAT_W-1:0]       wdata_q;
-  logic [             15:0]       ring_occupancy;
-  logic                           ring_full;
-  logic                           write_issue;
-  logic                           completion_drop;
-  logic                           record_written;
-  logic [             63:0]       write_address;
-  logic [   WRITES_MAX-1:0][63:0] write_address_q;
-  logic [ WRITE_SLOT_W-1:0]       write_push_q;
-  logic [ WRITE_SLOT_W-1:0]       write_pop_q;
+  // Completion ring space. Records taken count against the host's head, so
+  // records still buffered or in flight hold their place in the ring.
+  logic [15:0] take_index_q;
+  logic [15:0] ring_occupancy;
+  logic        ring_full;
+  logic        write_failed_q;
+  logic        write_drain_q;
+  logic        completion_drop;
+  logic        record_push;
+  logic        records_full;
 
-  // Count issued records against the host's head, so that records still in
-  // flight hold their place in the ring
-  assign ring_occupancy = write_index_q - completion_head;
+  assign ring_occupancy = take_index_q - completion_head;
   assign ring_full = {1'b0, ring_occupancy} >= (17'd1 << completion_size);
 
   // After a write error the engine's completions are taken and dropped, so
   // the engine never hangs on a stopped ring
   assign completion_drop = write_failed_q;
-  assign write_issue = completion_taken && !completion_drop;
+  assign record_push = completion_taken && !completion_drop;
   // Ready comes from flops only, so no port input reaches the engine's
   // completion logic in the same cycle
-  assign completion_ready = port_open_q &&
-                            (completion_drop ||
-                             (!write_drain_q && !ring_full &&
-                              writes_outstanding_q < WRITE_COUNT_W'(WRITES_MAX) &&
-                              !awvalid_q && !wvalid_q));
+  assign completion_ready = port_open_q && (completion_drop || (!write_drain_q && !ring_full && !records_full));
+
+  // Record buffer
+  logic                      record_pop;
+  logic                      records_empty;
+  logic [RECORD_COUNT_W-1:0] records_count;
+  logic [        BEAT_W-1:0] record_head;
+
+  cz_update_fifo #(
+    .WIDTH(BEAT_W),
+    .DEPTH(RECORD_BUFFER)
+  ) u_record_buffer (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (record_push),
+    .push_data(completion_pack(completion)),
+    .pop      (record_pop),
+    .head_data(record_head),
+    .empty    (records_empty),
+    .full     (records_full),
+    .count    (records_count)
+  );
+
+  // Write burst length: the buffered records up to the ring end, the 4 KB
+  // page and the burst limit
+  logic [               15:0] write_index_q;
+  logic [               63:0] write_address;
+  logic [               16:0] records_to_end;
+  logic [                8:0] records_to_page;
+  logic [BURST_RECORDS_W-1:0] write_records;
 
   assign write_address = completion_base +
                          64'({ring_offset(write_index_q, completion_size), {COMPLETION_SHIFT{1'b0}}});
-  assign write_error_address = write_address_q[write_pop_q];
-  assign record_written = write_response && !m_axi_bresp[1] && !write_drain_q;
+  assign records_to_end = ring_remaining(write_index_q, completion_size);
+  assign records_to_page = 9'(PAGE_RECORDS) - {1'b0, write_address[COMPLETION_SHIFT+:8]};
+
+  always_comb begin
+    write_records = BURST_RECORDS_W'(BURST_RECORDS);
+    if (records_count < RECORD_COUNT_W'(BURST_RECORDS)) begin
+      write_records = BURST_RECORDS_W'(records_count);
+    end
+    if (records_to_end < 17'(write_records)) begin
+      write_records = BURST_RECORDS_W'(records_to_end);
+    end
+    if (records_to_page < 9'(write_records)) begin
+      write_records = BURST_RECORDS_W'(records_to_page);
+    end
+  end
+
+  // Issue a write burst of every record buffered, up to the limits, once
+  // the previous burst's data has gone. Records coalesce while responses are
+  // slow, so the bursts grow with the latency.
+  logic                               write_issue;
+  logic                               awvalid_q;
+  logic         [               63:0] awaddr_q;
+  logic         [                7:0] awlen_q;
+  logic                               wvalid_q;
+  logic         [BURST_RECORDS_W-1:0] beats_left_q;
+  logic                               write_beat;
+  logic                               write_bursts_full;
+  logic                               write_bursts_empty;
+  logic         [  WRITE_COUNT_W-1:0] write_bursts_count;
+  write_burst_t                       write_burst_issued;
+  write_burst_t                       write_burst_head;
+  logic                               record_written;
+
+  assign write_issue = port_open_q && !write_failed_q && !write_drain_q && !records_empty &&
+                       !write_bursts_full && !wvalid_q && (!awvalid_q || m_axi_awready);
+  assign write_beat = wvalid_q && m_axi_wready;
+
+  // Discard the buffered records after a write error, outside a burst
+  assign record_pop = write_beat || ((write_failed_q || write_drain_q) && !wvalid_q && !records_empty);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_index_q <= '0;
-      completion_tail_q <= '0;
-      writes_outstanding_q <= '0;
-      write_failed_q <= 1'b0;
-      write_drain_q <= 1'b0;
       awvalid_q <= 1'b0;
       wvalid_q <= 1'b0;
-      write_push_q <= '0;
-      write_pop_q <= '0;
-      completion_written <= 1'b0;
+      beats_left_q <= '0;
     end else begin
-      writes_outstanding_q <= writes_outstanding_q + WRITE_COUNT_W'(write_issue) - WRITE_COUNT_W'(write_response);
-
       if (write_issue) begin
         awvalid_q <= 1'b1;
+      end else if (m_axi_awready) begin
+        awvalid_q <= 1'b0;
+      end
+
+      if (write_issue) begin
         wvalid_q <= 1'b1;
-        write_push_q <= write_push_q + 1'b1;
-      end else begin
-        if (m_axi_awready) begin
-          awvalid_q <= 1'b0;
-        end
-        if (m_axi_wready) begin
+        beats_left_q <= write_records;
+      end else if (write_beat) begin
+        beats_left_q <= beats_left_q - 1'b1;
+        if (beats_left_q == BURST_RECORDS_W'(1)) begin
           wvalid_q <= 1'b0;
         end
       end
-
-      if (write_response) begin
-        write_pop_q <= write_pop_q + 1'b1;
-      end
-
-      // Writes resume at CPL_TAIL once the host clears the error
-      if (write_error) begin
-        write_failed_q <= 1'b1;
-      end else if (error_clear && write_failed_q) begin
-        write_failed_q <= 1'b0;
-        write_index_q <= completion_tail_q;
-      end else if (write_issue) begin
-        write_index_q <= write_index_q + 16'd1;
-      end
-
-      if (write_error) begin
-        write_drain_q <= 1'b1;
-      end else if (writes_outstanding_q == WRITE_COUNT_W'(write_response)) begin
-        write_drain_q <= 1'b0;
-      end
-
-      if (record_written) begin
-        completion_tail_q <= completion_tail_q + 16'd1;
-      end
-      completion_written <= record_written;
     end
   end
 
   always_ff @(posedge clk) begin
     if (write_issue) begin
       awaddr_q <= write_address;
-      wdata_q <= completion_pack(completion);
-      write_address_q[write_push_q] <= write_address;
+      awlen_q <= 8'(write_records - 1'b1);
+    end
+  end
+
+  // Bursts waiting for their write response
+  assign write_burst_issued.address = write_address;
+  assign write_burst_issued.records = write_records;
+  assign write_error_address = write_burst_head.address;
+  assign record_written = write_response && !m_axi_bresp[1] && !write_drain_q;
+
+  cz_update_fifo #(
+    .WIDTH($bits(write_burst_t)),
+    .DEPTH(WRITE_BURSTS)
+  ) u_write_bursts (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (write_issue),
+    .push_data(write_burst_issued),
+    .pop      (write_response),
+    .head_data(write_burst_head),
+    .empty    (write_bursts_empty),
+    .full     (write_bursts_full),
+    .count    (write_bursts_count)
+  );
+
+  // Ring indices and error recovery
+  logic [15:0] completion_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_index_q <= '0;
+      write_index_q <= '0;
+      completion_tail_q <= '0;
+      write_failed_q <= 1'b0;
+      write_drain_q <= 1'b0;
+      completion_written <= 1'b0;
+    end else begin
+      // Writes resume at CPL_TAIL once the host clears the error
+      if (write_error) begin
+        write_failed_q <= 1'b1;
+      end else if (error_clear && write_failed_q) begin
+        write_failed_q <= 1'b0;
+        take_index_q <= completion_tail_q;
+        write_index_q <= completion_tail_q;
+      end else begin
+        if (record_push) begin
+          take_index_q <= take_index_q + 16'd1;
+        end
+        if (write_issue) begin
+          write_index_q <= write_index_q + 16'(write_records);
+        end
+      end
+
+      // The drain ends once every burst has answered and no record is left
+      if (write_error) begin
+        write_drain_q <= 1'b1;
+      end else if (write_bursts_empty && !wvalid_q && records_empty) begin
+        write_drain_q <= 1'b0;
+      end
+
+      if (record_written) begin
+        completion_tail_q <= completion_tail_q + 16'(write_burst_head.records);
+      end
+      completion_written <= record_written;
     end
   end
 
@@ -509,14 +674,19 @@ module cz_ring_fetch
 
   assign m_axi_awvalid = awvalid_q;
   assign m_axi_awaddr = awaddr_q;
-  assign m_axi_awlen = 8'd0;
+  assign m_axi_awlen = awlen_q;
   assign m_axi_awsize = SIZE_BEAT;
   assign m_axi_awburst = BURST_INCR;
   assign m_axi_awcache = CACHE_NORMAL;
   assign m_axi_awprot = PROT_DATA;
   assign m_axi_wvalid = wvalid_q;
-  assign m_axi_wdata = wdata_q;
+  assign m_axi_wdata = record_head;
   assign m_axi_wstrb = '1;
-  assign m_axi_wlast = 1'b1;
+  assign m_axi_wlast = beats_left_q == BURST_RECORDS_W'(1);
+
+  // The queues report status not needed here
+  logic unused_status;
+
+  assign unused_status = ^{read_bursts_empty, read_bursts_full, read_bursts_count, buffer_full, write_bursts_count};
 
 endmodule

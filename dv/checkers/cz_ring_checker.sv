@@ -1,10 +1,12 @@
-// Ring fetch to update engine handshake checker
+// Ring fetch handshake and buffer checker
 
 module cz_ring_checker
   import cz_acl_pkg::*;
 (
   input logic         clk,
-  input logic         rst_sync_n,
+  input logic         rst_n,
+
+  // Update engine
   input logic         command_valid,
   input command_t     command,
   input logic         command_ready,
@@ -13,19 +15,42 @@ module cz_ring_checker
   input completion_t  completion,
   input logic         completion_ready,
   input logic         completion_drop,
+
+  // Completion data and responses
   input logic [127:0] m_axi_wdata,
   input logic         m_axi_wvalid,
-  input logic         m_axi_wready
+  input logic         m_axi_wready,
+  input logic [1:0]   m_axi_bresp,
+  input logic         m_axi_bvalid,
+  input logic         m_axi_bready,
+
+  // Buffers
+  input logic         read_burst_push,
+  input logic         read_burst_pop,
+  input logic         read_bursts_empty,
+  input logic         read_bursts_full,
+  input logic         buffer_push,
+  input logic         buffer_pop,
+  input logic         buffer_empty,
+  input logic         buffer_full,
+  input logic         record_push,
+  input logic         record_pop,
+  input logic         records_empty,
+  input logic         records_full,
+  input logic         write_issue,
+  input logic         write_response,
+  input logic         write_bursts_empty,
+  input logic         write_bursts_full
 );
 
   default clocking @(posedge clk); endclocking
 
   // Sampling the asynchronous reset in the properties is intended
   /* verilator lint_off SYNCASYNCNET */
-  default disable iff (!rst_sync_n);
+  default disable iff (!rst_n);
 
   assert_quiet_in_reset: assert property (disable iff (1'b0)
-    !rst_sync_n |-> !command_valid && !command_ready && !completion_valid && !completion_ready)
+    !rst_n |-> !command_valid && !command_ready && !completion_valid && !completion_ready)
     else $error("command or completion handshake active in reset");
   /* verilator lint_on SYNCASYNCNET */
 
@@ -56,24 +81,69 @@ module cz_ring_checker
     !(command_valid && command_ready) |=> $stable(command_head))
     else $error("CMD_HEAD moved with no command taken");
 
-  // Each completion taken and kept is written as the next record
-  logic [127:0] record_expected[$];
+  // Push only into room and pop only what is there, in every buffer
+  assert_read_bursts_push: assert property (read_burst_push |-> !read_bursts_full)
+    else $error("read burst queue pushed while full");
 
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
+  assert_read_bursts_pop: assert property (read_burst_pop |-> !read_bursts_empty)
+    else $error("read burst queue popped while empty");
+
+  assert_buffer_push: assert property (buffer_push |-> !buffer_full)
+    else $error("descriptor buffer pushed while full");
+
+  assert_buffer_pop: assert property (buffer_pop |-> !buffer_empty)
+    else $error("descriptor buffer popped while empty");
+
+  assert_records_push: assert property (record_push |-> !records_full)
+    else $error("record buffer pushed while full");
+
+  assert_records_pop: assert property (record_pop |-> !records_empty)
+    else $error("record buffer popped while empty");
+
+  assert_write_bursts_push: assert property (write_issue |-> !write_bursts_full)
+    else $error("write burst queue pushed while full");
+
+  assert_write_bursts_pop: assert property (write_response |-> !write_bursts_empty)
+    else $error("write response with the write burst queue empty");
+
+  // Each completion taken and kept is written as the next record. After a
+  // write error the records not yet written may be dropped, so until the
+  // next record is kept a beat only has to match one still expected.
+  logic [127:0] record_expected[$];
+  logic         records_lossy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       record_expected.delete();
+      records_lossy <= 1'b0;
     end else begin
       if (m_axi_wvalid && m_axi_wready) begin
         assert_record_expected: assert (record_expected.size() != 0)
           else $error("completion record written with no completion taken");
-        if (record_expected.size() != 0) begin
+        if (records_lossy) begin
+          while (record_expected.size() != 0 && record_expected[0] != m_axi_wdata) begin
+            void'(record_expected.pop_front());
+          end
+          assert_record_kept: assert (record_expected.size() != 0)
+            else $error("completion record 0x%032h written after a write error was never taken",
+                        m_axi_wdata);
+        end else if (record_expected.size() != 0) begin
           assert_record_data: assert (m_axi_wdata == record_expected[0])
             else $error("completion record 0x%032h, expected 0x%032h", m_axi_wdata,
                         record_expected[0]);
+        end
+        if (record_expected.size() != 0) begin
           void'(record_expected.pop_front());
         end
       end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) begin
+        records_lossy <= 1'b1;
+      end
       if (completion_valid && completion_ready && !completion_drop) begin
+        if (records_lossy) begin
+          record_expected.delete();
+          records_lossy <= 1'b0;
+        end
         record_expected.push_back(completion_pack(completion));
       end
     end
@@ -81,18 +151,37 @@ module cz_ring_checker
 
 endmodule
 
-bind cz_acl_top cz_ring_checker u_ring_checker (
-  .clk             (clk),
-  .rst_sync_n      (rst_sync_n),
-  .command_valid   (fetch_engine_valid),
-  .command         (fetch_engine_command),
-  .command_ready   (engine_fetch_ready),
-  .command_head    (fetch_regs_command_head),
-  .completion_valid(engine_fetch_valid),
-  .completion      (engine_fetch_completion),
-  .completion_ready(fetch_engine_ready),
-  .completion_drop (u_ring_fetch.completion_drop),
-  .m_axi_wdata     (m_axi_wdata),
-  .m_axi_wvalid    (m_axi_wvalid),
-  .m_axi_wready    (m_axi_wready)
+bind cz_ring_fetch cz_ring_checker u_ring_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .command_valid     (command_valid),
+  .command           (command),
+  .command_ready     (command_ready),
+  .command_head      (command_head),
+  .completion_valid  (completion_valid),
+  .completion        (completion),
+  .completion_ready  (completion_ready),
+  .completion_drop   (completion_drop),
+  .m_axi_wdata       (m_axi_wdata),
+  .m_axi_wvalid      (m_axi_wvalid),
+  .m_axi_wready      (m_axi_wready),
+  .m_axi_bresp       (m_axi_bresp),
+  .m_axi_bvalid      (m_axi_bvalid),
+  .m_axi_bready      (m_axi_bready),
+  .read_burst_push   (read_burst_push),
+  .read_burst_pop    (read_burst_pop),
+  .read_bursts_empty (read_bursts_empty),
+  .read_bursts_full  (read_bursts_full),
+  .buffer_push       (buffer_push),
+  .buffer_pop        (buffer_pop),
+  .buffer_empty      (buffer_empty),
+  .buffer_full       (buffer_full),
+  .record_push       (record_push),
+  .record_pop        (record_pop),
+  .records_empty     (records_empty),
+  .records_full      (records_full),
+  .write_issue       (write_issue),
+  .write_response    (write_response),
+  .write_bursts_empty(write_bursts_empty),
+  .write_bursts_full (write_bursts_full)
 );
