@@ -3,9 +3,13 @@
 module cz_axi_checker
   import cz_acl_pkg::*;
 #(
-  // Limits of the ring fetch: descriptor buffer slots and completion writes
-  parameter int unsigned READS_MAX = 4,
-  parameter int unsigned WRITES_MAX = 4,
+  // Limits stated for the memory port in the interface specification,
+  // section Rings: descriptors per read burst, descriptors requested and
+  // not yet returned, records per write burst, write bursts awaiting B
+  parameter int unsigned BURST_DESCRIPTORS_MAX = 4,
+  parameter int unsigned DESCRIPTORS_OPEN_MAX = 32,
+  parameter int unsigned BURST_RECORDS_MAX = 8,
+  parameter int unsigned WRITES_OPEN_MAX = 8,
   localparam int unsigned BEAT_BYTES = 16,
   localparam int unsigned COUNT_W = 16
 ) (
@@ -16,6 +20,8 @@ module cz_axi_checker
   // Ring configuration
   input logic [63:0]  command_base,
   input logic [3:0]   command_size,
+  input logic [15:0]  command_head,
+  input logic [15:0]  command_tail,
   input logic [63:0]  completion_base,
   input logic [3:0]   completion_size,
 
@@ -102,6 +108,12 @@ module cz_axi_checker
                       m_axi_araddr[$clog2(BEAT_BYTES)-1:0] == '0)
     else $error("read burst at 0x%0h is not INCR of aligned 16-byte beats", m_axi_araddr);
 
+  assert_ar_length: assert property (
+    m_axi_arvalid |-> (32'(m_axi_arlen) + 1) % DESCRIPTOR_BEATS == 0 &&
+                      32'(m_axi_arlen) + 1 <= BURST_DESCRIPTORS_MAX * DESCRIPTOR_BEATS)
+    else $error("read burst of %0d beats is not 1 to %0d whole descriptors", m_axi_arlen + 1,
+                BURST_DESCRIPTORS_MAX);
+
   assert_ar_page: assert property (
     m_axi_arvalid |-> (read_end - 65'd1) / PAGE_BYTES == {1'b0, m_axi_araddr} / PAGE_BYTES)
     else $error("read burst at 0x%0h of %0d beats crosses 4 KB", m_axi_araddr, m_axi_arlen + 1);
@@ -132,20 +144,57 @@ module cz_axi_checker
                m_axi_araddr[$clog2(DESCRIPTOR_BYTES)-1:0] == '0)
     else $error("read burst at 0x%0h outside the command ring", m_axi_araddr);
 
-  // Write bursts: one 16-byte beat inside the completion ring
+  // A read burst covers only descriptors between CMD_HEAD and CMD_TAIL: its
+  // last ring position lies fewer than CMD_TAIL - CMD_HEAD entries past the
+  // position of CMD_HEAD, both as they stood when the burst was issued
+  logic [63:0] command_base_q;
+  logic [15:0] command_head_q;
+  logic [15:0] command_tail_q;
+  logic [15:0] ring_mask_q;
+  logic [15:0] burst_last_position;
+  logic [15:0] burst_last_distance;
+
+  always_ff @(posedge clk) begin
+    command_base_q <= command_base;
+    command_head_q <= command_head;
+    command_tail_q <= command_tail;
+    for (int unsigned bit_index = 0; bit_index < 16; bit_index++) begin
+      ring_mask_q[bit_index] <= bit_index < 32'(command_size);
+    end
+  end
+
+  assign burst_last_position = 16'((read_end - 65'(DESCRIPTOR_BYTES) - {1'b0, command_base_q}) >>
+                                   $clog2(DESCRIPTOR_BYTES));
+  assign burst_last_distance = (burst_last_position - command_head_q) & ring_mask_q;
+
+  assert_ar_before_tail: assert property (
+    ar_new |-> burst_last_distance < command_tail_q - command_head_q)
+    else $error("read burst at 0x%0h reaches past CMD_TAIL %0d (CMD_HEAD %0d)", m_axi_araddr,
+                command_tail_q, command_head_q);
+
+  // Write bursts: whole records inside the completion ring and one 4 KB page
   logic [64:0] completion_ring_end;
 
   assign completion_ring_end = {1'b0, completion_base} +
                                (65'(COMPLETION_BYTES) << completion_size);
 
+  logic [64:0] write_end;
+
+  assign write_end = {1'b0, m_axi_awaddr} + 65'((32'(m_axi_awlen) + 1) * BEAT_BYTES);
+
   assert_aw_form: assert property (
     m_axi_awvalid |-> m_axi_awburst == BURST_INCR && m_axi_awsize == SIZE_BEAT &&
-                      m_axi_awlen == 8'd0 && m_axi_awaddr[$clog2(BEAT_BYTES)-1:0] == '0)
-    else $error("write burst at 0x%0h is not one aligned 16-byte beat", m_axi_awaddr);
+                      32'(m_axi_awlen) + 1 <= BURST_RECORDS_MAX &&
+                      m_axi_awaddr[$clog2(BEAT_BYTES)-1:0] == '0)
+    else $error("write burst at 0x%0h of %0d beats is not 1 to %0d aligned 16-byte records",
+                m_axi_awaddr, m_axi_awlen + 1, BURST_RECORDS_MAX);
+
+  assert_aw_page: assert property (
+    m_axi_awvalid |-> (write_end - 65'd1) / PAGE_BYTES == {1'b0, m_axi_awaddr} / PAGE_BYTES)
+    else $error("write burst at 0x%0h of %0d beats crosses 4 KB", m_axi_awaddr, m_axi_awlen + 1);
 
   assert_aw_in_ring: assert property (
-    aw_new |-> m_axi_awaddr >= $past(completion_base) &&
-               {1'b0, m_axi_awaddr} + 65'(COMPLETION_BYTES) <= $past(completion_ring_end))
+    aw_new |-> m_axi_awaddr >= $past(completion_base) && write_end <= $past(completion_ring_end))
     else $error("write burst at 0x%0h outside the completion ring", m_axi_awaddr);
 
   assert_w_full_strobe: assert property (m_axi_wvalid |-> m_axi_wstrb == '1)
@@ -169,23 +218,31 @@ module cz_axi_checker
   assign b_taken = m_axi_bvalid && m_axi_bready;
 
   logic [COUNT_W-1:0] reads_open_q;
+  logic [COUNT_W-1:0] read_beats_open_q;
   logic [COUNT_W-1:0] writes_open_q;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       reads_open_q <= '0;
+      read_beats_open_q <= '0;
       writes_open_q <= '0;
     end else begin
       reads_open_q <= reads_open_q + COUNT_W'(ar_taken) - COUNT_W'(r_last_taken);
+      read_beats_open_q <= read_beats_open_q + (ar_taken ? COUNT_W'(m_axi_arlen) + 1'b1 : '0) -
+                           COUNT_W'(r_taken);
       writes_open_q <= writes_open_q + COUNT_W'(aw_taken) - COUNT_W'(b_taken);
     end
   end
 
-  assert_reads_limit: assert property (reads_open_q <= COUNT_W'(READS_MAX))
-    else $error("%0d read bursts outstanding, limit %0d", reads_open_q, READS_MAX);
+  // A request still waiting for its ready counts as well
+  assert_descriptors_limit: assert property (
+    read_beats_open_q + (m_axi_arvalid ? COUNT_W'(m_axi_arlen) + 1'b1 : '0) <=
+    COUNT_W'(DESCRIPTORS_OPEN_MAX * DESCRIPTOR_BEATS))
+    else $error("%0d read beats requested and not returned, limit %0d descriptors",
+                read_beats_open_q, DESCRIPTORS_OPEN_MAX);
 
-  assert_writes_limit: assert property (writes_open_q <= COUNT_W'(WRITES_MAX))
-    else $error("%0d write bursts outstanding, limit %0d", writes_open_q, WRITES_MAX);
+  assert_writes_limit: assert property (writes_open_q + COUNT_W'(m_axi_awvalid) <= COUNT_W'(WRITES_OPEN_MAX))
+    else $error("%0d write bursts outstanding, limit %0d", writes_open_q, WRITES_OPEN_MAX);
 
   // Match read beats to bursts, and write beats and responses to requests
   logic [7:0] read_length[$];
@@ -274,6 +331,8 @@ bind cz_acl_top cz_axi_checker u_axi_checker (
   .rst_sync_n     (rst_sync_n),
   .command_base   (regs_fetch_command_base),
   .command_size   (regs_fetch_command_size),
+  .command_head   (fetch_regs_command_head),
+  .command_tail   (regs_fetch_command_tail),
   .completion_base(regs_fetch_completion_base),
   .completion_size(regs_fetch_completion_size),
   .m_axi_awaddr   (m_axi_awaddr),
