@@ -27,6 +27,11 @@ class cz_axi_memory;
   int unsigned latency_min = 2;
   int unsigned latency_max = 24;
 
+  // Fabric latency from +CZ_MEM_LATENCY, in cycles from a read request to
+  // its first beat and from a write's last beat to its response. It replaces
+  // the random latency that a test sets.
+  int unsigned latency_fixed;
+
   // Error injection: the next bursts that cover error_address get error_response
   int unsigned     error_reads;
   int unsigned     error_writes;
@@ -59,6 +64,9 @@ class cz_axi_memory;
 
   function new(virtual cz_axi_if vif);
     this.vif = vif;
+    if ($value$plusargs("CZ_MEM_LATENCY=%d", latency_fixed)) begin
+      cz_tb_log::info($sformatf("host memory latency %0d cycles", latency_fixed));
+    end
     clear_channels();
   endfunction
 
@@ -101,8 +109,15 @@ class cz_axi_memory;
     return error_address >= address && error_address < address + 16 * beats;
   endfunction
 
+  // Bursts are answered in request order, each no earlier than its latency
   function int unsigned latency();
+    if (latency_fixed != 0) return latency_fixed;
     return cz_tb_log::range(latency_min, latency_max);
+  endfunction
+
+  function string latency_text();
+    if (latency_fixed != 0) return $sformatf("%0d cycles", latency_fixed);
+    return $sformatf("%0d to %0d cycles", latency_min, latency_max);
   endfunction
 
   // Drive the channel outputs for the coming clock edge

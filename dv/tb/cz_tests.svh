@@ -189,8 +189,9 @@ class cz_test_update_rate extends cz_test;
     finish = env.memory.last_write_cycle;
     finish_checks();
     rate = real'(finish - start) / real'(commands);
-    cz_tb_log::info($sformatf("%s: %0d commands in batches of 1 to 256 (commits not counted) in %0d cycles with memory latency 1 to 6 cycles, %0.2f cycles per command, limit 40: %s",
-                              target("update rate"), commands, finish - start, rate, verdict(rate <= 40.0)));
+    cz_tb_log::info($sformatf("%s: %0d commands in batches of 1 to 256 (commits not counted) in %0d cycles with memory latency %s, %0.2f cycles per command, limit 40: %s",
+                              target("update rate"), commands, finish - start, env.memory.latency_text(), rate,
+                              verdict(rate <= 40.0)));
     cz_tb_log::info($sformatf("%s: worst %0d cycles, mean %0.1f over %0d batches with lane writes, %0d over 64, measured from the engine's last lane push of a batch to the cycle acl_action_epoch changes: %s",
                               target("batch visibility"), env.visibility_worst,
                               env.visibility_count == 0 ? 0.0 : real'(env.visibility_total) / env.visibility_count,
@@ -1118,6 +1119,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
   case (name)
     "random_mix": begin cz_test_random_mix test = new(env, name); return test; end
     "update_rate_mix": begin cz_test_update_rate test = new(env, name); return test; end
+    "update_rate_mix_latency": begin cz_test_update_rate test = new(env, name); return test; end
     "table1_placement": begin cz_test_table1_placement test = new(env, name); return test; end
     "r1_modify_batch": begin cz_test_r1_modify_batch test = new(env, name); return test; end
     "r2_commits": begin cz_test_r2_commits test = new(env, name); return test; end
