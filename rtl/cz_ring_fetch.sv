@@ -73,13 +73,13 @@ module cz_ring_fetch
   localparam int unsigned PAGE_DESCRIPTORS = PAGE_BYTES / DESCRIPTOR_BYTES;
   localparam int unsigned PAGE_RECORDS = PAGE_BYTES / COMPLETION_BYTES;
 
-  // Descriptor fetch: burst length and buffer, in descriptors
+  // Descriptor fetch limits, in descriptors
   localparam int unsigned BURST_DESCRIPTORS = 4;
   localparam int unsigned BUFFER_DESCRIPTORS = 32;
   localparam int unsigned BURST_DESCRIPTORS_W = $clog2(BURST_DESCRIPTORS + 1);
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DESCRIPTORS + 1);
 
-  // Completion writes: burst length, record buffer and bursts in flight
+  // Completion write limits, in records and bursts
   localparam int unsigned BURST_RECORDS = 8;
   localparam int unsigned RECORD_BUFFER = 16;
   localparam int unsigned WRITE_BURSTS = 8;
@@ -280,8 +280,8 @@ module cz_ring_fetch
   assign error = error_q;
   assign error_address = error_address_q;
 
-  // Read burst length: what the ring holds up to the tail, the ring end, the
-  // 4 KB page and the burst limit
+  // Limit each read burst by the tail, the ring end, the 4 KB page and the
+  // burst length
   logic [                   15:0] fetch_index_q;
   logic [                   15:0] descriptors_waiting;
   logic [                   16:0] descriptors_to_end;
@@ -526,8 +526,8 @@ module cz_ring_fetch
     .count    (records_count)
   );
 
-  // Write burst length: the buffered records up to the ring end, the 4 KB
-  // page and the burst limit
+  // Limit each write burst by the records buffered, the ring end, the 4 KB
+  // page and the burst length
   logic [               15:0] write_index_q;
   logic [               63:0] write_address;
   logic [               16:0] records_to_end;

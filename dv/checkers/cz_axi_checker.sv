@@ -3,9 +3,7 @@
 module cz_axi_checker
   import cz_acl_pkg::*;
 #(
-  // Limits stated for the memory port in the interface specification,
-  // section Rings: descriptors per read burst, descriptors requested and
-  // not yet returned, records per write burst, write bursts awaiting B
+  // Memory port limits from the interface specification, section Memory port
   parameter int unsigned BURST_DESCRIPTORS_MAX = 4,
   parameter int unsigned DESCRIPTORS_OPEN_MAX = 32,
   parameter int unsigned BURST_RECORDS_MAX = 8,
@@ -144,9 +142,9 @@ module cz_axi_checker
                m_axi_araddr[$clog2(DESCRIPTOR_BYTES)-1:0] == '0)
     else $error("read burst at 0x%0h outside the command ring", m_axi_araddr);
 
-  // A read burst covers only descriptors between CMD_HEAD and CMD_TAIL: its
-  // last ring position lies fewer than CMD_TAIL - CMD_HEAD entries past the
-  // position of CMD_HEAD, both as they stood when the burst was issued
+  // Keep read bursts short of CMD_TAIL. The last ring position of a burst
+  // must lie fewer than CMD_TAIL - CMD_HEAD entries past that of CMD_HEAD,
+  // both taken in the cycle the burst was issued.
   logic [63:0] command_base_q;
   logic [15:0] command_head_q;
   logic [15:0] command_tail_q;
@@ -172,7 +170,7 @@ module cz_axi_checker
     else $error("read burst at 0x%0h reaches past CMD_TAIL %0d (CMD_HEAD %0d)", m_axi_araddr,
                 command_tail_q, command_head_q);
 
-  // Write bursts: whole records inside the completion ring and one 4 KB page
+  // Keep write bursts inside the completion ring and one 4 KB page
   logic [64:0] completion_ring_end;
 
   assign completion_ring_end = {1'b0, completion_base} +
