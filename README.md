@@ -132,7 +132,7 @@ unit regression of this landing. The targets are the requirements' figures.
 | sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 18.1 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
 | batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 41, mean 28.1 cycles over 28 batches | `make test-top-update_rate_mix` |
 | batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 44, mean 23.5 cycles over 40 batches | `make test-top-update_rate_mix_latency` |
-| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 53 batches | `make test-top-r7_adversarial_idle` |
+| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 69 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
 
@@ -165,7 +165,7 @@ Each line is an open item with its reason.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
 - At the maximum build the leaf counters are 196,608 reset flops.
-- Only one planted fault per AXI checker was shown to fire. No planted fault has yet been run against the burst-length, CMD_TAIL and outstanding-limit assertions of `cz_axi_checker` or the queue assertions of `cz_ring_checker`.
+- Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
 - The ring fetch's descriptor buffer is 32 entries of 769 bits in flops (`cz_update_fifo`), about 24,600 flops. A register file would be smaller but would then need SECDED like every other SRAM. The ring fetch has not been synthesized since the buffers were added.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
