@@ -25,12 +25,13 @@ module cz_result_resolver
   input logic [ACTION_W-1:0] fail_action,
 
   // Action table writes
-  input  logic          push,
+  input  logic               push,
   input  action_code_write_t push_write,
-  output logic          push_full,
-  output logic          queue_empty,
+  output logic               push_full,
+  output logic               queue_empty,
 
   input  logic scrub_enable,
+  input  logic scrub_tick,
   output logic init_done,
 
   // Hit to the counters at stage 20
@@ -169,29 +170,30 @@ module cz_result_resolver
   end
 
   // Action table port
-  logic                                 queue_pop;
-  action_code_write_t                   queue_head;
-  logic                                 init_done_q;
-  logic          [ACTION_ADDRESS_W-1:0] init_address_q;
-  scrub_state_e                         scrub_state_q;
-  logic          [ACTION_ADDRESS_W-1:0] scrub_address_q;
-  action_code_t                         scrub_code_q;
-  logic                                 scrub_pushed_q;
-  logic                                 scrub_read_issue;
-  logic                                 scrub_write_issue;
-  logic                                 scrub_read_s1;
-  logic                                 scrub_read_s2;
-  logic                                 ram_enable;
-  logic                                 ram_write;
-  logic          [ACTION_ADDRESS_W-1:0] ram_address;
-  action_code_t                         ram_write_code;
-  logic                                 ram_read_valid;
-  action_entry_t                        ram_read_data;
-  logic          [  ACTION_CHECK_W-1:0] ram_read_check;
-  logic                                 ram_read_corrected;
-  logic                                 ram_read_uncorrectable;
-  logic          [ACTION_ADDRESS_W-1:0] read_address_s1;
-  logic          [ACTION_ADDRESS_W-1:0] read_address_s2;
+  logic                                      queue_pop;
+  action_code_write_t                        queue_head;
+  logic                                      init_done_q;
+  logic               [ACTION_ADDRESS_W-1:0] init_address_q;
+  scrub_state_e                              scrub_state_q;
+  logic               [ACTION_ADDRESS_W-1:0] scrub_address_q;
+  action_code_t                              scrub_code_q;
+  logic                                      scrub_pushed_q;
+  logic                                      scrub_credit_q;
+  logic                                      scrub_read_issue;
+  logic                                      scrub_write_issue;
+  logic                                      scrub_read_s1;
+  logic                                      scrub_read_s2;
+  logic                                      ram_enable;
+  logic                                      ram_write;
+  logic               [ACTION_ADDRESS_W-1:0] ram_address;
+  action_code_t                              ram_write_code;
+  logic                                      ram_read_valid;
+  action_entry_t                             ram_read_data;
+  logic               [  ACTION_CHECK_W-1:0] ram_read_check;
+  logic                                      ram_read_corrected;
+  logic                                      ram_read_uncorrectable;
+  logic               [ACTION_ADDRESS_W-1:0] read_address_s1;
+  logic               [ACTION_ADDRESS_W-1:0] read_address_s2;
 
   cz_write_queue #(
     .WIDTH($bits(action_code_write_t))
@@ -211,7 +213,7 @@ module cz_result_resolver
   assign scrub_write_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_WRITE &&
                              !scrub_pushed_q && queue_empty;
   assign scrub_read_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_IDLE &&
-                            scrub_enable && queue_empty;
+                            scrub_enable && (scrub_credit_q || scrub_tick) && queue_empty;
 
   always_comb begin
     ram_enable = 1'b1;
@@ -287,6 +289,17 @@ module cz_result_resolver
     end
     if (scrub_read_s1 || lookup_read_s18) begin
       read_address_s2 <= read_address_s1;
+    end
+  end
+
+  // Hold one scrub tick until a read can take it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_credit_q <= 1'b0;
+    end else if (scrub_read_issue) begin
+      scrub_credit_q <= scrub_credit_q && scrub_tick;
+    end else begin
+      scrub_credit_q <= scrub_credit_q || scrub_tick;
     end
   end
 
