@@ -135,11 +135,13 @@ covers, those already requested and those in the buffer fit in 32 entries,
 so read data always has a place and RREADY stays high. At 300 cycles of read
 latency 32 entries keep the fetch ahead of the engine, so a batch's commit is
 already buffered when its last command finishes. With 16 entries the fetch
-fell behind and the commit arrived late enough to break the visibility
-target. Beats 6 and 7 of a
-descriptor are reserved in every layout, so only their OR is kept. The
-descriptor is parsed from the buffer head into a command register, which
-keeps the 32-to-1 buffer mux and the parse off the engine's input paths.
+fell behind the engine at that latency, and a late commit pushed the batch
+visibility past 64 cycles in the latency run of the update-rate test.
+
+Beats 6 and 7 of a descriptor are reserved in every layout, so only their OR
+is kept. The descriptor is parsed from the buffer head into a command
+register, which keeps the 32-to-1 buffer mux and the parse off the engine's
+input paths.
 After a stop the buffer is emptied one entry per cycle, and a restart waits
 until it is empty and every requested descriptor has returned.
 
