@@ -401,6 +401,8 @@ command completes until you free a record.
 
 The block buffers up to 16 records and writes every record it holds in one
 burst of up to eight, in ring order. A write burst never reaches past the end
+of the ring or a 4 KB boundary. While four or more write bursts are
+outstanding, a burst waits until it holds eight records or reaches the end
 of the ring or a 4 KB boundary. Records therefore go out one at a time while
 write responses are fast, and coalesce into longer bursts while they are
 slow. When a burst's OKAY response arrives, CPL_TAIL advances by its records

@@ -146,9 +146,13 @@ After a stop the buffer is emptied one entry per cycle, and a restart waits
 until it is empty and every requested descriptor has returned.
 
 A write burst takes every buffered record up to eight, the ring end and the
-page, and is issued once the previous burst's W beats have gone. While
-responses are slow the records pile up behind the eight outstanding bursts,
-so each burst grows and the record rate keeps up with the engine. A write
+page, and is issued once the previous burst's W beats have gone. Once four
+bursts are outstanding, only a burst that cannot grow is issued. Without that
+rule, single-record bursts can take all eight slots at 300 cycles of latency,
+and the record buffer then fills within one latency and stalls the engine on
+its completions. While
+responses are slow the records pile up, so each burst grows and the record
+rate keeps up with the engine. A write
 error empties the record buffer outside a burst, and ``write_drain_q`` holds
 completions back until every burst has answered.
 

@@ -569,8 +569,18 @@ module cz_ring_fetch
   write_burst_t                       write_burst_head;
   logic                               record_written;
 
+  // Once half the bursts are out, send only bursts that cannot grow. Single
+  // records would otherwise take every burst and fill the record buffer
+  // within one long write latency, stalling the engine.
+  logic                               write_burst_whole;
+  logic                               write_burst_room;
+
+  assign write_burst_whole = write_records == BURST_RECORDS_W'(BURST_RECORDS) ||
+                             RECORD_COUNT_W'(write_records) != records_count;
+  assign write_burst_room = write_bursts_count < WRITE_COUNT_W'(WRITE_BURSTS / 2) || write_burst_whole;
+
   assign write_issue = port_open_q && !write_failed_q && !write_drain_q && !records_empty &&
-                       !write_bursts_full && !wvalid_q && (!awvalid_q || m_axi_awready);
+                       !write_bursts_full && write_burst_room && !wvalid_q && (!awvalid_q || m_axi_awready);
   assign write_beat = wvalid_q && m_axi_wready;
 
   // Discard the buffered records after a write error, outside a burst
@@ -687,6 +697,6 @@ module cz_ring_fetch
   // The queues report status not needed here
   logic unused_status;
 
-  assign unused_status = ^{read_bursts_empty, read_bursts_full, read_bursts_count, buffer_full, write_bursts_count};
+  assign unused_status = ^{read_bursts_empty, read_bursts_full, read_bursts_count, buffer_full};
 
 endmodule
