@@ -34,6 +34,7 @@ clean:
 include dv/dv.mk
 include syn/syn.mk
 include model/model.mk
+include dv/formal/formal.mk
 
 # Format the RTL with Verible. The two RAM wrappers carry preprocessor
 # branches inside generate blocks, which Verible cannot parse, so they are

@@ -7,3 +7,18 @@ bind cz_epoch_ctrl cz_epoch_checker #(.TREES(TREES)) u_epoch_checker (
   .overflow_word_write(overflow_write.word_write), .release_valid, .fatal, .init_done,
   .ecc_corrected(ecc_event.corrected), .ecc_uncorrectable(ecc_event.uncorrectable),
   .cleanup_free_push(cleanup_free_push), .log_count(log_count_q));
+
+bind cz_write_queue cz_write_queue_checker #(.WIDTH(WIDTH)) u_write_queue_checker (
+  .clk, .rst_n, .push, .push_data, .full, .empty, .pop, .head_data);
+
+bind cz_update_fifo cz_update_fifo_checker #(.WIDTH(WIDTH), .DEPTH(DEPTH)) u_update_fifo_checker (
+  .clk, .rst_n, .push, .push_data, .pop, .head_data, .empty, .full, .count);
+
+bind cz_priority_tree cz_priority_tree_checker #(.INPUTS(INPUTS), .LATENCY(LATENCY)) u_priority_tree_checker (
+  .clk, .rst_n, .in_valid, .in_candidate, .in_error, .out_valid, .out_candidate, .out_error);
+
+bind cz_key_intake cz_key_intake_checker u_key_intake_checker (
+  .clk, .rst_n, .in_valid_s1, .in_lookup_s1, .out_valid_s2, .out_lookup_s2);
+
+bind cz_tree_index cz_tree_index_checker #(.TREES(TREES), .LEAVES(LEAVES)) u_tree_index_checker (
+  .clk, .rst_n, .cut, .in_valid_s2, .in_lookup_s2, .out_valid_s3, .out_lookup_s3, .out_leaf_s3);

@@ -1,0 +1,22 @@
+[tasks]
+bucket_min
+resolver_min
+
+[options]
+timeout 240
+mode prove
+bucket_min: depth 8
+resolver_min: depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+bucket_min: read_slang --top cz_priority_tree_formal -G INPUTS=8 -G LATENCY=6 cz_acl_pkg.sv cz_priority_tree.sv cz_priority_tree_formal.sv
+resolver_min: read_slang --top cz_priority_tree_formal -G INPUTS=3 -G LATENCY=2 cz_acl_pkg.sv cz_priority_tree.sv cz_priority_tree_formal.sv
+prep -top cz_priority_tree_formal
+
+[files]
+../../rtl/cz_acl_pkg.sv
+../../rtl/cz_priority_tree.sv
+cz_priority_tree_formal.sv

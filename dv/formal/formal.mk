@@ -1,0 +1,15 @@
+# Formal proof targets
+
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_WORK = $(abspath $(BUILD))/formal
+
+.PHONY: formal formal-faults $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	dv/formal/run_proof.sh dv/formal/$*.sby $(FORMAL_WORK)/$*
+
+# Planted faults, each on a copy of its unit, must make their proof fail
+formal-faults:
+	dv/formal/run_faults.sh dv/formal/faults.list $(FORMAL_WORK)/faults

@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Plant each listed fault in a copy of its unit and check that its proof fails
+#
+# usage: dv/formal/run_faults.sh <fault list> <work folder>
+# ONLY, when set, keeps the faults whose name contains it.
+set -uo pipefail
+
+list=$1
+work=$2
+root=$(pwd)
+export TMPDIR=/tmp
+
+[ -f "$list" ] || { echo "faults: FAIL, $list missing"; exit 1; }
+mkdir -p "$work"
+
+caught=0
+survived=0
+while IFS=$'\t' read -r name proof file old new; do
+  [ -z "$name" ] && continue
+  case "$name" in \#*) continue ;; esac
+  if [ -n "${ONLY:-}" ] && [[ "$name" != *"$ONLY"* ]]; then continue; fi
+
+  # Copy the unit and apply the one-line change, which must match exactly once
+  fault_dir=$work/$name
+  rm -rf "$fault_dir"
+  mkdir -p "$fault_dir"
+  matches=$(grep -cF -- "$old" "$file")
+  if [ "$matches" != 1 ]; then
+    echo "faults: $name: FAIL, the old text matches $matches lines of $file"
+    survived=$((survived + 1))
+    continue
+  fi
+  OLD=$old NEW=$new perl -pe 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$file" > "$fault_dir/$(basename "$file")"
+
+  # Point a copy of the proof at the faulty unit
+  sed "s#^\.\./\.\./$file\$#$fault_dir/$(basename "$file")#" "dv/formal/$proof.sby" > "$fault_dir/$proof.sby"
+  cp dv/formal/*_formal.sv "$fault_dir/"
+  for source in $(grep -E '^\.\./\.\./' "$fault_dir/$proof.sby"); do
+    sed -i "s#^$source\$#$root/${source#../../}#" "$fault_dir/$proof.sby"
+  done
+
+  echo "faults: $name: running $proof on a copy of $file"
+  if dv/formal/run_proof.sh "$fault_dir/$proof.sby" "$fault_dir/run" > "$fault_dir/result.log" 2>&1; then
+    echo "faults: $name: SURVIVED, the proof still passes"
+    survived=$((survived + 1))
+  elif grep -qE ": FAIL$" "$fault_dir/result.log"; then
+    echo "faults: $name: caught, $(grep -E ": FAIL$" "$fault_dir/result.log" | head -1 | sed 's/^formal: //')"
+    caught=$((caught + 1))
+  else
+    echo "faults: $name: FAIL, the proof did not finish with a counterexample"
+    grep -E "^formal:" "$fault_dir/result.log" | tail -3
+    survived=$((survived + 1))
+  fi
+done < "$list"
+
+echo "faults: $caught caught, $survived not caught"
+[ $survived -eq 0 ] && [ $caught -gt 0 ]
