@@ -34,7 +34,7 @@ while IFS=$'\t' read -r name proof file old new; do
 
   # Point a copy of the proof at the faulty unit
   sed "s#^\.\./\.\./$file\$#$fault_dir/$(basename "$file")#" "dv/formal/$proof.sby" > "$fault_dir/$proof.sby"
-  cp dv/formal/*_formal.sv "$fault_dir/"
+  cp dv/formal/*.sv "$fault_dir/"
   for source in $(grep -E '^\.\./\.\./' "$fault_dir/$proof.sby"); do
     sed -i "s#^$source\$#$root/${source#../../}#" "$fault_dir/$proof.sby"
   done

@@ -22,3 +22,6 @@ bind cz_key_intake cz_key_intake_checker u_key_intake_checker (
 
 bind cz_tree_index cz_tree_index_checker #(.TREES(TREES), .LEAVES(LEAVES)) u_tree_index_checker (
   .clk, .rst_n, .cut, .in_valid_s2, .in_lookup_s2, .out_valid_s3, .out_lookup_s3, .out_leaf_s3);
+
+bind cz_bucket_match cz_bucket_drain_checker u_bucket_drain_checker (
+  .clk, .rst_n, .push, .push_full, .queues_empty);

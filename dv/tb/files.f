@@ -15,6 +15,7 @@ dv/checkers/cz_update_fifo_checker.sv
 dv/checkers/cz_priority_tree_checker.sv
 dv/checkers/cz_key_intake_checker.sv
 dv/checkers/cz_tree_index_checker.sv
+dv/checkers/cz_bucket_drain_checker.sv
 dv/tb/cz_tb_if.sv
 dv/tb/cz_lookup_if.sv
 dv/tb/cz_axil_if.sv
