@@ -217,7 +217,8 @@ Checkers
 --------
 
 Each bound checker in ``dv/checkers`` carries its own ``bind`` statement,
-except the epoch controller's, which the testbench binds in
+except the epoch controller's and those that carry the formal proofs'
+properties, which the testbench binds in
 ``dv/tb/cz_tb_binds.sv``.
 
 ==============================  ==============================================
@@ -243,4 +244,18 @@ checker                         what it asserts
 ``cz_axil_checker``             AXI4-Lite response handshakes and quiet reset
 ``cz_ring_checker``             the command and completion handshakes and the
                                 CMD_HEAD count
+``cz_write_queue_checker``      queue order, nothing lost or duplicated, the
+                                full and empty flags
+``cz_update_fifo_checker``      FIFO order, nothing lost or duplicated, the
+                                count and flags
+``cz_priority_tree_checker``    the best candidate at exactly ``LATENCY``
+``cz_key_intake_checker``       one-cycle latency, key bits outside the
+                                profile cleared
+``cz_tree_index_checker``       one-cycle latency, the gathered leaf address
+``cz_bucket_drain_checker``     lane writes land within 64 cycles of the last
+                                push, a full queue frees within 32 cycles
+``cz_resolver_order_checker``   the best candidate wins, errors kept, miss and
+                                fail actions, one counter request per hit
+``cz_epoch_commit_checker``     a commit with its writes landed flips within 4
+                                cycles
 ==============================  ==============================================

@@ -70,21 +70,22 @@ module cz_bucket_drain_formal
     end
   end
 
-  // Each lane idles at least one cycle in every aligned window of 16, at a
-  // window phase chosen freely
-  (* anyconst *) logic [WINDOW_W-1:0] window_phase;
+  // Each lane idles at least one cycle in every aligned window of 16
   logic [WINDOW_W-1:0] window_position_q;
   logic [   LANES-1:0] window_idle_q;
   logic                window_last;
 
   assign window_last = window_position_q == WINDOW_W'(WINDOW - 1);
 
+  // The position has no reset, so it starts at any phase
+  always_ff @(posedge clk) begin
+    window_position_q <= window_position_q + 1'b1;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_position_q <= window_phase;
       window_idle_q <= '0;
     end else begin
-      window_position_q <= window_position_q + 1'b1;
       window_idle_q <= window_last ? '0 : window_idle_q | ~in_valid_s3;
     end
   end

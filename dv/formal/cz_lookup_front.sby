@@ -7,11 +7,9 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --top cz_lookup_front_formal cz_acl_pkg.sv cz_key_intake.sv cz_tree_index.sv cz_lookup_front_formal.sv
+read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_lookup_front_formal --max-constexpr-steps 100000000 cz_lookup_front_formal.sv
 prep -top cz_lookup_front_formal
 
 [files]
-../../rtl/cz_acl_pkg.sv
-../../rtl/cz_key_intake.sv
-../../rtl/cz_tree_index.sv
+rtl ../../rtl
 cz_lookup_front_formal.sv

@@ -12,11 +12,10 @@ resolver_min: depth 4
 smtbmc yices
 
 [script]
-bucket_min: read_slang --top cz_priority_tree_formal -G INPUTS=8 -G LATENCY=6 cz_acl_pkg.sv cz_priority_tree.sv cz_priority_tree_formal.sv
-resolver_min: read_slang --top cz_priority_tree_formal -G INPUTS=3 -G LATENCY=2 cz_acl_pkg.sv cz_priority_tree.sv cz_priority_tree_formal.sv
+bucket_min: read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_priority_tree_formal -G INPUTS=8 -G LATENCY=6 --max-constexpr-steps 100000000 cz_priority_tree_formal.sv
+resolver_min: read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_priority_tree_formal -G INPUTS=3 -G LATENCY=2 --max-constexpr-steps 100000000 cz_priority_tree_formal.sv
 prep -top cz_priority_tree_formal
 
 [files]
-../../rtl/cz_acl_pkg.sv
-../../rtl/cz_priority_tree.sv
+rtl ../../rtl
 cz_priority_tree_formal.sv

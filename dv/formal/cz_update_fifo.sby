@@ -11,12 +11,11 @@ mode prove
 abc pdr
 
 [script]
-depth2: read_slang --top cz_update_fifo_formal -G DEPTH=2 cz_acl_pkg.sv cz_update_fifo.sv cz_update_fifo_formal.sv
-depth4: read_slang --top cz_update_fifo_formal -G DEPTH=4 cz_acl_pkg.sv cz_update_fifo.sv cz_update_fifo_formal.sv
-depth8: read_slang --top cz_update_fifo_formal -G DEPTH=8 cz_acl_pkg.sv cz_update_fifo.sv cz_update_fifo_formal.sv
+depth2: read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_update_fifo_formal -G DEPTH=2 --max-constexpr-steps 100000000 cz_update_fifo_formal.sv
+depth4: read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_update_fifo_formal -G DEPTH=4 --max-constexpr-steps 100000000 cz_update_fifo_formal.sv
+depth8: read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_update_fifo_formal -G DEPTH=8 --max-constexpr-steps 100000000 cz_update_fifo_formal.sv
 prep -top cz_update_fifo_formal
 
 [files]
-../../rtl/cz_acl_pkg.sv
-../../rtl/cz_update_fifo.sv
+rtl ../../rtl
 cz_update_fifo_formal.sv

@@ -6,10 +6,9 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top cz_write_queue_formal cz_acl_pkg.sv cz_write_queue.sv cz_write_queue_formal.sv
+read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_write_queue_formal --max-constexpr-steps 100000000 cz_write_queue_formal.sv
 prep -top cz_write_queue_formal
 
 [files]
-../../rtl/cz_acl_pkg.sv
-../../rtl/cz_write_queue.sv
+rtl ../../rtl
 cz_write_queue_formal.sv

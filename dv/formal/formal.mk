@@ -3,7 +3,7 @@
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_WORK = $(abspath $(BUILD))/formal
 
-.PHONY: formal formal-faults $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-faults formal-open $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -13,3 +13,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 # Planted faults, each on a copy of its unit, must make their proof fail
 formal-faults:
 	dv/formal/run_faults.sh dv/formal/faults.list $(FORMAL_WORK)/faults
+
+# Proofs that have not closed, kept to be run by hand
+formal-open:
+	dv/formal/run_proof.sh dv/formal/open/cz_epoch_progress.sby $(FORMAL_WORK)/open/cz_epoch_progress

@@ -20,7 +20,7 @@ while IFS=$'\t' read -r name proof file old new; do
   case "$name" in \#*) continue ;; esac
   if [ -n "${ONLY:-}" ] && [[ "$name" != *"$ONLY"* ]]; then continue; fi
 
-  # Copy the unit and apply the one-line change, which must match exactly once
+  # Copy the RTL and apply the one-line change, which must match exactly once
   fault_dir=$work/$name
   rm -rf "$fault_dir"
   mkdir -p "$fault_dir"
@@ -30,14 +30,18 @@ while IFS=$'\t' read -r name proof file old new; do
     survived=$((survived + 1))
     continue
   fi
-  OLD=$old NEW=$new perl -pe 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$file" > "$fault_dir/$(basename "$file")"
+  cp -r rtl "$fault_dir/rtl"
+  OLD=$old NEW=$new perl -pe 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$file" > "$fault_dir/$file"
+  if cmp -s "$file" "$fault_dir/$file"; then
+    echo "faults: $name: FAIL, the change left $file as it was"
+    survived=$((survived + 1))
+    continue
+  fi
 
-  # Point a copy of the proof at the faulty unit
-  sed "s#^\.\./\.\./$file\$#$fault_dir/$(basename "$file")#" "dv/formal/$proof.sby" > "$fault_dir/$proof.sby"
-  cp dv/formal/*.sv "$fault_dir/"
-  for source in $(grep -E '^\.\./\.\./' "$fault_dir/$proof.sby"); do
-    sed -i "s#^$source\$#$root/${source#../../}#" "$fault_dir/$proof.sby"
-  done
+  # Point a copy of the proof at the faulty RTL
+  sed -e "s#^rtl \.\./\.\./rtl\$#rtl $fault_dir/rtl#" \
+      -e "s#^\([a-z_]*_formal\.sv\)\$#$root/dv/formal/\1#" \
+      "dv/formal/$proof.sby" > "$fault_dir/$proof.sby"
 
   echo "faults: $name: running $proof on a copy of $file"
   if dv/formal/run_proof.sh "$fault_dir/$proof.sby" "$fault_dir/run" > "$fault_dir/result.log" 2>&1; then

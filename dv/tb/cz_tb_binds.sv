@@ -25,3 +25,10 @@ bind cz_tree_index cz_tree_index_checker #(.TREES(TREES), .LEAVES(LEAVES)) u_tre
 
 bind cz_bucket_match cz_bucket_drain_checker u_bucket_drain_checker (
   .clk, .rst_n, .push, .push_full, .queues_empty);
+
+bind cz_result_resolver cz_resolver_order_checker #(.TREES(TREES)) u_resolver_order_checker (
+  .clk, .rst_n, .in_valid_s3, .in_lookup_s3, .bucket_valid, .bucket_candidate, .bucket_error,
+  .overflow_candidate, .miss_action, .fail_action, .counter_valid, .out_valid, .out_result);
+
+bind cz_epoch_ctrl cz_epoch_commit_checker u_epoch_commit_checker (
+  .clk, .rst_n, .commit_request, .commit_done, .queues_empty, .idle);

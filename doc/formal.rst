@@ -1,0 +1,218 @@
+Formal proofs
+=============
+
+The properties that simulation misses most easily are proved with
+SymbiYosys at small sizes: ordering and fixed latency, nothing lost or
+duplicated in the queues, and progress within a stated bound. Each proof is
+a harness module in ``dv/formal`` (``*_formal.sv``) that instantiates one
+unit, drives its inputs freely under the unit's stated contract, and checks
+the property with immediate assertions of one expression each, using helper
+flops for history. The same property is written as a concurrent assertion in
+a bound checker under ``dv/checkers``, which runs in Verilator in every
+top-level test.
+
+Running the proofs
+------------------
+
+``make formal`` runs every ``dv/formal/*.sby`` file and fails unless every
+task ends in PASS. A failed, undecided or timed-out proof fails the target.
+``make formal-<name>`` runs one proof, for example
+``make formal-cz_lookup_latency``. The proofs need ``sby``, Yosys with
+``read_slang``, and the ``yices`` solver. Each proof stops after 240 seconds
+and then counts as failed.
+
+``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
+copy of its unit under the build folder and checks that its proof fails. It
+never touches ``rtl/``.
+
+Abstractions
+------------
+
+Proofs that contain a RAM cut ``cz_ecc_ram``, ``cz_ecc_ram_1r1w``,
+``cz_ram_1p`` and ``cz_ram_1r1w`` to free outputs (the Yosys ``cutpoint``
+pass on modules read as black boxes), so read data, ``read_valid``, the ECC
+flags and ``inject_taken`` take any value in every cycle. The lookup latency proof also cuts the units that are
+off the lookup path (update engine, ring fetch, register block, AXI4-Lite
+front end, hit counters, epoch controller) and ``cz_bucket_compare``. Every
+behaviour of the real design is a behaviour of the cut design, so a safety
+property proved on the cut design holds on the real one. The converse does
+not hold, so a property that depends on RAM contents cannot be proved this
+way, and none of the proofs below does.
+
+Every harness starts in reset and lets ``rst_n`` fall again at any later
+cycle. The assumptions are the contracts of the units' neighbours:
+
+* a pusher never pushes into a full queue, and a reader never pops an empty
+  one;
+* rule IDs are unique, so two valid candidates never share one;
+* the update engine pushes lane writes only after initialization, and holds
+  ``commit_request`` until ``commit_done``;
+* for the lane write bound, each lane has at least one cycle without a
+  lookup at stage 3 in every aligned window of 16 cycles, at any phase;
+* cut sets fit the build and the profile, as the engine enforces;
+* a bypass lookup reaches the resolver with no candidate and no error, and
+  the miss and fail actions do not change during the proof.
+
+Proofs
+------
+
+All sizes are the minimum build (TREES 2, LEAVES 64, SLOTS 8, OVERFLOW 32)
+unless the table says otherwise. "pdr" is ``abc pdr`` and "k-induction" is
+``smtbmc yices`` in prove mode, both unbounded. The checker column names the
+bound checker that carries the concurrent form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - engine
+     - proof kind
+     - result
+     - checker
+   * - one result per lookup, exactly 24 cycles later, with its own tag, on
+       both lanes
+     - ``cz_acl_top`` with the cuts above
+     - minimum build
+     - pdr
+     - unbounded
+     - pass
+     - ``cz_lookup_checker``
+   * - FIFO order, nothing lost or duplicated, ``empty`` exact, ``full`` only
+       when holding an entry
+     - ``cz_write_queue``
+     - 4-bit entries
+     - pdr
+     - unbounded
+     - pass
+     - ``cz_write_queue_checker``
+   * - FIFO order, nothing lost or duplicated, ``count``, ``empty`` and
+       ``full`` exact
+     - ``cz_update_fifo``
+     - 4-bit entries, depth 2, 4 and 8
+     - pdr
+     - unbounded
+     - pass
+     - ``cz_update_fifo_checker``
+   * - best candidate out (highest priority, lowest rule ID on a tie), error
+       flags ORed, exactly ``LATENCY`` cycles
+     - ``cz_priority_tree``
+     - 8 inputs with latency 6, 3 inputs with latency 2
+     - k-induction
+     - depth 8 and 4
+     - pass
+     - ``cz_priority_tree_checker``
+   * - key intake clears the bits outside the profile in one cycle, tree index
+       gathers the cut bits in one cycle, lookups carried unchanged
+     - ``cz_key_intake`` and ``cz_tree_index``
+     - TREES 2, LEAVES 64
+     - k-induction
+     - depth 4
+     - pass
+     - ``cz_key_intake_checker``, ``cz_tree_index_checker``
+   * - winner is the best candidate of the trees and the overflow, bucket
+       errors kept, bypass lookups miss, miss and fail actions substituted,
+       one counter request per error-free hit at stage 20, result at stage 24
+       with its tag
+     - ``cz_result_resolver``
+     - TREES 2
+     - k-induction
+     - depth 24
+     - pass
+     - ``cz_resolver_order_checker``, ``cz_result_resolver_checker``
+   * - lane writes all land within 64 cycles of the last push, and
+       ``push_full`` never stays set for 32 cycles
+     - ``cz_bucket_match``
+     - LEAVES 64, SLOTS 8
+     - pdr
+     - unbounded
+     - pass
+     - ``cz_bucket_drain_checker``
+   * - the epoch steps by one exactly in the cycle ``commit_done`` is set,
+       and never otherwise
+     - ``cz_epoch_ctrl``
+     - minimum build
+     - k-induction
+     - depth 4
+     - pass
+     - ``cz_epoch_checker``
+
+The lane write bound follows from the idle rule. From any cycle the next
+idle cycle of a lane is at most 31 cycles away (idle first in one window and
+last in the next), and a lane retires its queue head in its first idle cycle
+after initialization, ahead of the scrubber.
+
+Planted faults
+--------------
+
+Each property was shown to fail. The faults below are deliberate test bugs.
+``make formal-faults`` applies each one to a copy of its unit and runs the
+proof on the copy, which must end in FAIL with a counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - unit
+     - change
+     - proof result
+   * - ``write_queue_tail_fixed``
+     - ``cz_write_queue``
+     - the tail always equals the head
+     - fail
+   * - ``update_fifo_head_from_tail``
+     - ``cz_update_fifo``
+     - the head reads the tail entry
+     - fail
+   * - ``priority_tree_loser_wins``
+     - ``cz_priority_tree``
+     - the pair compare keeps the loser
+     - fail
+   * - ``key_intake_drops_bypass``
+     - ``cz_key_intake``
+     - a bypass lookup loses its valid
+     - fail
+   * - ``tree_index_extra_cut_bit``
+     - ``cz_tree_index``
+     - one address bit past the cut count is used
+     - fail
+   * - ``resolver_drops_back_to_back``
+     - ``cz_result_resolver``
+     - the result of a lookup right behind another is dropped
+     - fail
+   * - ``bucket_lane_queue_waits_for_scrub``
+     - ``cz_bucket_lane``
+     - the queue head waits while scrubbing is enabled
+     - fail
+   * - ``resolver_counts_misses``
+     - ``cz_result_resolver``
+     - a counter request for every result, hit or not
+     - fail
+   * - ``epoch_steps_by_two``
+     - ``cz_epoch_ctrl``
+     - a commit adds two to the epoch
+     - fail
+
+Not proved
+----------
+
+These properties have no proof yet. Each is checked only in simulation.
+
+* A commit whose writes have landed, held while ``queues_empty`` and
+  ``idle`` are set, completes within 4 cycles (``cz_epoch_commit_checker``),
+  and no cleanup lane write comes within ``DRAIN_CYCLES`` of a flip
+  (``cz_epoch_checker``). Both are written in ``dv/formal/open`` and run by
+  ``make formal-open``. With ``abc pdr`` neither closed within 280 seconds,
+  and k-induction at depth 24 fails on unreachable states of the cleanup.
+  The controller's initialization sweep of the 16,640-entry free list puts
+  the first commit beyond any depth a bounded proof could reach.
+* The ring fetch's outstanding transfers, because ``cz_ring_fetch`` is being
+  changed.
+* Exclusive ownership (one rule per slot or overflow entry, a leaf counter
+  equal to its valid slots), because the placement unit's counters now live
+  in RAM and the proof needs a model of that RAM and of the rule directory.
+* The action free list holding each free index once, because the list RAM
+  has 16,640 entries and a cut RAM cannot carry it.
+* The lane write queues of ``cz_update_lanes`` as a unit, which is being
+  changed. The queue module itself is proved above.

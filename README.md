@@ -103,6 +103,8 @@ the rtl-flow machines, and g++ and make, which it installs when missing.
 | `model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `synth`, `pnr` | synthesis and place and route through OpenROAD-flow-scripts on ASAP7 (outside CI), see [doc/implementation.rst](doc/implementation.rst) |
 | `format` | Verible formatting of the RTL |
+| `formal` | SymbiYosys proofs at small sizes, see [doc/formal.rst](doc/formal.rst) (not yet part of `make ci`) |
+| `formal-faults` | the planted faults of the formal proofs, each of which must make its proof fail |
 
 ## Layout
 
@@ -112,6 +114,7 @@ the rtl-flow machines, and g++ and make, which it installs when missing.
 | `dv/tb/` | the class-based top-level testbench, reference model and rule generator |
 | `dv/unit/` | unit testbenches: bucket match, placement, SECDED wrapper, reference model, register header |
 | `dv/checkers/` | bound checker modules with the concurrent assertions |
+| `dv/formal/` | SymbiYosys proof harnesses and files, and the list of planted faults |
 | `dv/tests/cases/` | the top-level test list with named seeds |
 | `model/` | Murphi models of the epoch protocol and the update pipeline |
 | `syn/` | synthesis and place-and-route configuration, SDC, elaboration script |
@@ -166,3 +169,4 @@ Each line is an open item with its reason.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
 - The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
+- `make formal` proves neither exclusive ownership (one rule per slot or overflow entry, a leaf counter equal to its valid slots), nor the ring fetch's outstanding transfers, nor the free list holding each action index once, nor the commit bound and the drain before cleanup on the epoch controller, whose proofs did not close (Formal proofs, Not proved). Those properties rest on simulation only.
