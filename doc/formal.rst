@@ -129,6 +129,15 @@ bound checker that carries the concurrent form.
      - unbounded
      - pass
      - ``cz_bucket_drain_checker``
+   * - an entry's visibility bits change only by a write to it (both bits of
+       a pair write), a candidate exactly 10 cycles after each lookup, none
+       for a bypass lookup
+     - ``cz_overflow_array``
+     - OVERFLOW 32
+     - k-induction
+     - depth 12
+     - pass
+     - ``cz_overflow_visibility_checker``, ``cz_overflow_checker``
    * - the epoch steps by one exactly in the cycle ``commit_done`` is set,
        and never otherwise
      - ``cz_epoch_ctrl``
@@ -184,6 +193,10 @@ proof on the copy, which must end in FAIL with a counterexample.
    * - ``bucket_lane_queue_waits_for_scrub``
      - ``cz_bucket_lane``
      - the queue head waits while scrubbing is enabled
+     - fail
+   * - ``overflow_pair_high_wrong_entry``
+     - ``cz_overflow_array``
+     - a single-entry write also writes the next entry's bits
      - fail
    * - ``resolver_counts_misses``
      - ``cz_result_resolver``

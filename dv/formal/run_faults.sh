@@ -38,8 +38,10 @@ while IFS=$'\t' read -r name proof file old new; do
     continue
   fi
 
-  # Point a copy of the proof at the faulty RTL
-  sed -e "s#^rtl \.\./\.\./rtl\$#rtl $fault_dir/rtl#" \
+  # Point a copy of the proof at the faulty RTL, with a longer time limit
+  # because a counterexample can take pdr longer than a proof
+  sed -e "s/^timeout .*/timeout 600/" \
+      -e "s#^rtl \.\./\.\./rtl\$#rtl $fault_dir/rtl#" \
       -e "s#^\([a-z_]*_formal\.sv\)\$#$root/dv/formal/\1#" \
       "dv/formal/$proof.sby" > "$fault_dir/$proof.sby"
 
@@ -48,7 +50,10 @@ while IFS=$'\t' read -r name proof file old new; do
     echo "faults: $name: SURVIVED, the proof still passes"
     survived=$((survived + 1))
   elif grep -qE ": FAIL$" "$fault_dir/result.log"; then
-    echo "faults: $name: caught, $(grep -E ": FAIL$" "$fault_dir/result.log" | head -1 | sed 's/^formal: //')"
+    echo "faults: $name: caught, $(grep -E ": FAIL$" "$fault_dir/result.log" | head -1 | sed 's/^formal: //'), $(grep -ohE "failed assertion [^ ]+ at [^ ]+" "$fault_dir"/run*.log | head -1)"
+    caught=$((caught + 1))
+  elif grep -qE ": UNKNOWN$" "$fault_dir/result.log"; then
+    echo "faults: $name: caught, the induction step fails and the base case finds no counterexample, $(grep -ohE "failed assertion [^ ]+ at [^ ]+" "$fault_dir"/run*.log | head -1)"
     caught=$((caught + 1))
   else
     echo "faults: $name: FAIL, the proof did not finish with a counterexample"

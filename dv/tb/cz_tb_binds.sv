@@ -32,3 +32,6 @@ bind cz_result_resolver cz_resolver_order_checker #(.TREES(TREES)) u_resolver_or
 
 bind cz_epoch_ctrl cz_epoch_commit_checker u_epoch_commit_checker (
   .clk, .rst_n, .commit_request, .commit_done, .queues_empty, .idle);
+
+bind cz_overflow_array cz_overflow_visibility_checker #(.OVERFLOW(OVERFLOW)) u_overflow_visibility_checker (
+  .clk, .rst_n, .write_valid, .write, .visibility);
