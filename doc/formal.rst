@@ -21,9 +21,15 @@ task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``read_slang``, and the ``yices`` solver. Each proof stops after 240 seconds
 and then counts as failed.
 
+Run it as ``make -j2 formal`` to use two proofs at a time. Before the
+overflow proof was added, ``make -j2 formal`` took 200 seconds of wall time
+on a machine shared with other jobs (load average about 30 on 8 cores). The
+overflow proof alone took 55 seconds (``make formal-cz_overflow``).
+
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
-copy of its unit under the build folder and checks that its proof fails. It
-never touches ``rtl/``.
+copy of the RTL under the build folder and checks that its proof fails. It
+never touches ``rtl/``. ``make formal-open`` runs the proofs that have not
+closed (see Not proved).
 
 Abstractions
 ------------
@@ -31,9 +37,10 @@ Abstractions
 Proofs that contain a RAM cut ``cz_ecc_ram``, ``cz_ecc_ram_1r1w``,
 ``cz_ram_1p`` and ``cz_ram_1r1w`` to free outputs (the Yosys ``cutpoint``
 pass on modules read as black boxes), so read data, ``read_valid``, the ECC
-flags and ``inject_taken`` take any value in every cycle. The lookup latency proof also cuts the units that are
-off the lookup path (update engine, ring fetch, register block, AXI4-Lite
-front end, hit counters, epoch controller) and ``cz_bucket_compare``. Every
+flags and ``inject_taken`` take any value in every cycle. The lookup latency
+proof also cuts the units that are off the lookup path (update engine, ring
+fetch, register block, AXI4-Lite front end, hit counters, epoch controller)
+and ``cz_bucket_compare``. Every
 behaviour of the real design is a behaviour of the cut design, so a safety
 property proved on the cut design holds on the real one. The converse does
 not hold, so a property that depends on RAM contents cannot be proved this
@@ -155,9 +162,13 @@ after initialization, ahead of the scrubber.
 Planted faults
 --------------
 
-Each property was shown to fail. The faults below are deliberate test bugs.
-``make formal-faults`` applies each one to a copy of its unit and runs the
-proof on the copy, which must end in FAIL with a counterexample.
+Each proof was shown to fail. The faults below are deliberate test bugs.
+``make formal-faults`` applies each one to a copy of the RTL under the build
+folder, runs the proof on the copy with a 600-second limit, and prints the
+assertion that failed. A fault counts as caught when the proof ends in FAIL
+with a counterexample, or in UNKNOWN when its induction step fails. The
+epoch fault is of the second kind, because no commit can happen within the
+base case's 4 cycles of reset.
 
 .. list-table::
    :header-rows: 1
@@ -165,47 +176,47 @@ proof on the copy, which must end in FAIL with a counterexample.
    * - fault
      - unit
      - change
-     - proof result
+     - failed assertion
    * - ``write_queue_tail_fixed``
      - ``cz_write_queue``
      - the tail always equals the head
-     - fail
+     - the followed entry is the head when it is popped
    * - ``update_fifo_head_from_tail``
      - ``cz_update_fifo``
      - the head reads the tail entry
-     - fail
+     - the followed entry is the head when it is popped
    * - ``priority_tree_loser_wins``
      - ``cz_priority_tree``
      - the pair compare keeps the loser
-     - fail
+     - the output candidate is valid exactly when the best one is
    * - ``key_intake_drops_bypass``
      - ``cz_key_intake``
      - a bypass lookup loses its valid
-     - fail
+     - the key intake output is valid one cycle after each input
    * - ``tree_index_extra_cut_bit``
      - ``cz_tree_index``
      - one address bit past the cut count is used
-     - fail
-   * - ``resolver_drops_back_to_back``
-     - ``cz_result_resolver``
-     - the result of a lookup right behind another is dropped
-     - fail
+     - the leaf address equals the gathered cut bits
    * - ``bucket_lane_queue_waits_for_scrub``
      - ``cz_bucket_lane``
      - the queue head waits while scrubbing is enabled
-     - fail
-   * - ``overflow_pair_high_wrong_entry``
-     - ``cz_overflow_array``
-     - a single-entry write also writes the next entry's bits
-     - fail
+     - ``push_full`` is set for fewer than 32 cycles in a row
+   * - ``resolver_drops_back_to_back``
+     - ``cz_result_resolver``
+     - the result of a lookup right behind another is dropped
+     - RESOLVER_DROP
    * - ``resolver_counts_misses``
      - ``cz_result_resolver``
      - a counter request for every result, hit or not
-     - fail
+     - one counter request per error-free hit
+   * - ``overflow_pair_high_wrong_entry``
+     - ``cz_overflow_array``
+     - a single-entry write also writes the next entry's bits
+     - the visibility bits equal the reference
    * - ``epoch_steps_by_two``
      - ``cz_epoch_ctrl``
      - a commit adds two to the epoch
-     - fail
+     - the epoch steps by one with ``commit_done`` (induction step)
 
 Not proved
 ----------
