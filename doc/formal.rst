@@ -28,7 +28,7 @@ overflow proof alone took 55 seconds (``make formal-cz_overflow``).
 
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
-never touches ``rtl/``. ``make formal-open`` runs the proofs that have not
+never touches ``rtl/``. ``make formal-open`` runs the proof that has not
 closed (see Not proved).
 
 Abstractions
@@ -153,6 +153,14 @@ bound checker that carries the concurrent form.
      - depth 4
      - pass
      - ``cz_epoch_checker``
+   * - a commit request that meets ``queues_empty`` and ``idle`` with the
+       engine running (``fatal`` clear) gets ``commit_done`` in the next cycle
+     - ``cz_epoch_ctrl``
+     - minimum build
+     - k-induction
+     - depth 8
+     - pass
+     - ``cz_epoch_commit_checker``
 
 The lane write bound follows from the idle rule. From any cycle the next
 idle cycle of a lane is at most 31 cycles away (idle first in one window and
@@ -167,8 +175,8 @@ Each proof was shown to fail. The faults below are deliberate test bugs.
 folder, runs the proof on the copy with a 600-second limit, and prints the
 assertion that failed. A fault counts as caught when the proof ends in FAIL
 with a counterexample, or in UNKNOWN when its induction step fails. The
-epoch fault is of the second kind, because no commit can happen within the
-base case's 4 cycles of reset.
+epoch faults are of the second kind, because no commit can happen within the
+base case's depth after reset.
 
 .. list-table::
    :header-rows: 1
@@ -217,20 +225,25 @@ base case's 4 cycles of reset.
      - ``cz_epoch_ctrl``
      - a commit adds two to the epoch
      - the epoch steps by one with ``commit_done`` (induction step)
+   * - ``epoch_commit_waits_for_log``
+     - ``cz_epoch_ctrl``
+     - a commit also waits for a cycle with no batch log push
+     - the commit completes in the next cycle (induction step)
 
 Not proved
 ----------
 
-These properties have no proof yet. Each is checked only in simulation.
+These properties have no proof yet and rest on simulation.
 
-* A commit whose writes have landed, held while ``queues_empty`` and
-  ``idle`` are set, completes within 4 cycles (``cz_epoch_commit_checker``),
-  and no cleanup lane write comes within ``DRAIN_CYCLES`` of a flip
-  (``cz_epoch_checker``). Both are written in ``dv/formal/open`` and run by
-  ``make formal-open``. With ``abc pdr`` neither closed within 280 seconds,
-  and k-induction at depth 24 fails on unreachable states of the cleanup.
-  The controller's initialization sweep of the 16,640-entry free list puts
-  the first commit beyond any depth a bounded proof could reach.
+* No cleanup lane write comes within ``DRAIN_CYCLES`` of a flip
+  (``cz_epoch_checker``). The proof is ``dv/formal/open/cz_epoch_drain.sby``,
+  run by ``make formal-open``. With ``abc pdr`` it did not close within 280
+  seconds, and k-induction fails on unreachable cleanup states at depths 24
+  and 32. The controller's initialization sweep of the 16,640-entry free list
+  puts the first commit beyond any depth a bounded proof could reach.
+* The commit bound above does not cover a commit that waits for the previous
+  cleanup. The cleanup's length depends on the batch log and on the lane
+  queues, and the 64-cycle visibility target is measured only in simulation.
 * The ring fetch's outstanding transfers, because ``cz_ring_fetch`` is being
   changed.
 * Exclusive ownership (one rule per slot or overflow entry, a leaf counter

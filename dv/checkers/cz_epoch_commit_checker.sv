@@ -1,14 +1,15 @@
 // Epoch controller commit progress checker
 
 module cz_epoch_commit_checker #(
-  parameter int unsigned COMMIT_BOUND = 4
+  parameter int unsigned COMMIT_BOUND = 2
 ) (
   input logic clk,
   input logic rst_n,
   input logic commit_request,
   input logic commit_done,
   input logic queues_empty,
-  input logic idle
+  input logic idle,
+  input logic fatal
 );
 
   default clocking @(posedge clk); endclocking
@@ -22,9 +23,10 @@ module cz_epoch_commit_checker #(
   assert_request_held: assert property (commit_request && !commit_done |=> commit_request)
     else $error("commit request dropped before the commit was done");
 
-  // A commit whose writes have landed flips within COMMIT_BOUND cycles
+  // A commit whose writes have landed flips in the next cycle unless the
+  // engine has stopped
   assert_commit_bound: assert property (
-    (commit_request && queues_empty && idle && !commit_done) [* COMMIT_BOUND] |-> 1'b0)
+    (commit_request && queues_empty && idle && !fatal && !commit_done) [* COMMIT_BOUND] |-> 1'b0)
     else $error("commit waited %0d cycles with its writes landed and the controller idle", COMMIT_BOUND);
 
 endmodule

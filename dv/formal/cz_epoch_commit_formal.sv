@@ -7,7 +7,7 @@ module cz_epoch_commit_formal
   parameter int unsigned LEAVES       = 64,
   parameter int unsigned SLOTS        = 8,
   parameter int unsigned OVERFLOW     = 32,
-  parameter int unsigned COMMIT_BOUND = 4
+  parameter int unsigned COMMIT_BOUND = 2
 ) (
   input logic clk,
   input logic rst_n,
@@ -35,6 +35,7 @@ module cz_epoch_commit_formal
   logic               busy;
   logic               idle;
   logic [  TREES-1:0] match_push;
+  logic               fatal;
 
   cz_epoch_ctrl #(
     .TREES   (TREES),
@@ -71,7 +72,7 @@ module cz_epoch_commit_formal
     .release_leaf             (),
     .release_count            (),
     .engine_idle              (engine_idle),
-    .fatal                    (),
+    .fatal                    (fatal),
     .shadow_read_uncorrectable(),
     .init_done                (),
     .scrub_enable             (scrub_enable),
@@ -107,7 +108,8 @@ module cz_epoch_commit_formal
     if (rst_n && commit_request_q && !commit_done_q) assume (commit_request);
   end
 
-  // Cycles a request has waited with its writes landed and the controller idle
+  // Cycles a request has waited with its writes landed, the controller idle
+  // and the engine running
   logic [  AGE_W-1:0] commit_age_q;
   logic [  AGE_W-1:0] flip_age_q;
   logic [EPOCH_W-1:0] epoch_q;
@@ -118,7 +120,7 @@ module cz_epoch_commit_formal
       flip_age_q <= '1;
       epoch_q <= '0;
     end else begin
-      commit_age_q <= commit_request && queues_empty && idle && !commit_done ? commit_age_q + 1'b1 : '0;
+      commit_age_q <= commit_request && queues_empty && idle && !fatal && !commit_done ? commit_age_q + 1'b1 : '0;
       flip_age_q <= commit_done ? '0 : flip_age_q == '1 ? flip_age_q : flip_age_q + 1'b1;
       epoch_q <= epoch;
     end

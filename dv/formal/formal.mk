@@ -16,4 +16,4 @@ formal-faults:
 
 # Proofs that have not closed, kept to be run by hand
 formal-open:
-	dv/formal/run_proof.sh dv/formal/open/cz_epoch_progress.sby $(FORMAL_WORK)/open/cz_epoch_progress
+	dv/formal/run_proof.sh dv/formal/open/cz_epoch_drain.sby $(FORMAL_WORK)/open/cz_epoch_drain

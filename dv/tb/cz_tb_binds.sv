@@ -31,7 +31,7 @@ bind cz_result_resolver cz_resolver_order_checker #(.TREES(TREES)) u_resolver_or
   .overflow_candidate, .miss_action, .fail_action, .counter_valid, .out_valid, .out_result);
 
 bind cz_epoch_ctrl cz_epoch_commit_checker u_epoch_commit_checker (
-  .clk, .rst_n, .commit_request, .commit_done, .queues_empty, .idle);
+  .clk, .rst_n, .commit_request, .commit_done, .queues_empty, .idle, .fatal);
 
 bind cz_overflow_array cz_overflow_visibility_checker #(.OVERFLOW(OVERFLOW)) u_overflow_visibility_checker (
   .clk, .rst_n, .write_valid, .write, .visibility);

@@ -1,22 +1,23 @@
 [tasks]
+step
 bound
-drain
 
 [options]
 mode prove
-timeout 280
+step: depth 4
+bound: depth 8
+timeout 240
 
 [engines]
-bound: abc pdr
-drain: abc pdr
+smtbmc yices
 
 [script]
+step: read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_epoch_commit_formal --max-constexpr-steps 100000000 --blackboxed-module cz_ecc_ram --blackboxed-module cz_ecc_ram_1r1w --blackboxed-module cz_ram_1p --blackboxed-module cz_ram_1r1w cz_epoch_commit_formal.sv
 bound: read_slang -f rtl/cz_acl.f --no-synthesis-define -D COMMIT_BOUND_PROOF --top cz_epoch_commit_formal --max-constexpr-steps 100000000 --blackboxed-module cz_ecc_ram --blackboxed-module cz_ecc_ram_1r1w --blackboxed-module cz_ram_1p --blackboxed-module cz_ram_1r1w cz_epoch_commit_formal.sv
-drain: read_slang -f rtl/cz_acl.f --no-synthesis-define -D DRAIN_PROOF --top cz_epoch_commit_formal --max-constexpr-steps 100000000 --blackboxed-module cz_ecc_ram --blackboxed-module cz_ecc_ram_1r1w --blackboxed-module cz_ram_1p --blackboxed-module cz_ram_1r1w cz_epoch_commit_formal.sv
 hierarchy -top cz_epoch_commit_formal
 cutpoint -blackbox
 prep -flatten -top cz_epoch_commit_formal
 
 [files]
-rtl ../../../rtl
-../cz_epoch_commit_formal.sv
+rtl ../../rtl
+cz_epoch_commit_formal.sv

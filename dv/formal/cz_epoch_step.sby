@@ -1,17 +1,0 @@
-[options]
-mode prove
-depth 4
-timeout 240
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_epoch_commit_formal --max-constexpr-steps 100000000 --blackboxed-module cz_ecc_ram --blackboxed-module cz_ecc_ram_1r1w --blackboxed-module cz_ram_1p --blackboxed-module cz_ram_1r1w cz_epoch_commit_formal.sv
-hierarchy -top cz_epoch_commit_formal
-cutpoint -blackbox
-prep -flatten -top cz_epoch_commit_formal
-
-[files]
-rtl ../../rtl
-cz_epoch_commit_formal.sv
