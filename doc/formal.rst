@@ -173,7 +173,9 @@ Planted faults
 Each proof was shown to fail. The faults below are deliberate test bugs.
 ``make formal-faults`` applies each one to a copy of the RTL under the build
 folder, runs the proof on the copy with a 600-second limit, and prints the
-assertion that failed. A fault counts as caught when the proof ends in FAIL
+assertion that failed. The fault in the lookup latency proof is searched
+with a bounded run of 30 cycles from reset (``smtbmc``) instead, because
+``abc pdr`` took close to the limit to find it. A fault counts as caught when the proof ends in FAIL
 with a counterexample, or in UNKNOWN when its induction step fails. The
 epoch faults are of the second kind, because no commit can happen within the
 base case's depth after reset.

@@ -15,7 +15,7 @@ mkdir -p "$work"
 
 caught=0
 survived=0
-while IFS=$'\t' read -r name proof file old new; do
+while IFS=$'\t' read -r name proof file old new search; do
   [ -z "$name" ] && continue
   case "$name" in \#*) continue ;; esac
   if [ -n "${ONLY:-}" ] && [[ "$name" != *"$ONLY"* ]]; then continue; fi
@@ -44,6 +44,13 @@ while IFS=$'\t' read -r name proof file old new; do
       -e "s#^rtl \.\./\.\./rtl\$#rtl $fault_dir/rtl#" \
       -e "s#^\([a-z_]*_formal\.sv\)\$#$root/dv/formal/\1#" \
       "dv/formal/$proof.sby" > "$fault_dir/$proof.sby"
+
+  # A sixth field "bmc N" searches N cycles from reset with smtbmc instead,
+  # for proofs whose engine is slow to find a deep counterexample
+  if [[ "${search:-}" =~ ^bmc\ ([0-9]+)$ ]]; then
+    sed -i -e '/^depth /d' -e "s/^mode prove/mode bmc\ndepth ${BASH_REMATCH[1]}/" \
+        -e "s/^abc pdr/smtbmc yices/" "$fault_dir/$proof.sby"
+  fi
 
   echo "faults: $name: running $proof on a copy of $file"
   if dv/formal/run_proof.sh "$fault_dir/$proof.sby" "$fault_dir/run" > "$fault_dir/result.log" 2>&1; then
