@@ -232,6 +232,14 @@ base case's depth after reset.
      - a commit also waits for a cycle with no batch log push
      - the commit completes in the next cycle (induction step)
 
+Two of the bound checkers were also shown to fire in simulation with the
+minimum-build random test (``random_mix_min_birch``) on a copy of the RTL. A
+run with both ``write_queue_tail_fixed`` and ``resolver_counts_misses``
+applied stopped on ``assert_counted`` of ``cz_resolver_order_checker``, and
+a run with ``write_queue_tail_fixed`` alone stopped on ``assert_head_order``
+of ``cz_write_queue_checker``. The other new checkers have not been run
+against a fault.
+
 Not proved
 ----------
 

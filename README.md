@@ -170,3 +170,4 @@ Each line is an open item with its reason.
 - The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
 - `make formal` proves neither exclusive ownership (one rule per slot or overflow entry, a leaf counter equal to its valid slots), nor the ring fetch's outstanding transfers, nor the free list holding each action index once, nor the drain before cleanup on the epoch controller, whose proof did not close (Formal proofs, Not proved). Those properties rest on simulation only.
+- Of the bound checkers that carry the formal properties, only `cz_write_queue_checker` and `cz_resolver_order_checker` have been shown to fire on a planted fault in simulation.
