@@ -175,10 +175,10 @@ Each proof was shown to fail. The faults below are deliberate test bugs.
 folder, runs the proof on the copy with a 600-second limit, and prints the
 assertion that failed. The fault in the lookup latency proof is searched
 with a bounded run of 30 cycles from reset (``smtbmc``) instead, because
-``abc pdr`` took close to the limit to find it. A fault counts as caught when the proof ends in FAIL
-with a counterexample, or in UNKNOWN when its induction step fails. The
-epoch faults are of the second kind, because no commit can happen within the
-base case's depth after reset.
+``abc pdr`` took close to the limit to find it. A fault counts as caught
+when the proof ends in FAIL with a counterexample, or in UNKNOWN when its
+induction step fails. The epoch faults are of the second kind, because no
+commit can happen within the base case's depth after reset.
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +214,7 @@ base case's depth after reset.
    * - ``resolver_drops_back_to_back``
      - ``cz_result_resolver``
      - the result of a lookup right behind another is dropped
-     - RESOLVER_DROP
+     - a result is valid exactly 24 cycles after each lookup
    * - ``resolver_counts_misses``
      - ``cz_result_resolver``
      - a counter request for every result, hit or not
