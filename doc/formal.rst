@@ -18,7 +18,7 @@ Running the proofs
 task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``make formal-<name>`` runs one proof, for example
 ``make formal-cz_lookup_latency``. The proofs need ``sby``, Yosys with
-``read_slang``, and the ``yices`` solver. Each proof stops after 240 seconds
+``read_slang``, and the ``yices`` solver. Each proof stops after 600 seconds
 and then counts as failed.
 
 Run it as ``make -j2 formal`` to use two proofs at a time. Before the

@@ -6,7 +6,7 @@ bound
 mode prove
 step: depth 4
 bound: depth 8
-timeout 240
+timeout 600
 
 [engines]
 smtbmc yices

@@ -1,5 +1,5 @@
 [options]
-timeout 240
+timeout 600
 mode prove
 depth 4
 

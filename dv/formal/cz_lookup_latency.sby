@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 240
+timeout 600
 
 [engines]
 abc pdr

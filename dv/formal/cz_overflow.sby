@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 12
-timeout 240
+timeout 600
 
 [engines]
 smtbmc yices

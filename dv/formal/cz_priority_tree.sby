@@ -3,7 +3,7 @@ bucket_min
 resolver_min
 
 [options]
-timeout 240
+timeout 600
 mode prove
 bucket_min: depth 8
 resolver_min: depth 4

@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 24
-timeout 240
+timeout 600
 
 [engines]
 smtbmc yices

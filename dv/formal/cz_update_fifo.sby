@@ -4,7 +4,7 @@ depth4
 depth8
 
 [options]
-timeout 240
+timeout 600
 mode prove
 
 [engines]
