@@ -135,6 +135,14 @@ module                 work
                        completion FIFO
 =====================  ======================================================
 
+The engine pushes one tree's lane write per cycle. The tree is picked by a
+rotating priority: a one-hot priority register selects the first ready tree
+at or after it, found with a find-first-set over the ready vector written
+twice side by side (so the search wraps), and the priority moves to the tree
+after the one granted. A tree whose queue is full or empty is skipped, so no
+tree waits behind a full one, and a ready tree is granted within ``TREES``
+grants.
+
 A command takes its tree-lane queue entries and its free action index as
 credits at issue, so stage 5 never waits. Credits are taken in every tree the
 rule is eligible for, because the tree is not known until stage 4. One full
@@ -213,6 +221,19 @@ A unit scrubs its RAMs only while ``scrub_enable`` is set, in cycles the
 lookups and writes leave free, and drops a write-back if a write to that word
 was queued after the scrub read.
 
+The register block paces every scrubber with ``scrub_tick``, a one-cycle pulse
+every SCRUB_INTERVAL cycles from a down-counter that is reloaded on each tick
+and on a write to the register. The pulse is registered before it fans out to
+the units, and it stays high while the interval is 0 or 1. Each scrubber keeps
+one credit flop, set by ``scrub_tick`` and cleared when a scrub read issues. A
+read issues when ``scrub_enable`` is set, the port is free, and either the
+credit or ``scrub_tick`` is set in that cycle. A tick that arrives in the
+cycle a read takes the old credit is kept as the new credit. Ticks that come
+while a credit is already waiting are dropped, so a scrubber that was held off
+for a long time catches up with one read, not a burst. The write-back of a
+corrected word needs no credit. The directory scrubber takes four cycles per
+word, so an interval below 4 runs it back to back.
+
 Checkers
 --------
 
@@ -236,7 +257,8 @@ checker                         what it asserts
                                 sweep
 ``cz_update_checker``           command and completion handshakes, no state
                                 change while the epoch controller is busy,
-                                leaf counters against their shadow words
+                                leaf counters against their shadow words, a
+                                ready tree pushed within ``TREES`` grants
 ``cz_epoch_checker``            commit only when idle, the drain before any
                                 cleanup write, the epoch stepping by one
 ``cz_axi_checker``              AXI4 manager handshakes, bursts inside one 4 KB
