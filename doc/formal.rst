@@ -21,10 +21,10 @@ task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``read_slang``, and the ``yices`` solver. Each proof stops after 600 seconds
 and then counts as failed.
 
-Run it as ``make -j2 formal`` to use two proofs at a time. Before the
-overflow proof was added, ``make -j2 formal`` took 200 seconds of wall time
-on a machine shared with other jobs (load average about 30 on 8 cores). The
-overflow proof alone took 55 seconds (``make formal-cz_overflow``).
+Run it as ``make -j2 formal`` to use two proofs at a time. On a machine
+shared with other jobs (load average about 40 on 8 cores), ``make -j2
+formal`` passed every proof in 265 seconds of wall time and 180 seconds of
+CPU time.
 
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
