@@ -106,6 +106,8 @@ the rtl-flow machines, and g++ and make, which it installs when missing.
 | `model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `synth`, `pnr` | synthesis and place and route through OpenROAD-flow-scripts on ASAP7 (outside CI), see [doc/implementation.rst](doc/implementation.rst) |
 | `format` | Verible formatting of the RTL |
+| `formal` | SymbiYosys proofs at small sizes, see [doc/formal.rst](doc/formal.rst) (not yet part of `make ci`) |
+| `formal-faults` | the planted faults of the formal proofs, each of which must make its proof fail |
 
 ## Layout
 
@@ -115,6 +117,7 @@ the rtl-flow machines, and g++ and make, which it installs when missing.
 | `dv/tb/` | the class-based top-level testbench, reference model and rule generator |
 | `dv/unit/` | unit testbenches: bucket match, placement, SECDED wrapper, reference model, register header |
 | `dv/checkers/` | bound checker modules with the concurrent assertions |
+| `dv/formal/` | SymbiYosys proof harnesses and files, and the list of planted faults |
 | `dv/tests/cases/` | the top-level test list with named seeds |
 | `model/` | Murphi models of the epoch protocol and the update pipeline |
 | `syn/` | synthesis and place-and-route configuration, SDC, elaboration script |
@@ -128,15 +131,17 @@ unit regression of this landing. The targets are the requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 135,277 lookups in 72,137 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
-| sustained update rate over 4,096 commands in batches of 1 to 256 | at most 40 cycles per update | 17.6 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
-| batch visibility after the batch's last lane write | within 64 cycles | worst 48, mean 25.2 cycles over 35 batches | `make test-top-update_rate_mix` |
-| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 53 batches | `make test-top-r7_adversarial_idle` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 121,592 lookups in 64,840 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
+| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 15.8 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
+| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 17.6 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
+| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 47, mean 27.6 cycles over 37 batches | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 41, mean 24.4 cycles over 33 batches | `make test-top-update_rate_mix_latency` |
+| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 65 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
 
-Other figures, with no target: single-command batches run at 50.6 cycles per
-update with a worst visibility of 45 cycles (`make test-top-r6_single_batches`,
+Other figures, with no target: single-command batches run at 49.1 cycles per
+update with a worst visibility of 41 cycles (`make test-top-r6_single_batches`,
 design review finding R6). Corrected-error interrupts from planted errors in
 consecutive hit counter words come exactly one scrub interval apart at 256
 (the reset value), 37 and 0 (one word per cycle) cycles
@@ -170,8 +175,11 @@ Each line is an open item with its reason.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
 - At the maximum build the leaf counters are 196,608 reset flops.
-- The AXI checkers' outstanding-transfer limits are copies of the ring fetch's constants, and only one planted fault per checker was shown to fire.
+- Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
+- The ring fetch's descriptor buffer is 32 entries of 769 bits in flops (`cz_update_fifo`), about 24,600 flops. A register file would be smaller but would then need SECDED like every other SRAM. The ring fetch has not been synthesized since the buffers were added.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
 - The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
+- `make formal` proves neither exclusive ownership (one rule per slot or overflow entry, a leaf counter equal to its valid slots), nor the ring fetch's outstanding transfers, nor the free list holding each action index once, nor the drain before cleanup on the epoch controller, whose proof did not close (Formal proofs, Not proved). Those properties rest on simulation only.
+- Of the bound checkers that carry the formal properties, only `cz_write_queue_checker` and `cz_resolver_order_checker` have been shown to fire on a planted fault in simulation.
