@@ -537,10 +537,17 @@ hit counter bank            the error is reported and that counter restarts
                             from 0
 directory, shadow           the update engine stops: the command in progress
 visibility, free list,      and every later one complete with FATAL and no
-batch log                   effect, STATUS.engine_fatal and IRQ cause 4 are
+batch log, leaf counter     effect, STATUS.engine_fatal and IRQ cause 4 are
                             set, and lookups go on with the last committed
                             rules until reset
 ==========================  =================================================
+
+A leaf counter holds the number of occupied slots of one leaf. Every insert,
+delete and modify reads the counters of the leaves it places into or clears,
+so an uncorrectable counter stops the engine at the first such command that
+reads it, which completes with FATAL. A counter read by the cleanup after a
+commit or by the scrubber stops the engine in the same way, and every command
+not yet completed then completes with FATAL.
 
 To test the error paths, write ECC_INJECT_BITS, then ECC_INJECT with the
 memory ID and armed set. The next write to that memory flips the first bit,
@@ -548,9 +555,9 @@ and the second bit too when double is set, and clears armed.
 
 A memory ID is class in bits 12:9, lane in bit 8, tree in bits 7:5 and bank
 in bits 4:0. Control memories use lane 0 and bank 0, and tree 0 except the
-shadow visibility memory, which uses its tree. Code-word bits
-[payload width - 1:0] are the payload in the package's struct layout, least
-significant bit first, and the check bits follow.
+shadow visibility and leaf counter memories, which use their tree. Code-word
+bits [payload width - 1:0] are the payload in the package's struct layout,
+least significant bit first, and the check bits follow.
 
 =====  =========================  ======================================
 class  memory                     lane, tree, bank
@@ -563,7 +570,11 @@ class  memory                     lane, tree, bank
 5      shadow visibility          0, tree, 0
 6      action free list           0, 0, 0
 7      batch log                  0, 0, 0
+8      leaf counter               0, tree, 0
 =====  =========================  ======================================
+
+A leaf counter word is addressed by its leaf and carries a 6-bit count in
+code-word bits 5:0.
 
 Concurrent requests
 -------------------

@@ -128,8 +128,9 @@ module                 work
                        their directory entries
 ``cz_update_issue``    status before placement, the leaf interlock, queue
                        credits, barriers, the commit handshake and the back
-                       pipeline registers (shadow read at entry, data at
-                       stage 2, placement decision at stages 3 and 4)
+                       pipeline registers (shadow and leaf counter reads at
+                       entry, data at stage 2, placement decision at stages
+                       3 and 4)
 ``cz_update_write``    stage 5: final status, shadow, directory, overflow and
                        lane writes, the batch log, the live-rule count and the
                        completion FIFO
@@ -155,8 +156,32 @@ time. They are still free, because only the engine takes from the list. A
 check that counts the free list after cleanup must allow for them
 (``ACTION_ENTRIES`` minus live rules minus the buffer's count).
 
-An uncorrectable error in the directory or in any RAM of the epoch controller
-stops the engine (``engine_fatal``). A command at stage 5 in the cycle the
+``cz_placement`` keeps the leaf counters, one ``cz_ecc_ram_1r1w`` per tree of
+``LEAVES`` words with a 6-bit count each, and the occupied-slot count of each
+tree in flops for tree-cut. A command reads the counter of every leaf it
+reads the shadow word of, in the same cycle, and writes the new count at
+stage 5 with its shadow word. A release from the cleanup reads its counter
+and writes it three cycles later. The port inputs never collide, because
+the engine starts no state-changing command while ``epoch_busy`` is set and
+a release comes only then. Every count held between a read and its write
+takes any write to the same leaf made after the read, including a write in
+the read's own cycle, which the RAM does not return. The decision's second
+cycle also takes a write of its own cycle. A command therefore sees the
+count left by every earlier command and release, without relying on the
+leaf interlock. The counters are swept to the all-zero code word after reset
+and ``engine_init_done`` waits for that sweep.
+
+The directory's scrubber paces the counter scrub. Each directory scrub read
+(``scrub_step``) also reads the next counter word in every tree, unless a
+command or release reads a counter in that cycle. A corrected word is written
+back two cycles later unless a counter write reached that word in between or
+takes the write port in that cycle.
+
+An uncorrectable error in the directory, in a leaf counter or in any RAM of
+the epoch controller stops the engine (``engine_fatal``). A command that
+reads an uncorrectable counter carries the error to its stage 5 like a bad
+shadow word, and a counter read by a release or the scrubber raises the
+placement's registered ``fatal`` one cycle after the data. A command at stage 5 in the cycle the
 error is reported, or later, completes FATAL with no effect, and so does
 every command behind it. Its completion reports the batch count of the
 commands that took effect before it. The engine relies on ``epoch_fatal``
@@ -222,7 +247,8 @@ checker                         what it asserts
                                 sweep
 ``cz_update_checker``           command and completion handshakes, no state
                                 change while the epoch controller is busy,
-                                leaf counters against their shadow words
+                                every leaf counter read and write against its
+                                shadow word, releases against a mirror
 ``cz_epoch_checker``            commit only when idle, the drain before any
                                 cleanup write, the epoch stepping by one
 ``cz_axi_checker``              AXI4 manager handshakes, bursts inside one 4 KB

@@ -451,7 +451,8 @@ package cz_acl_pkg;
     MEMORY_DIRECTORY  = 4'd4,
     MEMORY_SHADOW     = 4'd5,
     MEMORY_FREE_LIST  = 4'd6,
-    MEMORY_BATCH_LOG  = 4'd7
+    MEMORY_BATCH_LOG  = 4'd7,
+    MEMORY_LEAF_COUNT = 4'd8
   } memory_class_e;
 
   // Memory ID: class, lane, tree, bank. Callers pass loop indices, whose

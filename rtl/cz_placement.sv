@@ -24,7 +24,15 @@ module cz_placement
   output logic        [TREES-1:0]             eligible,      // rule fully specified on the tree's cuts
   output logic        [TREES-1:0][LEAF_W-1:0] leaf,          // gathered leaf address per tree
 
-  // Decision stage, two cycles
+  // Leaf counter reads, beside the shadow reads. Leaf fields are sized for the
+  // largest build and carry zeros above the build's leaf bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [TREES-1:0]             count_read,               // read one leaf counter per tree
+  input  logic [TREES-1:0][LEAF_W-1:0] count_read_leaf,          // leaf to read
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [TREES-1:0]             count_read_uncorrectable, // two cycles after count_read
+
+  // Decision stage, three and four cycles after the counter read
   input  logic                                 decide_valid,         // start a decision
   input  logic                                 decide_pair,          // rule needs an aligned slot pair
   input  logic      [   TREES-1:0]             decide_eligible,      // trees that may take the rule
@@ -35,16 +43,25 @@ module cz_placement
   output logic                                 decision_full,        // no leaf and no overflow room
   output location_t                            decision_location,    // tree leaf and slot, or overflow entry
 
-  // Leaf counter updates
-  input  logic [ADJUST_PORTS-1:0]             adjust_valid,   // add a signed change to one counter
+  // Leaf counter updates, five cycles after the counter read of the leaf
+  input  logic [ADJUST_PORTS-1:0]             adjust_valid,   // add a signed change to the leaf read in a tree
   input  logic [ADJUST_PORTS-1:0][TREE_W-1:0] adjust_tree,    // tree of the changed leaf
-  input  logic [ADJUST_PORTS-1:0][LEAF_W-1:0] adjust_leaf,    // changed leaf
   input  logic [ADJUST_PORTS-1:0][       2:0] adjust_delta,   // change from -2 to +2, two's complement
   input  logic                                release_valid,  // cleanup freed slots in one leaf
   input  logic [      TREE_W-1:0]             release_tree,   // tree of the released leaf
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [      LEAF_W-1:0]             release_leaf,   // released leaf
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [        SLOT_W:0]             release_count,  // slots freed by the cleanup
-  output logic [       TREES-1:0]             tree_empty      // tree holds no occupied slot
+  output logic [       TREES-1:0]             tree_empty,     // tree holds no occupied slot
+
+  // Initialization, scrub and protection
+  output logic        init_done,     // counter sweep finished
+  input  logic        scrub_read,    // scrub one counter word in every tree
+  output logic        fatal,         // uncorrectable counter read by a release or the scrubber
+  input  ecc_inject_t inject,        // error injection request
+  output logic        inject_taken,  // injection made on this write
+  output ecc_event_t  ecc_event      // corrected or uncorrectable event
 );
 
   localparam int unsigned ENTRY_BITS = $clog2(OVERFLOW);
@@ -125,79 +142,258 @@ module cz_placement
     end
   end
 
-  // Leaf counters
-  localparam int unsigned UPDATE_PORTS = ADJUST_PORTS + 1;
+  // Leaf counters, one SECDED RAM per tree. A command reads its leaves at
+  // stage 0 and writes them at stage 5, and a release reads at its stage 0 and
+  // writes at its stage 3. Every held count takes the writes made to its leaf
+  // after its read, so a command sees the count left by every earlier command
+  // and release.
+  localparam int unsigned WRITE_STAGE = 5;
+  localparam int unsigned DATA_STAGE = 2;
+  localparam int unsigned RELEASE_STAGE = 3;
+  localparam int unsigned DECIDE_STAGE = 4;
+  localparam int unsigned LEAF_ADDRESS_W = LEAF_BITS > 0 ? LEAF_BITS : 1;
 
-  logic [     COUNT_W-1:0]                leaf_count    [TREES] [LEAVES];
-  logic [TREE_COUNT_W-1:0]                tree_count    [TREES];
+  logic                                          sweep_q;
+  logic [LEAF_ADDRESS_W-1:0]                     sweep_leaf_q;
+  logic [LEAF_ADDRESS_W-1:0]                     scrub_leaf_q;
+  logic                                          scrub_issue;
 
-  // Merge the adjustments and the release into one set of counter updates
-  logic [UPDATE_PORTS-1:0]                update_valid;
-  logic [UPDATE_PORTS-1:0][   TREE_W-1:0] update_tree;
-  logic [UPDATE_PORTS-1:0][LEAF_BITS-1:0] update_leaf;
-  logic [UPDATE_PORTS-1:0][  COUNT_W-1:0] update_change;
-  logic [UPDATE_PORTS-1:0][  COUNT_W-1:0] update_value;
-  logic [       TREES-1:0]                tree_update;
-  logic [       TREES-1:0][  COUNT_W-1:0] tree_change;
+  logic [         TREES-1:0]                     adjust_hit;
+  logic [         TREES-1:0][       COUNT_W-1:0] adjust_change;
+  logic [         TREES-1:0]                     release_hit;
+  logic [         TREES-1:0]                     count_write;
+  logic [         TREES-1:0][LEAF_ADDRESS_W-1:0] count_write_leaf;
+  logic [         TREES-1:0][       COUNT_W-1:0] count_write_data;
+  logic [         TREES-1:0][       COUNT_W-1:0] decide_count;
+  logic [         TREES-1:0]                     read_corrected;
+  logic [         TREES-1:0]                     read_uncorrectable;
+  logic [         TREES-1:0]                     engine_data;
+  logic [         TREES-1:0][LEAF_ADDRESS_W-1:0] data_leaf;
+  logic [         TREES-1:0]                     ram_inject_taken;
 
-  always_comb begin
-    for (int unsigned port = 0; port < ADJUST_PORTS; port++) begin
-      update_valid[port] = adjust_valid[port] && {1'b0, adjust_tree[port]} < (TREE_W + 1)'(TREES) &&
-                           {1'b0, adjust_leaf[port]} < (LEAF_W + 1)'(LEAVES);
-      update_tree[port] = adjust_tree[port];
-      update_leaf[port] = adjust_leaf[port][LEAF_BITS-1:0];
-      update_change[port] = {{(COUNT_W - 3) {adjust_delta[port][2]}}, adjust_delta[port]};
-    end
-    update_valid[ADJUST_PORTS] = release_valid && {1'b0, release_tree} < (TREE_W + 1)'(TREES) &&
-                                 {1'b0, release_leaf} < (LEAF_W + 1)'(LEAVES);
-    update_tree[ADJUST_PORTS] = release_tree;
-    update_leaf[ADJUST_PORTS] = release_leaf[LEAF_BITS-1:0];
-    update_change[ADJUST_PORTS] = -COUNT_W'(release_count);
-  end
-
-  // Ports on one leaf write the same merged value
-  always_comb begin
-    for (int unsigned port = 0; port < UPDATE_PORTS; port++) begin
-      update_value[port] = leaf_count[update_tree[port][$clog2(TREES)-1:0]][update_leaf[port]];
-      for (int unsigned other = 0; other < UPDATE_PORTS; other++) begin
-        if (update_valid[other] && update_tree[other] == update_tree[port] &&
-            update_leaf[other] == update_leaf[port]) begin
-          update_value[port] = update_value[port] + update_change[other];
-        end
+  // Sweep every counter to zero after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= 1'b1;
+      sweep_leaf_q <= '0;
+    end else if (sweep_q) begin
+      sweep_leaf_q <= sweep_leaf_q + 1'b1;
+      if (sweep_leaf_q == LEAF_ADDRESS_W'(LEAVES - 1)) begin
+        sweep_q <= 1'b0;
       end
     end
   end
 
-  always_comb begin
-    for (int unsigned tree = 0; tree < TREES; tree++) begin
-      tree_update[tree] = 1'b0;
-      tree_change[tree] = '0;
-      for (int unsigned port = 0; port < UPDATE_PORTS; port++) begin
-        if (update_valid[port] && update_tree[port] == TREE_W'(tree)) begin
-          tree_update[tree] = 1'b1;
-          tree_change[tree] = tree_change[tree] + update_change[port];
-        end
-      end
-    end
-  end
+  assign init_done = !sweep_q;
+
+  // Scrub one word of every tree in a cycle with no command or release read
+  assign scrub_issue = scrub_read && init_done && count_read == '0 && !release_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned tree = 0; tree < TREES; tree++) begin
-        for (int unsigned leaf_index = 0; leaf_index < LEAVES; leaf_index++) begin
-          leaf_count[tree][leaf_index] <= '0;
+      scrub_leaf_q <= '0;
+    end else if (scrub_issue) begin
+      scrub_leaf_q <= scrub_leaf_q + 1'b1;
+    end
+  end
+
+  // Net change per tree from the adjust ports, and the released tree
+  always_comb begin
+    for (int unsigned tree = 0; tree < TREES; tree++) begin
+      adjust_hit[tree] = 1'b0;
+      adjust_change[tree] = '0;
+      for (int unsigned port = 0; port < ADJUST_PORTS; port++) begin
+        if (adjust_valid[port] && adjust_tree[port] == TREE_W'(tree)) begin
+          adjust_hit[tree] = 1'b1;
+          adjust_change[tree] = adjust_change[tree] + {{(COUNT_W - 3) {adjust_delta[port][2]}}, adjust_delta[port]};
         end
       end
+      release_hit[tree] = release_valid && release_tree == TREE_W'(tree);
+    end
+  end
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_counter
+    localparam logic [MEMORY_ID_W-1:0] MEMORY = memory_id(MEMORY_LEAF_COUNT, 0, tree, 0);
+
+    logic [     WRITE_STAGE:1]                     engine_q;
+    logic [   RELEASE_STAGE:1]                     release_q;
+    logic [      DATA_STAGE:1]                     scrub_q;
+    logic [     WRITE_STAGE:1][LEAF_ADDRESS_W-1:0] leaf_q;
+    logic [     WRITE_STAGE:1]                     known_q;
+    logic [     WRITE_STAGE:1][       COUNT_W-1:0] count_q;
+    logic [   RELEASE_STAGE:1][       COUNT_W-1:0] freed_q;
+
+    logic                                          ram_read;
+    logic [LEAF_ADDRESS_W-1:0]                     ram_read_leaf;
+    // The wrapper's valid flag duplicates the stage tracking here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                                          ram_read_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [       COUNT_W-1:0]                     ram_read_data;
+    logic                                          ram_write;
+    logic [LEAF_ADDRESS_W-1:0]                     ram_write_leaf;
+    logic [       COUNT_W-1:0]                     ram_write_data;
+
+    // Read port: command, then release, then scrub
+    always_comb begin
+      ram_read = count_read[tree] || release_hit[tree] || scrub_issue;
+      ram_read_leaf = scrub_leaf_q;
+      if (count_read[tree]) begin
+        ram_read_leaf = count_read_leaf[tree][LEAF_ADDRESS_W-1:0];
+      end else if (release_hit[tree]) begin
+        ram_read_leaf = release_leaf[LEAF_ADDRESS_W-1:0];
+      end
+    end
+
+    // Counter write of a command at stage 5 or a release at its stage 3
+    always_comb begin
+      count_write[tree] = 1'b0;
+      count_write_leaf[tree] = leaf_q[WRITE_STAGE];
+      count_write_data[tree] = count_q[WRITE_STAGE] + adjust_change[tree];
+      if (engine_q[WRITE_STAGE] && adjust_hit[tree]) begin
+        count_write[tree] = 1'b1;
+      end else if (release_q[RELEASE_STAGE]) begin
+        count_write[tree] = 1'b1;
+        count_write_leaf[tree] = leaf_q[RELEASE_STAGE];
+        count_write_data[tree] = count_q[RELEASE_STAGE] - freed_q[RELEASE_STAGE];
+      end
+    end
+
+    // Write port: sweep, then counter writes, then a corrected scrub word that
+    // no counter write has reached since its read
+    always_comb begin
+      ram_write = count_write[tree];
+      ram_write_leaf = count_write_leaf[tree];
+      ram_write_data = count_write_data[tree];
+      if (sweep_q) begin
+        ram_write = 1'b1;
+        ram_write_leaf = sweep_leaf_q;
+        ram_write_data = '0;
+      end else if (!count_write[tree] && scrub_q[DATA_STAGE] && !known_q[DATA_STAGE] && read_corrected[tree]) begin
+        ram_write = 1'b1;
+        ram_write_leaf = leaf_q[DATA_STAGE];
+        ram_write_data = ram_read_data;
+      end
+    end
+
+    cz_ecc_ram_1r1w #(
+      .DATA_W(COUNT_W),
+      .DEPTH (LEAVES)
+    ) u_ram (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .memory            (MEMORY),
+      .read_enable       (ram_read),
+      .read_address      (ram_read_leaf),
+      .read_valid        (ram_read_valid),
+      .read_data         (ram_read_data),
+      .read_corrected    (read_corrected[tree]),
+      .read_uncorrectable(read_uncorrectable[tree]),
+      .write_enable      (ram_write),
+      .write_address     (ram_write_leaf),
+      .write_data        (ram_write_data),
+      .inject            (inject),
+      .inject_taken      (ram_inject_taken[tree])
+    );
+
+    // Follow each read to its write
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        engine_q <= '0;
+        release_q <= '0;
+        scrub_q <= '0;
+      end else begin
+        engine_q <= {engine_q[WRITE_STAGE-1:1], count_read[tree]};
+        release_q <= {release_q[RELEASE_STAGE-1:1], !count_read[tree] && release_hit[tree]};
+        scrub_q <= {scrub_q[DATA_STAGE-1:1], scrub_issue};
+      end
+    end
+
+    // Take the count from a write to the leaf since the read, else from the RAM
+    always_ff @(posedge clk) begin
+      leaf_q[1] <= ram_read_leaf;
+      known_q[1] <= count_write[tree] && count_write_leaf[tree] == ram_read_leaf;
+      count_q[1] <= count_write_data[tree];
+      freed_q[1] <= release_count;
+      for (int unsigned stage = 2; stage <= WRITE_STAGE; stage++) begin
+        leaf_q[stage] <= leaf_q[stage-1];
+        if (count_write[tree] && count_write_leaf[tree] == leaf_q[stage-1]) begin
+          known_q[stage] <= 1'b1;
+          count_q[stage] <= count_write_data[tree];
+        end else if (stage - 1 == DATA_STAGE) begin
+          known_q[stage] <= 1'b1;
+          count_q[stage] <= known_q[stage-1] ? count_q[stage-1] : ram_read_data;
+        end else begin
+          known_q[stage] <= known_q[stage-1];
+          count_q[stage] <= count_q[stage-1];
+        end
+      end
+      for (int unsigned stage = 2; stage <= RELEASE_STAGE; stage++) begin
+        freed_q[stage] <= freed_q[stage-1];
+      end
+    end
+
+    // Count for the decision's second cycle, with a write of this cycle applied
+    assign decide_count[tree] = count_write[tree] && count_write_leaf[tree] == leaf_q[DECIDE_STAGE] ?
+        count_write_data[tree] : count_q[DECIDE_STAGE];
+
+    assign engine_data[tree] = engine_q[DATA_STAGE];
+    assign data_leaf[tree] = leaf_q[DATA_STAGE];
+    assign count_read_uncorrectable[tree] = engine_q[DATA_STAGE] && read_uncorrectable[tree];
+  end
+
+  assign inject_taken = |ram_inject_taken;
+
+  // Stop the engine on a bad counter that no command carries to stage 5
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal <= 1'b0;
     end else begin
-      for (int unsigned port = 0; port < UPDATE_PORTS; port++) begin
-        if (update_valid[port]) begin
-          leaf_count[update_tree[port][$clog2(TREES)-1:0]][update_leaf[port]] <= update_value[port];
+      fatal <= |(read_uncorrectable & ~engine_data);
+    end
+  end
+
+  // Report the lowest tree's event, uncorrectable first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_event <= '0;
+    end else begin
+      ecc_event <= '0;
+      for (int tree = TREES - 1; tree >= 0; tree--) begin
+        if (read_corrected[tree] && read_uncorrectable == '0) begin
+          ecc_event <= '{
+              corrected: 1'b1,
+              uncorrectable: 1'b0,
+              memory: memory_id(MEMORY_LEAF_COUNT, 0, tree, 0),
+              address: 16'(data_leaf[tree])
+          };
+        end
+      end
+      for (int tree = TREES - 1; tree >= 0; tree--) begin
+        if (read_uncorrectable[tree]) begin
+          ecc_event <= '{
+              corrected: 1'b0,
+              uncorrectable: 1'b1,
+              memory: memory_id(MEMORY_LEAF_COUNT, 0, tree, 0),
+              address: 16'(data_leaf[tree])
+          };
         end
       end
     end
   end
 
   // Track the occupied slots of each tree for tree-cut
+  logic [TREE_COUNT_W-1:0]              tree_count  [TREES];
+  logic [       TREES-1:0]              tree_update;
+  logic [       TREES-1:0][COUNT_W-1:0] tree_change;
+
+  always_comb begin
+    for (int unsigned tree = 0; tree < TREES; tree++) begin
+      tree_update[tree] = adjust_hit[tree] || release_hit[tree];
+      tree_change[tree] = adjust_change[tree] - (release_hit[tree] ? COUNT_W'(release_count) : '0);
+    end
+  end
+
   for (genvar tree = 0; tree < TREES; tree++) begin : g_tree_count
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -216,14 +412,12 @@ module cz_placement
   logic                                 decide_pair_q;
   logic [     TREES-1:0]                tree_room_q;
   logic [     TREES-1:0][SLOT_BITS-1:0] tree_slot_q;
-  logic [     TREES-1:0][  COUNT_W-1:0] tree_fill_q;
   logic [     TREES-1:0][   LEAF_W-1:0] tree_leaf_q;
   logic                                 overflow_room_q;
   logic [ENTRY_BITS-1:0]                overflow_entry_q;
 
   logic [     TREES-1:0]                tree_room;
   logic [     TREES-1:0][SLOT_BITS-1:0] tree_slot;
-  logic [     TREES-1:0][  COUNT_W-1:0] tree_fill;
   logic                                 overflow_room;
   logic [ENTRY_BITS-1:0]                overflow_entry;
 
@@ -246,7 +440,6 @@ module cz_placement
         end
       end
       tree_room[tree] &= decide_eligible[tree];
-      tree_fill[tree] = leaf_count[tree][decide_leaf[tree][LEAF_BITS-1:0]];
     end
   end
 
@@ -284,7 +477,6 @@ module cz_placement
       decide_pair_q <= decide_pair;
       tree_room_q <= tree_room;
       tree_slot_q <= tree_slot;
-      tree_fill_q <= tree_fill;
       tree_leaf_q <= decide_leaf;
       overflow_room_q <= overflow_room;
       overflow_entry_q <= overflow_entry;
@@ -302,10 +494,10 @@ module cz_placement
     best_tree = '0;
     best_fill = '0;
     for (int unsigned tree = 0; tree < TREES; tree++) begin
-      if (tree_room_q[tree] && (!best_found || tree_fill_q[tree] < best_fill)) begin
+      if (tree_room_q[tree] && (!best_found || decide_count[tree] < best_fill)) begin
         best_found = 1'b1;
         best_tree = TREE_W'(tree);
-        best_fill = tree_fill_q[tree];
+        best_fill = decide_count[tree];
       end
     end
 

@@ -24,6 +24,7 @@ module cz_rule_directory
   output logic        init_done,      // sweep finished
   input  logic        scrub_enable,   // scrubbing enabled by the host
   input  logic        scrub_allowed,  // engine and epoch controller idle
+  output logic        scrub_step,     // scrub read this cycle, which paces the leaf counter scrub
   output logic        fatal,          // uncorrectable word seen, one cycle after the data
   input  ecc_inject_t inject,         // error injection request
   output logic        inject_taken,   // injection made on this write
@@ -95,6 +96,7 @@ module cz_rule_directory
   end
 
   assign scrub_busy = scrub_state_q != SCRUB_IDLE;
+  assign scrub_step = scrub_state_q == SCRUB_READ;
   assign scrub_write = scrub_state_q == SCRUB_CHECK && ram_read_corrected;
   assign read_ready = init_done && !scrub_busy && !write;
 

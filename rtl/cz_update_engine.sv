@@ -120,10 +120,12 @@ module cz_update_engine
   } back_t;
 
   // Engine state
-  logic phase_q;
-  logic fatal_q;
-  logic fatal_now;
-  logic directory_fatal;
+  logic             phase_q;
+  logic             fatal_q;
+  logic             fatal_now;
+  logic             directory_fatal;
+  logic             placement_fatal;
+  logic [TREES-1:0] count_read_uncorrectable;
 
   // Alternate read and write cycles so each control RAM sees one of each per command
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,6 +165,10 @@ module cz_update_engine
   logic             [RULE_ID_W-1:0]                directory_write_id;
   directory_entry_t                                directory_write_entry;
   logic                                            scrub_allowed;
+  logic                                            scrub_step;
+  logic                                            directory_init_done;
+  logic                                            directory_inject_taken;
+  ecc_event_t                                      directory_ecc_event;
   logic                                            front_idle;
 
   assign scrub_allowed = engine_idle && epoch_idle;
@@ -196,13 +202,14 @@ module cz_update_engine
     .directory_write      (directory_write),
     .directory_write_id   (directory_write_id),
     .directory_write_entry(directory_write_entry),
-    .directory_init_done  (engine_init_done),
+    .directory_init_done  (directory_init_done),
     .directory_fatal      (directory_fatal),
     .scrub_enable         (scrub_enable),
     .scrub_allowed        (scrub_allowed),
+    .scrub_step           (scrub_step),
     .inject               (inject),
-    .inject_taken         (inject_taken),
-    .ecc_event            (ecc_event),
+    .inject_taken         (directory_inject_taken),
+    .ecc_event            (directory_ecc_event),
     .front_idle           (front_idle)
   );
 
@@ -243,64 +250,69 @@ module cz_update_engine
     .lookup_entry_t  (lookup_entry_t),
     .back_t          (back_t)
   ) u_issue (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .phase                    (phase_q),
-    .fatal                    (fatal_q),
-    .directory_fatal          (directory_fatal),
-    .lookup_valid             (lookup_valid),
-    .lookup_head              (lookup_head),
-    .lookup_pop               (lookup_pop),
-    .payload_head             (payload_head),
-    .tree_empty               (tree_empty),
-    .lane_count               (lane_count),
-    .lane_empty               (lane_empty),
-    .action_count             (action_count),
-    .action_empty             (action_empty),
-    .free_count               (free_count),
-    .completion_count         (completion_count),
-    .overflow_pending         (overflow_pending),
-    .epoch_busy               (epoch_busy),
-    .epoch_idle               (epoch_idle),
-    .commit_done              (commit_done),
-    .commit_request           (commit_request),
-    .shadow_read_data         (shadow_read_data),
-    .shadow_read_uncorrectable(shadow_read_uncorrectable),
-    .back_enter               (back_enter),
-    .back_entry               (back_entry),
-    .decide_valid             (decide_valid),
-    .decide_stage             (decide_stage),
-    .write_valid              (write_valid),
-    .write_stage              (write_stage),
-    .busy_valid               (busy_valid),
-    .busy_rule_id             (busy_rule_id),
-    .cut                      (cut),
-    .batch_count              (batch_count),
-    .commit_active            (commit_active),
-    .commit_complete          (commit_complete),
-    .commit_ok                (commit_ok),
-    .commit_count             (commit_count),
-    .back_busy                (back_busy)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .phase             (phase_q),
+    .fatal             (fatal_q),
+    .directory_fatal   (directory_fatal),
+    .lookup_valid      (lookup_valid),
+    .lookup_head       (lookup_head),
+    .lookup_pop        (lookup_pop),
+    .payload_head      (payload_head),
+    .tree_empty        (tree_empty),
+    .lane_count        (lane_count),
+    .lane_empty        (lane_empty),
+    .action_count      (action_count),
+    .action_empty      (action_empty),
+    .free_count        (free_count),
+    .completion_count  (completion_count),
+    .overflow_pending  (overflow_pending),
+    .epoch_busy        (epoch_busy),
+    .epoch_idle        (epoch_idle),
+    .commit_done       (commit_done),
+    .commit_request    (commit_request),
+    .shadow_read_data  (shadow_read_data),
+    .read_uncorrectable(shadow_read_uncorrectable | count_read_uncorrectable),
+    .back_enter        (back_enter),
+    .back_entry        (back_entry),
+    .decide_valid      (decide_valid),
+    .decide_stage      (decide_stage),
+    .write_valid       (write_valid),
+    .write_stage       (write_stage),
+    .busy_valid        (busy_valid),
+    .busy_rule_id      (busy_rule_id),
+    .cut               (cut),
+    .batch_count       (batch_count),
+    .commit_active     (commit_active),
+    .commit_complete   (commit_complete),
+    .commit_ok         (commit_ok),
+    .commit_count      (commit_count),
+    .back_busy         (back_busy)
   );
 
   assign batch_open = batch_count != '0;
 
-  // Stop on a bad shadow word at its own stage 5, whatever the epoch controller's flag timing
-  assign fatal_now = fatal_q || epoch_fatal || directory_fatal || (write_valid && write_stage.word_error);
+  // Stop on a bad shadow word or leaf counter at its own stage 5, whatever the other units' flag timing
+  assign fatal_now = fatal_q || epoch_fatal || directory_fatal || placement_fatal ||
+                     (write_valid && write_stage.word_error);
 
-  // Placement: eligibility at decode, decision at stages 3 and 4, leaf counters
-  logic      [   TREES-1:0][ VIS_W-1:0] decide_occupancy;
-  logic      [OVERFLOW-1:0][       1:0] decide_visibility;
-  logic                                 decision_valid;
-  logic                                 decision_full;
-  location_t                            decision_location;
-  logic      [         1:0]             adjust_valid;
-  logic      [         1:0][TREE_W-1:0] adjust_tree;
-  logic      [         1:0][LEAF_W-1:0] adjust_leaf;
-  logic      [         1:0][       2:0] adjust_delta;
+  // Placement: eligibility at decode, counter reads at entry, decision at stages 3 and 4, counter writes at stage 5
+  logic       [   TREES-1:0]             count_read;
+  logic       [   TREES-1:0][ VIS_W-1:0] decide_occupancy;
+  logic       [OVERFLOW-1:0][       1:0] decide_visibility;
+  logic                                  decision_valid;
+  logic                                  decision_full;
+  location_t                             decision_location;
+  logic       [         1:0]             adjust_valid;
+  logic       [         1:0][TREE_W-1:0] adjust_tree;
+  logic       [         1:0][       2:0] adjust_delta;
+  logic                                  placement_init_done;
+  logic                                  placement_inject_taken;
+  ecc_event_t                            placement_ecc_event;
 
   always_comb begin
     for (int unsigned tree = 0; tree < TREES; tree++) begin
+      count_read[tree] = back_enter && back_entry.read_tree[tree];
       decide_occupancy[tree] = VIS_W'(decide_stage.word[tree]);
     end
   end
@@ -311,34 +323,49 @@ module cz_update_engine
     .SLOTS   (SLOTS),
     .OVERFLOW(OVERFLOW)
   ) u_placement (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .rule_valid         (rule_valid),
-    .rule_profile       (rule.profile),
-    .rule_value         (rule.value),
-    .rule_mask          (rule.mask),
-    .cut                (cut),
-    .eligible           (placement_eligible),
-    .leaf               (placement_leaf),
-    .decide_valid       (decide_valid),
-    .decide_pair        (decide_stage.front.profile),
-    .decide_eligible    (decide_stage.fill_tree),
-    .decide_leaf        (decide_stage.front.leaf),
-    .decide_occupancy   (decide_occupancy),
-    .overflow_visibility(decide_visibility),
-    .decision_valid     (decision_valid),
-    .decision_full      (decision_full),
-    .decision_location  (decision_location),
-    .adjust_valid       (adjust_valid),
-    .adjust_tree        (adjust_tree),
-    .adjust_leaf        (adjust_leaf),
-    .adjust_delta       (adjust_delta),
-    .release_valid      (release_valid),
-    .release_tree       (release_tree),
-    .release_leaf       (release_leaf),
-    .release_count      (release_count),
-    .tree_empty         (tree_empty)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .rule_valid              (rule_valid),
+    .rule_profile            (rule.profile),
+    .rule_value              (rule.value),
+    .rule_mask               (rule.mask),
+    .cut                     (cut),
+    .eligible                (placement_eligible),
+    .leaf                    (placement_leaf),
+    .count_read              (count_read),
+    .count_read_leaf         (back_entry.read_leaf),
+    .count_read_uncorrectable(count_read_uncorrectable),
+    .decide_valid            (decide_valid),
+    .decide_pair             (decide_stage.front.profile),
+    .decide_eligible         (decide_stage.fill_tree),
+    .decide_leaf             (decide_stage.front.leaf),
+    .decide_occupancy        (decide_occupancy),
+    .overflow_visibility     (decide_visibility),
+    .decision_valid          (decision_valid),
+    .decision_full           (decision_full),
+    .decision_location       (decision_location),
+    .adjust_valid            (adjust_valid),
+    .adjust_tree             (adjust_tree),
+    .adjust_delta            (adjust_delta),
+    .release_valid           (release_valid),
+    .release_tree            (release_tree),
+    .release_leaf            (release_leaf),
+    .release_count           (release_count),
+    .tree_empty              (tree_empty),
+    .init_done               (placement_init_done),
+    .scrub_read              (scrub_step),
+    .fatal                   (placement_fatal),
+    .inject                  (inject),
+    .inject_taken            (placement_inject_taken),
+    .ecc_event               (placement_ecc_event)
   );
+
+  // Protection outputs of the directory and the leaf counters
+  assign engine_init_done = directory_init_done && placement_init_done;
+  assign inject_taken = directory_inject_taken || placement_inject_taken;
+  assign ecc_event = placement_ecc_event.uncorrectable ||
+                     (placement_ecc_event.corrected && !directory_ecc_event.uncorrectable &&
+                      !directory_ecc_event.corrected) ? placement_ecc_event : directory_ecc_event;
 
   // State writes at stage 5 and completions
   logic          [ACTION_INDEX_W-1:0]              free_head;
@@ -377,7 +404,6 @@ module cz_update_engine
     .tree_word            (tree_word),
     .adjust_valid         (adjust_valid),
     .adjust_tree          (adjust_tree),
-    .adjust_leaf          (adjust_leaf),
     .adjust_delta         (adjust_delta),
     .lane_push            (lane_push),
     .lane_write           (lane_write),

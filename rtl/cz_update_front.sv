@@ -46,6 +46,7 @@ module cz_update_front
   output logic                             directory_fatal,        // uncorrectable directory word
   input  logic                             scrub_enable,
   input  logic                             scrub_allowed,          // engine and epoch controller idle
+  output logic                             scrub_step,             // directory scrub read this cycle
   input  ecc_inject_t                      inject,
   output logic                             inject_taken,
   output ecc_event_t                       ecc_event,
@@ -254,6 +255,7 @@ module cz_update_front
     .init_done    (directory_init_done),
     .scrub_enable (scrub_enable),
     .scrub_allowed(scrub_allowed),
+    .scrub_step   (scrub_step),
     .fatal        (directory_fatal),
     .inject       (inject),
     .inject_taken (inject_taken),

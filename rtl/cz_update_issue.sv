@@ -44,7 +44,7 @@ module cz_update_issue
   input  logic                        commit_done,
   output logic                        commit_request,
   input  logic [TREES-1:0][VIS_W-1:0] shadow_read_data,
-  input  logic [TREES-1:0]            shadow_read_uncorrectable,
+  input  logic [TREES-1:0]            read_uncorrectable, // bad shadow word or leaf counter, with the data
 
   // Back pipeline entry, read stage, decision stage and write stage
   output logic  back_enter,
@@ -351,7 +351,7 @@ module cz_update_issue
       end
     end
     if (back_valid_q[2]) begin
-      back_q[3].word_error <= |(back_q[2].read_tree & shadow_read_uncorrectable);
+      back_q[3].word_error <= |(back_q[2].read_tree & read_uncorrectable);
       for (int unsigned tree = 0; tree < TREES; tree++) begin
         back_q[3].word[tree] <= back_q[2].read_tree[tree] ? shadow_read_data[tree][2*SLOTS-1:0] : '0;
       end

@@ -38,7 +38,6 @@ module cz_update_write
   output logic [TREES-1:0][2*SLOTS-1:0] tree_word,
   output logic [      1:0]              adjust_valid,
   output logic [      1:0][ TREE_W-1:0] adjust_tree,
-  output logic [      1:0][ LEAF_W-1:0] adjust_leaf,
   output logic [      1:0][        2:0] adjust_delta,
 
   // Lane and action writes
@@ -145,7 +144,6 @@ module cz_update_write
     freed = '0;
     adjust_valid = '0;
     adjust_tree = '0;
-    adjust_leaf = '0;
     adjust_delta = '0;
     for (int unsigned tree = 0; tree < TREES; tree++) begin
       lane_write[tree] = '0;
@@ -173,7 +171,6 @@ module cz_update_write
         freed_delta = 3'(freed[0]) + 3'(freed[1]);
         adjust_valid[1] = 1'b1;
         adjust_tree[1] = old_location.tree;
-        adjust_leaf[1] = old_location.leaf;
         adjust_delta[1] = -freed_delta;
       end
     end
@@ -199,14 +196,7 @@ module cz_update_write
       fill_delta = fill_location.pair ? 3'd2 : 3'd1;
       adjust_valid[0] = 1'b1;
       adjust_tree[0] = fill_location.tree;
-      adjust_leaf[0] = fill_location.leaf;
       adjust_delta[0] = fill_delta;
-
-      // Send both changes through one counter port when they hit one leaf
-      if (adjust_valid[1] && adjust_tree[1] == adjust_tree[0] && adjust_leaf[1] == adjust_leaf[0]) begin
-        adjust_valid[1] = 1'b0;
-        adjust_delta[0] = fill_delta - freed_delta;
-      end
     end
 
     for (int unsigned tree = 0; tree < TREES; tree++) begin

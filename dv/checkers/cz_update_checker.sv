@@ -44,7 +44,14 @@ module cz_update_checker
   input logic [BACK_STAGES:1]               back_active,
   input logic [BACK_STAGES:1]               back_clear_pass,
   input logic [BACK_STAGES:1][RULE_ID_W-1:0] back_rule_id,
-  input logic [COUNT_W-1:0]                 leaf_count [TREES][LEAVES]
+  input logic                               decide_word_valid,
+  input logic                               decide_word_error,
+  input logic [TREES-1:0]                   decide_read_tree,
+  input logic [TREES-1:0][2*SLOTS-1:0]      decide_word,
+  input logic [TREES-1:0][COUNT_W-1:0]      decide_count,
+  input logic [TREES-1:0]                   count_write,
+  input logic [TREES-1:0][LEAF_BITS-1:0]    count_write_leaf,
+  input logic [TREES-1:0][COUNT_W-1:0]      count_write_data
 );
 
   default clocking @(posedge clk); endclocking
@@ -126,9 +133,10 @@ module cz_update_checker
     end
   end
 
-  // Leaf counters against the shadow words the engine writes, with a mirror
-  // that also follows the cleanup's releases
-  function automatic logic [COUNT_W-1:0] occupied_slots(input logic [VIS_W-1:0] word);
+  // Leaf counters against the shadow words: the count the engine writes with
+  // each shadow word, the count it reads from the RAM beside each shadow word,
+  // and the count a cleanup release writes, against a mirror
+  function automatic logic [COUNT_W-1:0] occupied_slots(input logic [2*SLOTS-1:0] word);
     logic [COUNT_W-1:0] count;
     count = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -137,60 +145,83 @@ module cz_update_checker
     return count;
   endfunction
 
-  logic [TREES-1:0]              written_q;
-  logic [TREES-1:0][LEAF_W-1:0]  written_leaf_q;
-  logic [TREES-1:0][COUNT_W-1:0] written_count_q;
-  logic                          released_q;
-  logic [TREE_W-1:0]             released_tree_q;
-  logic [LEAF_W-1:0]             released_leaf_q;
-  int                            mirror [TREES][LEAVES];
+  localparam int unsigned RELEASE_WRITE_DELAY = 3;
+
+  typedef struct {
+    longint      due;
+    int unsigned tree;
+    int unsigned leaf;
+  } release_t;
+
+  int       mirror[TREES][LEAVES];
+  release_t releases[$];
+  longint   cycle;
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_tree
+    assert_count_matches_word: assert property (
+      shadow_write[tree] |-> count_write[tree] && count_write_leaf[tree] == shadow_leaf[tree][LEAF_BITS-1:0] &&
+                             count_write_data[tree] == occupied_slots(shadow_write_data[tree][2*SLOTS-1:0]))
+      else $error("tree %0d leaf %0d counter write %0d to leaf %0d, shadow word holds %0d", tree, shadow_leaf[tree],
+                  count_write_data[tree], count_write_leaf[tree],
+                  occupied_slots(shadow_write_data[tree][2*SLOTS-1:0]));
+
+    assert_count_read_matches_word: assert property (
+      decide_word_valid && !decide_word_error && decide_read_tree[tree] |-> decide_count[tree] == occupied_slots(decide_word[tree]))
+      else $error("tree %0d counter read %0d beside a shadow word holding %0d", tree, decide_count[tree],
+                  occupied_slots(decide_word[tree]));
+
+    assert_release_read_alone: assert property (
+      release_valid && release_tree == TREE_W'(tree) |-> !shadow_read[tree])
+      else $error("tree %0d release and command counter reads in one cycle", tree);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written_q <= '0;
-      released_q <= 1'b0;
+      cycle <= 0;
+      releases.delete();
       for (int unsigned tree = 0; tree < TREES; tree++) begin
         for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
           mirror[tree][leaf] <= 0;
         end
       end
     end else begin
-      written_q <= shadow_write;
-      released_q <= release_valid;
-      released_tree_q <= release_tree;
-      released_leaf_q <= release_leaf;
+      cycle <= cycle + 1;
+
+      // A counter write without a shadow write belongs to the oldest release
       for (int unsigned tree = 0; tree < TREES; tree++) begin
-        written_leaf_q[tree] <= shadow_leaf[tree];
-        written_count_q[tree] <= occupied_slots(shadow_write_data[tree]);
         if (shadow_write[tree]) begin
-          mirror[tree][shadow_leaf[tree][LEAF_BITS-1:0]] <= int'(occupied_slots(shadow_write_data[tree]));
+          mirror[tree][shadow_leaf[tree][LEAF_BITS-1:0]] <= int'(occupied_slots(shadow_write_data[tree][2*SLOTS-1:0]));
+        end else if (count_write[tree]) begin
+          assert_release_write_expected: assert (releases.size() != 0 && releases[0].tree == tree &&
+                                                 releases[0].due == cycle)
+            else $error("tree %0d counter write to leaf %0d with no shadow write and no release due", tree,
+                        count_write_leaf[tree]);
+          if (releases.size() != 0 && releases[0].tree == tree && releases[0].due == cycle) begin
+            assert_release_mirror: assert (count_write_leaf[tree] == LEAF_BITS'(releases[0].leaf) &&
+                                            int'(count_write_data[tree]) == mirror[tree][releases[0].leaf])
+              else $error("tree %0d release of leaf %0d wrote %0d to leaf %0d, mirror %0d", tree, releases[0].leaf,
+                          count_write_data[tree], count_write_leaf[tree], mirror[tree][releases[0].leaf]);
+            assert_release_range: assert (count_write_data[tree] <= COUNT_W'(SLOTS))
+              else $error("tree %0d leaf %0d counter above SLOTS after a release", tree, releases[0].leaf);
+            void'(releases.pop_front());
+          end
         end
       end
-      if (release_valid && !(shadow_write[release_tree[TREE_BITS-1:0]] && shadow_leaf[release_tree[TREE_BITS-1:0]] == release_leaf)) begin
-        mirror[release_tree[TREE_BITS-1:0]][release_leaf[LEAF_BITS-1:0]] <= mirror[release_tree[TREE_BITS-1:0]][release_leaf[LEAF_BITS-1:0]] - int'(release_count);
+      if (releases.size() != 0 && releases[0].due <= cycle) begin
+        assert_release_written: assert (0)
+          else $error("release of tree %0d leaf %0d not written at cycle %0d", releases[0].tree, releases[0].leaf,
+                      releases[0].due);
+        void'(releases.pop_front());
+      end
+
+      if (release_valid) begin
+        mirror[release_tree[TREE_BITS-1:0]][release_leaf[LEAF_BITS-1:0]] <=
+            mirror[release_tree[TREE_BITS-1:0]][release_leaf[LEAF_BITS-1:0]] - int'(release_count);
+        releases.push_back('{due: cycle + RELEASE_WRITE_DELAY, tree: int'(release_tree),
+                             leaf: int'(release_leaf)});
       end
     end
   end
-
-  for (genvar tree = 0; tree < TREES; tree++) begin : g_tree
-    assert_count_matches_word: assert property (
-      written_q[tree] |-> leaf_count[tree][written_leaf_q[tree][LEAF_BITS-1:0]] == written_count_q[tree])
-      else $error("tree %0d leaf %0d counter %0d, shadow word holds %0d", tree, written_leaf_q[tree],
-                  leaf_count[tree][written_leaf_q[tree][LEAF_BITS-1:0]], written_count_q[tree]);
-
-    assert_count_range: assert property (
-      written_q[tree] |-> leaf_count[tree][written_leaf_q[tree][LEAF_BITS-1:0]] <= COUNT_W'(SLOTS))
-      else $error("tree %0d leaf %0d counter above SLOTS", tree, written_leaf_q[tree]);
-  end
-
-  assert_release_range: assert property (
-    released_q |-> leaf_count[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]] <= COUNT_W'(SLOTS))
-    else $error("tree %0d leaf %0d counter out of range after a release", released_tree_q, released_leaf_q);
-
-  assert_release_mirror: assert property (
-    released_q |-> int'(leaf_count[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]]) == mirror[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]])
-    else $error("tree %0d leaf %0d counter %0d, mirror %0d", released_tree_q, released_leaf_q,
-                leaf_count[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]], mirror[released_tree_q[TREE_BITS-1:0]][released_leaf_q[LEAF_BITS-1:0]]);
 
 endmodule
 
@@ -235,5 +266,12 @@ bind cz_update_engine cz_update_checker #(
                          u_issue.back_q[2].clear_pass, u_issue.back_q[1].clear_pass}),
   .back_rule_id        ({u_issue.back_q[5].front.rule_id, u_issue.back_q[4].front.rule_id, u_issue.back_q[3].front.rule_id,
                          u_issue.back_q[2].front.rule_id, u_issue.back_q[1].front.rule_id}),
-  .leaf_count          (u_placement.leaf_count)
+  .decide_word_valid   (u_issue.back_valid_q[4]),
+  .decide_word_error   (u_issue.back_q[4].word_error),
+  .decide_read_tree    (u_issue.back_q[4].read_tree),
+  .decide_word         (u_issue.back_q[4].word),
+  .decide_count        (u_placement.decide_count),
+  .count_write         (u_placement.count_write),
+  .count_write_leaf    (u_placement.count_write_leaf),
+  .count_write_data    (u_placement.count_write_data)
 );

@@ -1113,6 +1113,82 @@ class cz_test_idle_violation extends cz_test;
   endtask
 endclass
 
+// Uncorrectable leaf counter word read by an insert: engine FATAL, lookups go on
+class cz_test_leaf_count_fatal extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    logic [31:0] value;
+    int unsigned first_fatal;
+    env.bring_up();
+    env.registers.write_checked(REG_IRQ_ENABLE, (1 << IRQ_ENGINE_FATAL) | (1 << IRQ_ECC_UNCORRECTABLE));
+    env.stimulus.hit_percent = 90;
+
+    // With no cuts every tree takes leaf 0 and the first insert lands in tree 0,
+    // so its counter write to tree 0 leaf 0 carries two flipped bits
+    arm_injection(MEMORY_LEAF_COUNT, 0, 0, 0, 1, 0, 3);
+    commands.push_back(env.insert(env.stimulus.random_rule(1)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "insert over the planted error");
+    wait_injection(20);
+    read_register(REG_ECC_INJECT, value);
+    if (value[31]) cz_tb_log::error("the leaf counter injection was never taken");
+    if (env.host.received[0].location.overflow || env.host.received[0].location.tree != 0 ||
+        env.host.received[0].location.leaf != 0) begin
+      cz_tb_log::error("the first insert did not land in tree 0 leaf 0");
+    end
+    read_register(REG_STATUS, value);
+    if (value[STATUS_ENGINE_FATAL]) cz_tb_log::error("engine FATAL before the bad counter was read");
+
+    // The next insert reads the bad counter: it and every later command complete FATAL
+    env.lookups.enabled = 1;
+    env.wait_cycles(200);
+    cz_tb_log::info("inserting into the leaf with the uncorrectable counter");
+    env.model.set_fatal();
+    first_fatal = env.host.tail;
+    commands.delete();
+    commands.push_back(env.insert(env.stimulus.random_rule(2)));
+    commands.push_back(cz_tb_stimulus::delete_command(1));
+    commands.push_back(env.insert(env.stimulus.random_rule(3)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "commands after the bad counter");
+    env.stimulus.forget(2);
+    env.stimulus.forget(3);
+    for (int unsigned index = first_fatal; index < env.host.tail; index++) begin
+      if (env.host.received[index].status != STATUS_FATAL) begin
+        cz_tb_log::error($sformatf("command %0d completed with status %0d, not FATAL", index,
+                                   env.host.received[index].status));
+      end
+    end
+
+    // Status, interrupt causes and the error log
+    read_register(REG_STATUS, value);
+    if (!value[STATUS_ENGINE_FATAL]) cz_tb_log::error("STATUS.engine_fatal not set");
+    read_register(REG_IRQ_STATUS, value);
+    if (!value[IRQ_ENGINE_FATAL]) cz_tb_log::error("IRQ cause engine FATAL not set");
+    if (!value[IRQ_ECC_UNCORRECTABLE]) cz_tb_log::error("IRQ cause uncorrectable error not set");
+    if (!env.tb_vif.irq) cz_tb_log::error("irq not raised for the engine FATAL");
+    read_register(REG_ECC_UNCORRECTABLE, value);
+    if (value != 1) cz_tb_log::error($sformatf("ECC_UNCORRECTABLE reads %0d, expected 1", value));
+    read_register(REG_ECC_LAST_MEMORY, value);
+    if (value != ((1 << 16) | 32'(memory_id(MEMORY_LEAF_COUNT, 0, 0, 0)))) begin
+      cz_tb_log::error($sformatf("ECC_LAST_MEMORY reads 0x%0h, expected the tree 0 leaf counter, uncorrectable",
+                                 value));
+    end
+    read_register(REG_ECC_LAST_ADDRESS, value);
+    if (value != 0) cz_tb_log::error($sformatf("ECC_LAST_ADDRESS reads %0d, expected leaf 0", value));
+
+    // Lookups keep matching the last committed rules
+    env.wait_cycles(2000);
+    finish_checks();
+    cz_tb_log::info($sformatf("%0d commands completed FATAL, %0d lookups checked after the stop",
+                              env.host.tail - first_fatal, env.scoreboard.presented[0] + env.scoreboard.presented[1]));
+  endtask
+endclass
+
 // Test selected by +CZ_TEST
 function automatic cz_test create_test(string name, cz_tb_env env);
   case (name)
@@ -1143,6 +1219,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "bus_error_completion": begin cz_test_bus_error test = new(env, name, 1'b1); return test; end
     "idle_violation": begin cz_test_idle_violation test = new(env, name); return test; end
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
+    "leaf_count_fatal": begin cz_test_leaf_count_fatal test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction

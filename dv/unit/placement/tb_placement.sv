@@ -10,7 +10,10 @@ module tb_placement;
   parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT;
 
   localparam int unsigned ADJUST_PORTS = 2;
-  localparam int unsigned DECISION_DELAY = 2;
+  localparam int unsigned DECIDE_STAGE = 3;
+  localparam int unsigned WRITE_STAGE = 5;
+  localparam int unsigned RELEASE_WRITE_STAGE = 3;
+  localparam int unsigned COUNT_W = SLOT_W + 1;
   localparam int unsigned LEAF_BITS = $clog2(LEAVES);
   localparam int unsigned QUIET_CYCLES = 4;
   localparam real SIGMA = 0.05;
@@ -51,6 +54,19 @@ module tb_placement;
     bit          pair;
   } placed_t;
 
+  // One command in the unit's five-stage counter pipeline: a placement, a
+  // delete, or both as a modify does
+  typedef struct {
+    longint      issued;
+    bit          place;
+    bit          remove;
+    request_t    request;
+    placed_t     victim;
+    bit          read_tree[TREES];
+    int unsigned read_leaf[TREES];
+    placement_t  placement;
+  } operation_t;
+
   logic                                        clk;
   logic                                        rst_n;
   logic                                        rule_valid;
@@ -60,6 +76,9 @@ module tb_placement;
   cut_config_t [TREES-1:0][1:0]                cut;
   logic [TREES-1:0]                            eligible;
   logic [TREES-1:0][LEAF_W-1:0]                leaf;
+  logic [TREES-1:0]                            count_read;
+  logic [TREES-1:0][LEAF_W-1:0]                count_read_leaf;
+  logic [TREES-1:0]                            count_read_uncorrectable;
   logic                                        decide_valid;
   logic                                        decide_pair;
   logic [TREES-1:0]                            decide_eligible;
@@ -71,13 +90,18 @@ module tb_placement;
   location_t                                   decision_location;
   logic [ADJUST_PORTS-1:0]                     adjust_valid;
   logic [ADJUST_PORTS-1:0][TREE_W-1:0]         adjust_tree;
-  logic [ADJUST_PORTS-1:0][LEAF_W-1:0]         adjust_leaf;
   logic [ADJUST_PORTS-1:0][2:0]                adjust_delta;
   logic                                        release_valid;
   logic [TREE_W-1:0]                           release_tree;
   logic [LEAF_W-1:0]                           release_leaf;
   logic [SLOT_W:0]                             release_count;
   logic [TREES-1:0]                            tree_empty;
+  logic                                        init_done;
+  logic                                        scrub_read;
+  logic                                        fatal;
+  ecc_inject_t                                 inject;
+  logic                                        inject_taken;
+  ecc_event_t                                  ecc_event;
 
   cz_placement #(
     .TREES       (TREES),
@@ -95,6 +119,9 @@ module tb_placement;
     .cut                (cut),
     .eligible           (eligible),
     .leaf               (leaf),
+    .count_read         (count_read),
+    .count_read_leaf    (count_read_leaf),
+    .count_read_uncorrectable(count_read_uncorrectable),
     .decide_valid       (decide_valid),
     .decide_pair        (decide_pair),
     .decide_eligible    (decide_eligible),
@@ -106,14 +133,30 @@ module tb_placement;
     .decision_location  (decision_location),
     .adjust_valid       (adjust_valid),
     .adjust_tree        (adjust_tree),
-    .adjust_leaf        (adjust_leaf),
     .adjust_delta       (adjust_delta),
     .release_valid      (release_valid),
     .release_tree       (release_tree),
     .release_leaf       (release_leaf),
     .release_count      (release_count),
-    .tree_empty         (tree_empty)
+    .tree_empty         (tree_empty),
+    .init_done          (init_done),
+    .scrub_read         (scrub_read),
+    .fatal              (fatal),
+    .inject             (inject),
+    .inject_taken       (inject_taken),
+    .ecc_event          (ecc_event)
   );
+
+  // Counter words as the RAMs hold them, for the end-of-phase comparison
+  logic [COUNT_W-1:0] stored_count[TREES][LEAVES];
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_stored
+    always_comb begin
+      for (int leaf_index = 0; leaf_index < LEAVES; leaf_index++) begin
+        stored_count[tree][leaf_index] = u_dut.g_counter[tree].u_ram.u_ram.memory[leaf_index][COUNT_W-1:0];
+      end
+    end
+  end
 
   // Testbench state
   model_t         model;
@@ -124,10 +167,9 @@ module tb_placement;
   request_t       loaded_check_request;
   pending_t       pending[$];
   placed_t        placed[$];
-  longint         last_change[TREES][LEAVES];
+  operation_t     in_flight[$];
+  longint         last_write[TREES][LEAVES];
   longint         last_tree_change[TREES];
-  bit             adjust_next_valid;
-  placed_t        adjust_next;
   longint         cycle;
   longint         cycle_limit;
   int unsigned    seed;
@@ -156,11 +198,13 @@ module tb_placement;
   longint         count_tree_pairs;
   longint         count_straddled;
   longint         count_adjacent_eligible;
-  longint         count_stalls;
+  longint         count_forwarded;
+  longint         count_release_forwarded;
   longint         count_deletes;
   longint         count_releases;
   longint         count_ties;
   longint         count_dual_adjust;
+  longint         count_counter_checks;
   longint         count_partial_releases;
   longint         count_empty_checks;
   longint         count_empty_cut_trees;
@@ -223,30 +267,135 @@ module tb_placement;
     return request;
   endfunction
 
-  // Hold a decision while a candidate leaf has a counter change driven in this
-  // cycle or later. The unit takes the fill count from its own counters, which
-  // see an adjust or release one cycle after it is driven.
-  function automatic bit leaf_settled(request_t request);
-    for (int tree = 0; tree < TREES; tree++) begin
-      if (request.eligible[tree] && last_change[tree][request.leaf[tree]] >= cycle) return 1'b0;
+  // A release may start unless a command still before its decision reads the
+  // leaf, or a command writes the tree's counter in the release's write cycle
+  function automatic bit release_allowed(int unsigned tree, int unsigned leaf_index);
+    foreach (in_flight[index]) begin
+      if (in_flight[index].read_tree[tree]) begin
+        if (in_flight[index].issued + WRITE_STAGE == cycle + RELEASE_WRITE_STAGE) return 1'b0;
+        if (in_flight[index].read_leaf[tree] == leaf_index && in_flight[index].issued + DECIDE_STAGE > cycle) return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
 
-  // Drive the inputs of this cycle
-  task automatic drive();
-    request_t   request;
-    pending_t   entry;
-    placed_t    victim;
-    int unsigned pick;
-    logic [1:0] planes;
+  // Stage 3 of a command: decide against the shadow words, then apply its
+  // effects to the model in command order
+  task automatic decide_stage(ref operation_t operation);
+    pending_t    entry;
+    request_t    request;
+    logic [1:0]  planes;
     int unsigned occupied_before[TREES];
+    placed_t     filled;
+
+    if (operation.place) begin
+      request = operation.request;
+      decide_valid = 1'b1;
+      decide_pair = request.rule.profile == PROFILE_IPV6;
+      decide_occupancy = '0;
+      for (int tree = 0; tree < TREES; tree++) begin
+        decide_eligible[tree] = request.eligible[tree];
+        decide_leaf[tree] = LEAF_W'(request.leaf[tree]);
+        decide_occupancy[tree][2*SLOTS-1:0] = model.shadow[tree][request.leaf[tree]];
+        occupied_before[tree] = model.occupied_slots(tree, request.leaf[tree]);
+        if (request.eligible[tree] && last_write[tree][request.leaf[tree]] >= operation.issued) count_forwarded++;
+
+        // Ineligible trees carry junk that must be ignored
+        if (!request.eligible[tree] && generator.chance(0.5)) begin
+          decide_leaf[tree] = LEAF_W'(generator.below(LEAVES));
+          decide_occupancy[tree][2*SLOTS-1:0] = (2*SLOTS)'(generator.next64());
+        end
+      end
+      entry.due = cycle + WRITE_STAGE - DECIDE_STAGE;
+      entry.request = request;
+      entry.placement = model.decide(decide_pair, request.eligible, request.leaf);
+      operation.placement = entry.placement;
+      pending.push_back(entry);
+
+      // Note ties between trees on the fill count
+      if (!entry.placement.full && !entry.placement.location.overflow) begin
+        for (int tree = 0; tree < TREES; tree++) begin
+          if (tree != entry.placement.location.tree && request.eligible[tree] &&
+              occupied_before[tree] == entry.placement.occupied) begin
+            count_ties++;
+            break;
+          end
+        end
+      end
+
+      // Occupy in one or both planes
+      if (!entry.placement.full) begin
+        planes = 2'b01 << generator.below(2);
+        if (generator.chance(0.2)) planes = 2'b11;
+        model.occupy(entry.placement.location, planes);
+        if (!entry.placement.location.overflow) begin
+          filled.tree = entry.placement.location.tree;
+          filled.leaf = entry.placement.location.leaf;
+          filled.slot = entry.placement.location.slot;
+          filled.pair = entry.placement.location.pair;
+          last_write[filled.tree][filled.leaf] = operation.issued + WRITE_STAGE;
+          placed.push_back(filled);
+        end
+      end
+    end
+
+    if (operation.remove) begin
+      void'(model.vacate(operation.victim.tree, operation.victim.leaf, operation.victim.slot, operation.victim.pair));
+    end
+  endtask
+
+  // Stage 5 of a command: counter changes of the fill and of the delete
+  function automatic void write_stage(operation_t operation);
+    if (operation.place && !operation.placement.full && !operation.placement.location.overflow) begin
+      adjust_valid[0] = 1'b1;
+      adjust_tree[0] = operation.placement.location.tree;
+      adjust_delta[0] = operation.placement.location.pair ? 3'd2 : 3'd1;
+    end
+    if (operation.remove) begin
+      adjust_valid[1] = 1'b1;
+      adjust_tree[1] = TREE_W'(operation.victim.tree);
+      adjust_delta[1] = operation.victim.pair ? 3'b110 : 3'b111;
+      if (adjust_valid[0]) count_dual_adjust++;
+    end
+  endfunction
+
+  // Cleanup of one whole leaf through the release port, which reads the
+  // counter now and writes it three cycles later
+  task automatic release_now(int unsigned tree, int unsigned leaf_index);
     int unsigned freed;
+    freed = 0;
+    for (int index = placed.size() - 1; index >= 0; index--) begin
+      if (placed[index].tree == tree && placed[index].leaf == leaf_index) placed.delete(index);
+    end
+    freed = model.release_leaf(tree, leaf_index);
+    if (last_write[tree][leaf_index] >= cycle) count_release_forwarded++;
+    release_valid = 1'b1;
+    release_tree = TREE_W'(tree);
+    release_leaf = LEAF_W'(leaf_index);
+    release_count = (SLOT_W + 1)'(freed);
+    last_write[tree][leaf_index] = cycle + RELEASE_WRITE_STAGE;
+    if (last_tree_change[tree] < cycle) last_tree_change[tree] = cycle;
+  endtask
+
+  // Drive the inputs of this cycle. At most one command or release starts
+  // per cycle, so the counter RAM ports never collide.
+  task automatic drive();
+    request_t    request;
+    operation_t  operation;
+    placed_t     victim;
+    int unsigned pick;
+    bit          started;
+    bit          remove;
 
     rule_valid = 1'b0;
     decide_valid = 1'b0;
     adjust_valid = '0;
+    adjust_tree = '0;
+    adjust_delta = '0;
     release_valid = 1'b0;
+    count_read = '0;
+    count_read_leaf = '0;
+    scrub_read = generator.chance(0.1);
     rule_value = generator.random_bits();
     rule_mask = generator.random_bits();
     rule_profile = generator.below(2);
@@ -256,103 +405,70 @@ module tb_placement;
       overflow_visibility[entry_index] = model.overflow_visibility[entry_index];
     end
 
-    // Counter change of the rule decided last cycle
-    if (adjust_next_valid) begin
-      adjust_valid[0] = 1'b1;
-      adjust_tree[0] = TREE_W'(adjust_next.tree);
-      adjust_leaf[0] = LEAF_W'(adjust_next.leaf);
-      adjust_delta[0] = adjust_next.pair ? 3'd2 : 3'd1;
-      adjust_next_valid = 1'b0;
+    // Commands at the decision and write stages
+    foreach (in_flight[index]) begin
+      if (in_flight[index].issued + DECIDE_STAGE == cycle) begin
+        operation = in_flight[index];
+        decide_stage(operation);
+        in_flight[index] = operation;
+      end
+      if (in_flight[index].issued + WRITE_STAGE == cycle) write_stage(in_flight[index]);
     end
+    while (in_flight.size() > 0 && in_flight[0].issued + WRITE_STAGE <= cycle) void'(in_flight.pop_front());
 
-    // Delete a placed rule through the second adjust port, or clean up a
-    // whole leaf through the release port
-    if (delete_percent > 0 && placed.size() > 0 && generator.below(100) < delete_percent) begin
+    // Pick a delete, which may join a placement as a modify does, or a whole-leaf release
+    started = 1'b0;
+    operation.issued = cycle;
+    operation.place = 1'b0;
+    operation.remove = 1'b0;
+    for (int tree = 0; tree < TREES; tree++) begin
+      operation.read_tree[tree] = 1'b0;
+      operation.read_leaf[tree] = 0;
+    end
+    // Deletes and releases stop with the last rule, so the phase ends with nothing in flight
+    remove = 1'b0;
+    if (delete_percent > 0 && (source_left > 0 || ready.size() > 0) && placed.size() > 0 &&
+        generator.below(100) < delete_percent) begin
       pick = generator.below(placed.size());
       victim = placed[pick];
-      if (!(adjust_valid[0] && adjust_tree[0] == victim.tree && adjust_leaf[0] == victim.leaf)) begin
-        if (generator.chance(0.5)) begin
-          placed.delete(pick);
-          void'(model.vacate(victim.tree, victim.leaf, victim.slot, victim.pair));
-          adjust_valid[1] = 1'b1;
-          adjust_tree[1] = TREE_W'(victim.tree);
-          adjust_leaf[1] = LEAF_W'(victim.leaf);
-          adjust_delta[1] = victim.pair ? 3'b110 : 3'b111;
-          count_deletes++;
-          if (adjust_valid[0]) count_dual_adjust++;
-        end else begin
-          freed = 0;
-          for (int index = placed.size() - 1; index >= 0; index--) begin
-            if (placed[index].tree == victim.tree && placed[index].leaf == victim.leaf) begin
-              freed += model.vacate(victim.tree, victim.leaf, placed[index].slot, placed[index].pair);
-              placed.delete(index);
-            end
-          end
-          release_valid = 1'b1;
-          release_tree = TREE_W'(victim.tree);
-          release_leaf = LEAF_W'(victim.leaf);
-          release_count = (SLOT_W + 1)'(freed);
-          count_partial_releases++;
-        end
-        last_change[victim.tree][victim.leaf] = cycle;
-        last_tree_change[victim.tree] = cycle;
+      if (generator.chance(0.5)) begin
+        remove = 1'b1;
+      end else if (release_allowed(victim.tree, victim.leaf)) begin
+        release_now(victim.tree, victim.leaf);
+        count_partial_releases++;
       end
     end
 
-    // Decide the oldest loaded rule unless its leaves are in flight
-    if (ready.size() > 0 && ready[0].loaded < cycle) begin
-      if (!leaf_settled(ready[0])) begin
-        count_stalls++;
-      end else begin
-        request = ready.pop_front();
-        decide_valid = 1'b1;
-        decide_pair = request.rule.profile == PROFILE_IPV6;
-        decide_occupancy = '0;
-        for (int tree = 0; tree < TREES; tree++) begin
-          decide_eligible[tree] = request.eligible[tree];
-          decide_leaf[tree] = LEAF_W'(request.leaf[tree]);
-          decide_occupancy[tree][2*SLOTS-1:0] = model.shadow[tree][request.leaf[tree]];
-          occupied_before[tree] = model.occupied_slots(tree, request.leaf[tree]);
-
-          // Ineligible trees carry junk that must be ignored
-          if (!request.eligible[tree] && generator.chance(0.5)) begin
-            decide_leaf[tree] = LEAF_W'(generator.below(LEAVES));
-            decide_occupancy[tree][2*SLOTS-1:0] = (2*SLOTS)'(generator.next64());
-          end
-        end
-        entry.due = cycle + DECISION_DELAY;
-        entry.request = request;
-        entry.placement = model.decide(decide_pair, request.eligible, request.leaf);
-        pending.push_back(entry);
-
-        // Note ties between trees on the fill count
-        if (!entry.placement.full && !entry.placement.location.overflow) begin
-          for (int tree = 0; tree < TREES; tree++) begin
-            if (tree != entry.placement.location.tree && request.eligible[tree] &&
-                occupied_before[tree] == entry.placement.occupied) begin
-              count_ties++;
-              break;
-            end
-          end
-        end
-
-        // Occupy at once, so the next decision sees this one
-        if (!entry.placement.full) begin
-          planes = 2'b01 << generator.below(2);
-          if (generator.chance(0.2)) planes = 2'b11;
-          model.occupy(entry.placement.location, planes);
-          if (!entry.placement.location.overflow) begin
-            adjust_next_valid = 1'b1;
-            adjust_next.tree = entry.placement.location.tree;
-            adjust_next.leaf = entry.placement.location.leaf;
-            adjust_next.slot = entry.placement.location.slot;
-            adjust_next.pair = entry.placement.location.pair;
-            last_change[adjust_next.tree][adjust_next.leaf] = cycle + 1;
-            last_tree_change[adjust_next.tree] = cycle + 1;
-            placed.push_back(adjust_next);
-          end
-        end
+    // Start the oldest loaded rule unless a release took the cycle
+    if (!release_valid && ready.size() > 0 && ready[0].loaded < cycle) begin
+      request = ready.pop_front();
+      operation.place = 1'b1;
+      operation.request = request;
+      for (int tree = 0; tree < TREES; tree++) begin
+        operation.read_tree[tree] = request.eligible[tree];
+        operation.read_leaf[tree] = request.leaf[tree];
       end
+      started = 1'b1;
+    end
+
+    // A delete reads its victim's leaf, which must be the placement's leaf in a shared tree
+    if (remove && (!operation.read_tree[victim.tree] || operation.read_leaf[victim.tree] == victim.leaf)) begin
+      placed.delete(pick);
+      operation.remove = 1'b1;
+      operation.victim = victim;
+      operation.read_tree[victim.tree] = 1'b1;
+      operation.read_leaf[victim.tree] = victim.leaf;
+      started = 1'b1;
+      count_deletes++;
+    end
+
+    if (started) begin
+      for (int tree = 0; tree < TREES; tree++) begin
+        count_read[tree] = operation.read_tree[tree];
+        count_read_leaf[tree] = LEAF_W'(operation.read_leaf[tree]);
+        if (operation.read_tree[tree]) last_tree_change[tree] = cycle + WRITE_STAGE;
+      end
+      in_flight.push_back(operation);
     end
 
     // Load the next rule
@@ -451,6 +567,8 @@ module tb_placement;
       decide_valid = 1'b0;
       adjust_valid = '0;
       release_valid = 1'b0;
+      count_read = '0;
+      scrub_read = 1'b0;
     end
     #1;
     if (rst_n) observe(rule_loaded_last_cycle);
@@ -463,14 +581,23 @@ module tb_placement;
     phase_full = 0;
     phase_overflow = 0;
     for (int tree = 0; tree < TREES; tree++) phase_tree[tree] = 0;
-    while (source_left > 0 || ready.size() > 0 || pending.size() > 0) step();
+    while (source_left > 0 || ready.size() > 0 || pending.size() > 0 || in_flight.size() > 0) step();
     step();
   endtask
 
-  // Wait for the counters to settle and compare the empty flags
+  // Wait for the counters to settle, then compare every stored counter and the empty flags
   task automatic check_empty(string phase);
     repeat (QUIET_CYCLES) step();
     model.check_counters(phase);
+    for (int tree = 0; tree < TREES; tree++) begin
+      for (int leaf_index = 0; leaf_index < LEAVES; leaf_index++) begin
+        if (int'(stored_count[tree][leaf_index]) != model.counter[tree][leaf_index]) begin
+          $fatal(1, "tb_placement: FAIL, seed %0d cycle %0d tree %0d leaf %0d stores counter %0d, the testbench counts %0d (%s)",
+                 seed, cycle, tree, leaf_index, stored_count[tree][leaf_index], model.counter[tree][leaf_index], phase);
+        end
+      end
+      count_counter_checks += LEAVES;
+    end
     for (int tree = 0; tree < TREES; tree++) begin
       if (tree_empty[tree] !== model.tree_is_empty(tree)) begin
         $fatal(1, "tb_placement: FAIL, seed %0d cycle %0d tree %0d tree_empty %0d, the testbench counts %0s (%s)",
@@ -479,9 +606,9 @@ module tb_placement;
     end
   endtask
 
-  // Cleanup of every occupied leaf through the release port
+  // Cleanup of every occupied leaf through the release port, one per cycle
   task automatic release_all();
-    int unsigned freed;
+    while (in_flight.size() > 0) step();
     for (int tree = 0; tree < TREES; tree++) begin
       for (int leaf_index = 0; leaf_index < LEAVES; leaf_index++) begin
         if (model.counter[tree][leaf_index] == 0) continue;
@@ -490,13 +617,9 @@ module tb_placement;
         rule_valid = 1'b0;
         decide_valid = 1'b0;
         adjust_valid = '0;
-        freed = model.release_leaf(tree, leaf_index);
-        release_valid = 1'b1;
-        release_tree = TREE_W'(tree);
-        release_leaf = LEAF_W'(leaf_index);
-        release_count = (SLOT_W + 1)'(freed);
-        last_change[tree][leaf_index] = cycle;
-        last_tree_change[tree] = cycle;
+        count_read = '0;
+        scrub_read = generator.chance(0.1);
+        release_now(tree, leaf_index);
         count_releases++;
       end
     end
@@ -508,7 +631,7 @@ module tb_placement;
     check_empty("after release");
   endtask
 
-  // Reset in mid-traffic; the counters and the shadow start empty
+  // Hold reset, then wait for the counter sweep
   task automatic reset_block();
     delete_percent = 0;
     hold_reset = 1'b1;
@@ -516,10 +639,12 @@ module tb_placement;
     ready.delete();
     pending.delete();
     placed.delete();
-    adjust_next_valid = 1'b0;
+    in_flight.delete();
     source_left = 0;
     model.clear();
     hold_reset = 1'b0;
+    step();
+    while (!init_done) step();
     check_empty("after reset");
   endtask
 
@@ -612,12 +737,11 @@ module tb_placement;
     generator = new(seed);
     generator.ipv4_upper_noise = 1'b0;
     next_rule_id = '0;
-    adjust_next_valid = 1'b0;
     delete_percent = 0;
     ipv6_share = 0.25;
     source_left = 0;
     for (int tree = 0; tree < TREES; tree++) begin
-      for (int leaf_index = 0; leaf_index < LEAVES; leaf_index++) last_change[tree][leaf_index] = -1;
+      for (int leaf_index = 0; leaf_index < LEAVES; leaf_index++) last_write[tree][leaf_index] = -1;
       last_tree_change[tree] = -1;
     end
     rule_valid = 1'b0;
@@ -629,17 +753,22 @@ module tb_placement;
     overflow_visibility = '0;
     adjust_valid = '0;
     adjust_tree = '0;
-    adjust_leaf = '0;
     adjust_delta = '0;
     release_valid = 1'b0;
     release_tree = '0;
     release_leaf = '0;
     release_count = '0;
+    count_read = '0;
+    count_read_leaf = '0;
+    scrub_read = 1'b0;
+    inject = '0;
     cut = '0;
     rst_n = 1'b0;
     hold_reset = 1'b1;
     repeat (4) step();
     hold_reset = 1'b0;
+    step();
+    while (!init_done) step();
     check_empty("after reset");
 
     // Ranges that straddle a port cut bit by one value, and ranges that stop short
@@ -727,7 +856,9 @@ module tb_placement;
     require("straddling ranges", count_straddled);
     require("adjacent ranges", count_adjacent_eligible);
     require("ties between trees", count_ties);
-    require("decisions held for a leaf in flight", count_stalls);
+    require("decisions on a counter still being written", count_forwarded);
+    require("releases of a counter still being written", count_release_forwarded);
+    require("stored counters compared", count_counter_checks);
     require("deletes", count_deletes);
     require("deletes beside a placement adjust", count_dual_adjust);
     require("leaf releases", count_releases);

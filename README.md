@@ -153,14 +153,14 @@ Each line is an open item with its reason.
 - The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
 - The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
 - The gate-level run of a synthesized netlist from X in Icarus has not been done.
-- Uncorrectable control-RAM errors (directory, shadow visibility, free list, batch log) are not reached by any top-level test, so the FATAL path is covered only by reasoning and by a probe run outside the regression.
+- Uncorrectable errors in the directory, shadow visibility, free list and batch log are not reached by any top-level test. The engine FATAL path is reached only through a leaf counter (`make test-top-leaf_count_fatal`).
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
 - The counter scrubber uses every free lane cycle with no rate limit, which costs power.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
-- At the maximum build the leaf counters are 196,608 reset flops.
+- The leaf counters forward a stage-5 counter write into the placement decision of the same cycle, so the count adder and the least-filled compare form one path. Its timing has not been measured.
 - The AXI checkers' outstanding-transfer limits are copies of the ring fetch's constants, and only one planted fault per checker was shown to fire.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
