@@ -214,25 +214,28 @@ module cz_placement
 
   for (genvar tree = 0; tree < TREES; tree++) begin : g_counter
     localparam logic [MEMORY_ID_W-1:0] MEMORY = memory_id(MEMORY_LEAF_COUNT, 0, tree, 0);
+    localparam int unsigned CHECK_W = secded_check_bits(COUNT_W);
 
-    logic [     WRITE_STAGE:1]                     engine_q;
-    logic [   RELEASE_STAGE:1]                     release_q;
-    logic [      DATA_STAGE:1]                     scrub_q;
-    logic [     WRITE_STAGE:1][LEAF_ADDRESS_W-1:0] leaf_q;
-    logic [     WRITE_STAGE:1]                     known_q;
-    logic [     WRITE_STAGE:1][       COUNT_W-1:0] count_q;
-    logic [   RELEASE_STAGE:1][       COUNT_W-1:0] freed_q;
+    logic [      WRITE_STAGE:1]                     engine_q;
+    logic [    RELEASE_STAGE:1]                     release_q;
+    logic [       DATA_STAGE:1]                     scrub_q;
+    logic [      WRITE_STAGE:1][LEAF_ADDRESS_W-1:0] leaf_q;
+    logic [      WRITE_STAGE:1]                     known_q;
+    logic [      WRITE_STAGE:1][       COUNT_W-1:0] count_q;
+    logic [    RELEASE_STAGE:1][       COUNT_W-1:0] freed_q;
 
-    logic                                          ram_read;
-    logic [LEAF_ADDRESS_W-1:0]                     ram_read_leaf;
+    logic                                           ram_read;
+    logic [ LEAF_ADDRESS_W-1:0]                     ram_read_leaf;
     // The wrapper's valid flag duplicates the stage tracking here
     /* verilator lint_off UNUSEDSIGNAL */
-    logic                                          ram_read_valid;
+    logic                                           ram_read_valid;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [       COUNT_W-1:0]                     ram_read_data;
-    logic                                          ram_write;
-    logic [LEAF_ADDRESS_W-1:0]                     ram_write_leaf;
-    logic [       COUNT_W-1:0]                     ram_write_data;
+    logic [        COUNT_W-1:0]                     ram_read_data;
+    logic [        CHECK_W-1:0]                     ram_read_check;
+    logic                                           ram_write;
+    logic [ LEAF_ADDRESS_W-1:0]                     ram_write_leaf;
+    logic [CHECK_W+COUNT_W-1:0]                     ram_write_code;
+    logic [        CHECK_W-1:0]                     count_write_check;
 
     // Read port: command, then release, then scrub
     always_comb begin
@@ -259,20 +262,28 @@ module cz_placement
       end
     end
 
+    // Encode the new count
+    cz_secded_encode #(
+      .DATA_W(COUNT_W)
+    ) u_encode (
+      .data (count_write_data[tree]),
+      .check(count_write_check)
+    );
+
     // Write port: sweep, then counter writes, then a corrected scrub word that
     // no counter write has reached since its read
     always_comb begin
       ram_write = count_write[tree];
       ram_write_leaf = count_write_leaf[tree];
-      ram_write_data = count_write_data[tree];
+      ram_write_code = {count_write_check, count_write_data[tree]};
       if (sweep_q) begin
         ram_write = 1'b1;
         ram_write_leaf = sweep_leaf_q;
-        ram_write_data = '0;
+        ram_write_code = '0;
       end else if (!count_write[tree] && scrub_q[DATA_STAGE] && !known_q[DATA_STAGE] && read_corrected[tree]) begin
         ram_write = 1'b1;
         ram_write_leaf = leaf_q[DATA_STAGE];
-        ram_write_data = ram_read_data;
+        ram_write_code = {ram_read_check, ram_read_data};
       end
     end
 
@@ -287,11 +298,12 @@ module cz_placement
       .read_address      (ram_read_leaf),
       .read_valid        (ram_read_valid),
       .read_data         (ram_read_data),
+      .read_check        (ram_read_check),
       .read_corrected    (read_corrected[tree]),
       .read_uncorrectable(read_uncorrectable[tree]),
       .write_enable      (ram_write),
       .write_address     (ram_write_leaf),
-      .write_data        (ram_write_data),
+      .write_code        (ram_write_code),
       .inject            (inject),
       .inject_taken      (ram_inject_taken[tree])
     );

@@ -3,7 +3,7 @@ rtl/cz_acl_pkg.sv
 rtl/cz_ram_1r1w.sv
 rtl/cz_secded_encode.sv
 rtl/cz_secded_decode.sv
-rtl/cz_ecc_encode_inject.sv
+rtl/cz_ecc_inject.sv
 rtl/cz_ecc_read_decode.sv
 rtl/cz_ecc_ram_1r1w.sv
 rtl/cz_placement.sv
