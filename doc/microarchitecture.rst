@@ -161,9 +161,10 @@ check that counts the free list after cleanup must allow for them
 tree in flops for tree-cut. A command reads the counter of every leaf it
 reads the shadow word of, in the same cycle, and writes the new count at
 stage 5 with its shadow word. A release from the cleanup reads its counter
-and writes it three cycles later. The port inputs never collide, because
-the engine starts no state-changing command while ``epoch_busy`` is set and
-a release comes only then. Every count held between a read and its write
+and writes it three cycles later. The port inputs never collide, because a
+release comes only while ``epoch_busy`` is set, the engine starts no
+state-changing command then, and the commit before it waited for an empty
+pipeline. Every count held between a read and its write
 takes any write to the same leaf made after the read, including a write in
 the read's own cycle, which the RAM does not return. The decision's second
 cycle also takes a write of its own cycle. A command therefore sees the
@@ -178,15 +179,15 @@ back two cycles later unless a counter write reached that word in between or
 takes the write port in that cycle.
 
 An uncorrectable error in the directory, in a leaf counter or in any RAM of
-the epoch controller stops the engine (``engine_fatal``). A command that
-reads an uncorrectable counter carries the error to its stage 5 like a bad
-shadow word, and a counter read by a release or the scrubber raises the
-placement's registered ``fatal`` one cycle after the data. A command at stage 5 in the cycle the
-error is reported, or later, completes FATAL with no effect, and so does
-every command behind it. Its completion reports the batch count of the
+the epoch controller stops the engine (``engine_fatal``). A command that reads
+an uncorrectable counter carries the error to its stage 5 like a bad shadow
+word, and a counter read by a release or the scrubber raises the placement's
+registered ``fatal`` one cycle after the data. A command at stage 5 in the
+cycle the error is reported, or later, completes FATAL with no effect, and so
+does every command behind it. Its completion reports the batch count of the
 commands that took effect before it. The engine relies on ``epoch_fatal``
-rising no later than the cycle a command with a bad shadow word reaches
-stage 5, which is three cycles after the shadow read data.
+rising no later than the cycle a command with a bad shadow word reaches stage
+5, which is three cycles after the shadow read data.
 
 A commit is a barrier. When the engine pipeline is empty and every earlier
 command has pushed its writes, the engine raises ``commit_request`` and holds
