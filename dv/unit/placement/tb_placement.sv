@@ -14,6 +14,7 @@ module tb_placement;
   localparam int unsigned WRITE_STAGE = 5;
   localparam int unsigned RELEASE_WRITE_STAGE = 3;
   localparam int unsigned COUNT_W = SLOT_W + 1;
+  localparam int unsigned COUNT_CODE_W = COUNT_W + secded_check_bits(COUNT_W);
   localparam int unsigned LEAF_BITS = $clog2(LEAVES);
   localparam int unsigned QUIET_CYCLES = 4;
   localparam real SIGMA = 0.05;
@@ -205,6 +206,18 @@ module tb_placement;
   longint         count_ties;
   longint         count_dual_adjust;
   longint         count_counter_checks;
+  longint         count_injections;
+  longint         count_corrected;
+  longint         count_scrub_fatal;
+  longint         count_read_errors;
+
+  // Counter error injection and scrub control
+  int unsigned    inject_period;
+  bit             inject_seen;
+  bit             scrub_all;
+  bit             expect_uncorrectable;
+  logic [MEMORY_ID_W-1:0] uncorrectable_memory;
+  logic [15:0]    uncorrectable_address;
   longint         count_partial_releases;
   longint         count_empty_checks;
   longint         count_empty_cut_trees;
@@ -395,8 +408,16 @@ module tb_placement;
     release_valid = 1'b0;
     count_read = '0;
     count_read_leaf = '0;
-    scrub_read = generator.chance(0.1);
+    scrub_read = scrub_all || generator.chance(0.1);
     rule_value = generator.random_bits();
+
+    // Plant a single-bit error in the next counter write of a random tree
+    if (inject_period > 0 && !inject.armed && generator.below(inject_period) == 0) begin
+      inject.armed = 1'b1;
+      inject.double_bit = 1'b0;
+      inject.memory = memory_id(MEMORY_LEAF_COUNT, 0, generator.below(TREES), 0);
+      inject.bit_first = CODE_BIT_W'(generator.below(COUNT_CODE_W));
+    end
     rule_mask = generator.random_bits();
     rule_profile = generator.below(2);
 
@@ -512,6 +533,19 @@ module tb_placement;
       if (cycle - last_tree_change[tree] > 2) count_empty_checks++;
     end
 
+    // Counter ECC events
+    if (ecc_event.corrected) count_corrected++;
+    if (ecc_event.uncorrectable) begin
+      uncorrectable_memory = ecc_event.memory;
+      uncorrectable_address = ecc_event.address;
+    end
+    if (fatal) count_scrub_fatal++;
+    if (count_read_uncorrectable != '0) count_read_errors++;
+    if (!expect_uncorrectable && (ecc_event.uncorrectable || fatal || count_read_uncorrectable != '0)) begin
+      $fatal(1, "tb_placement: FAIL, seed %0d cycle %0d uncorrectable counter read with only single-bit errors planted",
+             seed, cycle);
+    end
+
     // Decisions, two cycles after their start
     if (pending.size() > 0 && pending[0].due < cycle) begin
       $fatal(1, "tb_placement: FAIL, seed %0d decision due at cycle %0d did not come", seed, pending[0].due);
@@ -559,6 +593,10 @@ module tb_placement;
     cycle++;
     rule_loaded_last_cycle = rule_valid && rst_n;
     loaded_check_request = loaded_request;
+    if (inject_seen) begin
+      inject.armed = 1'b0;
+      count_injections++;
+    end
     rst_n = !hold_reset;
     if (rst_n) begin
       drive();
@@ -571,6 +609,7 @@ module tb_placement;
       scrub_read = 1'b0;
     end
     #1;
+    inject_seen = inject_taken;
     if (rst_n) observe(rule_loaded_last_cycle);
   endtask
 
@@ -646,6 +685,108 @@ module tb_placement;
     step();
     while (!init_done) step();
     check_empty("after reset");
+  endtask
+
+  // Scrub every counter word of every tree once, with nothing else running
+  task automatic scrub_pass();
+    scrub_all = 1'b1;
+    repeat (LEAVES) step();
+    scrub_all = 1'b0;
+    repeat (QUIET_CYCLES) step();
+  endtask
+
+  // One release or one bare counter read, outside the command stream
+  task automatic single_release(int unsigned tree, int unsigned leaf_index);
+    @(negedge clk);
+    cycle++;
+    rule_valid = 1'b0;
+    decide_valid = 1'b0;
+    adjust_valid = '0;
+    count_read = '0;
+    scrub_read = 1'b0;
+    release_now(tree, leaf_index);
+    #1;
+    inject_seen = inject_taken;
+    observe(1'b0);
+    repeat (QUIET_CYCLES) step();
+  endtask
+
+  task automatic probe_read(int unsigned tree, int unsigned leaf_index);
+    @(negedge clk);
+    cycle++;
+    rule_valid = 1'b0;
+    decide_valid = 1'b0;
+    adjust_valid = '0;
+    release_valid = 1'b0;
+    scrub_read = 1'b0;
+    count_read = '0;
+    count_read[tree] = 1'b1;
+    count_read_leaf[tree] = LEAF_W'(leaf_index);
+    #1;
+    observe(1'b0);
+    repeat (WRITE_STAGE + 1) step();
+  endtask
+
+  // Single-bit counter errors under traffic: decisions stay right, and one
+  // scrub pass leaves every word clean for a second pass
+  task automatic single_bit_errors();
+    longint corrected_after_first_pass;
+    use_table_iii_cuts();
+    ipv6_share = 0.25;
+    inject_period = 20;
+    delete_percent = 25;
+    place(SOURCE_RANDOM, random_rules / 2);
+    delete_percent = 0;
+    inject_period = 0;
+    inject.armed = 1'b0;
+    step();
+    if (count_injections == 0 || count_corrected == 0) begin
+      $fatal(1, "tb_placement: FAIL, %0d counter injections taken and %0d corrected reads", count_injections,
+             count_corrected);
+    end
+    scrub_pass();
+    corrected_after_first_pass = count_corrected;
+    scrub_pass();
+    if (count_corrected != corrected_after_first_pass) begin
+      $fatal(1, "tb_placement: FAIL, %0d corrected counter words found after a full scrub pass",
+             count_corrected - corrected_after_first_pass);
+    end
+    check_empty("after single-bit counter errors");
+    $display("tb_placement: cycle %0d %0d single-bit counter errors planted, %0d corrected reads", cycle,
+             count_injections, count_corrected);
+    release_all();
+  endtask
+
+  // A double-bit counter error: the scrubber raises fatal, a command read
+  // flags its own data, and the reset sweep clears the word
+  task automatic double_bit_error();
+    int unsigned bad_leaf;
+    longint      injections_before;
+    bad_leaf = generator.below(LEAVES);
+    injections_before = count_injections;
+    expect_uncorrectable = 1'b1;
+    inject.armed = 1'b1;
+    inject.double_bit = 1'b1;
+    inject.memory = memory_id(MEMORY_LEAF_COUNT, 0, TREES - 1, 0);
+    inject.bit_first = CODE_BIT_W'(0);
+    inject.bit_second = CODE_BIT_W'(COUNT_CODE_W - 1);
+    single_release(TREES - 1, bad_leaf);
+    if (count_injections != injections_before + 1) $fatal(1, "tb_placement: FAIL, double-bit injection not taken");
+
+    scrub_pass();
+    if (count_scrub_fatal != 1 || uncorrectable_memory != memory_id(MEMORY_LEAF_COUNT, 0, TREES - 1, 0) ||
+        uncorrectable_address != 16'(bad_leaf)) begin
+      $fatal(1, "tb_placement: FAIL, scrub of tree %0d leaf %0d: fatal %0d times, last uncorrectable event memory 0x%0h address %0d",
+             TREES - 1, bad_leaf, count_scrub_fatal, uncorrectable_memory, uncorrectable_address);
+    end
+    probe_read(TREES - 1, bad_leaf);
+    if (count_read_errors != 1 || count_scrub_fatal != 1) begin
+      $fatal(1, "tb_placement: FAIL, command read of the bad counter: %0d read errors, fatal %0d times",
+             count_read_errors, count_scrub_fatal);
+    end
+    reset_block();
+    expect_uncorrectable = 1'b0;
+    $display("tb_placement: cycle %0d double-bit counter error seen by the scrubber and a command read", cycle);
   endtask
 
   // Cut sets of the Table III fields, tree 2 from the source address only
@@ -762,6 +903,12 @@ module tb_placement;
     count_read_leaf = '0;
     scrub_read = 1'b0;
     inject = '0;
+    inject_period = 0;
+    inject_seen = 1'b0;
+    scrub_all = 1'b0;
+    expect_uncorrectable = 1'b0;
+    uncorrectable_memory = '0;
+    uncorrectable_address = '0;
     cut = '0;
     rst_n = 1'b0;
     hold_reset = 1'b1;
@@ -812,6 +959,10 @@ module tb_placement;
     report_phase("after reset in traffic", random_rules / 4);
     release_all();
 
+    // Counter errors
+    single_bit_errors();
+    double_bit_error();
+
     // Table I profile
     use_table_iii_cuts();
     generator.use_table_i_profile();
@@ -859,6 +1010,8 @@ module tb_placement;
     require("decisions on a counter still being written", count_forwarded);
     require("releases of a counter still being written", count_release_forwarded);
     require("stored counters compared", count_counter_checks);
+    require("counter errors planted", count_injections);
+    require("corrected counter reads", count_corrected);
     require("deletes", count_deletes);
     require("deletes beside a placement adjust", count_dual_adjust);
     require("leaf releases", count_releases);

@@ -163,6 +163,7 @@ Each line is an open item with its reason.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
 - The leaf counters forward a stage-5 counter write into the placement decision of the same cycle, so the count adder and the least-filled compare form one path. Its timing has not been measured.
+- Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The AXI checkers' outstanding-transfer limits are copies of the ring fetch's constants, and only one planted fault per checker was shown to fire.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
