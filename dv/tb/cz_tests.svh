@@ -1184,7 +1184,7 @@ class cz_test_leaf_count_fatal extends cz_test;
     // Lookups keep matching the last committed rules
     env.wait_cycles(2000);
     finish_checks();
-    cz_tb_log::info($sformatf("%0d commands completed FATAL, %0d lookups checked after the stop",
+    cz_tb_log::info($sformatf("%0d commands completed FATAL, %0d lookups checked since the first commit",
                               env.host.tail - first_fatal, env.scoreboard.presented[0] + env.scoreboard.presented[1]));
   endtask
 endclass
