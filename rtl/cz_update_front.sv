@@ -45,6 +45,7 @@ module cz_update_front
   output logic                             directory_init_done,
   output logic                             directory_fatal,        // uncorrectable directory word
   input  logic                             scrub_enable,
+  input  logic                             scrub_tick,
   input  logic                             scrub_allowed,          // engine and epoch controller idle
   output logic                             scrub_step,             // directory scrub read this cycle
   input  ecc_inject_t                      inject,
@@ -254,6 +255,7 @@ module cz_update_front
     .write_entry  (directory_write_entry),
     .init_done    (directory_init_done),
     .scrub_enable (scrub_enable),
+    .scrub_tick   (scrub_tick),
     .scrub_allowed(scrub_allowed),
     .scrub_step   (scrub_step),
     .fatal        (directory_fatal),
