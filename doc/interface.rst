@@ -531,7 +531,8 @@ counter bank, and the control memories) starts one scrub read per
 SCRUB_INTERVAL cycles. A read that finds its memory busy waits for the next
 free cycle, and a scrubber holds at most one waiting read, so a busy memory is
 scrubbed more slowly and never catches up in a burst. With SCRUB_INTERVAL at 0 or 1 a
-scrubber reads in every free cycle. A new value applies from the second cycle
+scrubber reads in every free cycle. The leaf counter memories are scrubbed
+with the rule directory, one word of each per directory scrub read. A new value applies from the second cycle
 after its write. While a hit counter bank sees no hits and no counter
 requests, its scrub reads are exactly SCRUB_INTERVAL cycles apart (one cycle
 at 0), one word each, in increasing address order.
