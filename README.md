@@ -167,16 +167,17 @@ Each line is an open item with its reason.
 - The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
 - The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
 - The gate-level run of a synthesized netlist from X in Icarus has not been done.
-- Uncorrectable control-RAM errors (directory, shadow visibility, free list, batch log) are not reached by any top-level test, so the FATAL path is covered only by reasoning and by a probe run outside the regression.
+- Uncorrectable errors in the directory, shadow visibility, free list and batch log are not reached by any top-level test. The engine FATAL path is reached only through a leaf counter (`make test-top-leaf_count_fatal`).
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
 - The update checker's assertion that a ready tree is pushed within TREES grants did not fire against a deliberately planted fixed-priority arbiter, applied to a copy, in `random_mix_min_birch`, `random_mix_default_amber` or `update_rate_mix_default_delta`. No test keeps a tree ready through several grants to other trees, so the bound rests on reasoning about the rotating priority.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
-- At the maximum build the leaf counters are 196,608 reset flops.
 - Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
 - The ring fetch's descriptor buffer is 32 entries of 769 bits in flops (`cz_update_fifo`), about 24,600 flops. A register file would be smaller but would then need SECDED like every other SRAM. The ring fetch has not been synthesized since the buffers were added.
+- The leaf counters forward a stage-5 counter write into the placement decision of the same cycle, so the count adder and the least-filled compare form one path. Its timing has not been measured.
+- Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
 - The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
