@@ -83,6 +83,14 @@ class cz_ref_model;
   protected longint unsigned next_serial;
   protected longint unsigned lookup_count;
 
+  // Occupancy reached since reset: live-rule peak, leaves that were full at
+  // some time, overflow placements and those of rules that had an eligible
+  // tree whose leaves were all full
+  protected int unsigned   live_peak;
+  protected bit            leaf_was_full[int unsigned];
+  protected int unsigned   overflow_placements;
+  protected int unsigned   overflow_spills;
+
   protected int unsigned   index_width[2][INDEX_KEYS];
   protected int unsigned   index_position[2][INDEX_KEYS][INDEX_BITS_MAX];
   protected logic [KEY_W-1:0] compared_bits[2];
@@ -126,6 +134,10 @@ class cz_ref_model;
     retired.delete();
     next_serial = 0;
     lookup_count = 0;
+    live_peak = 0;
+    leaf_was_full.delete();
+    overflow_placements = 0;
+    overflow_spills = 0;
   endfunction
 
   // Active epoch as shown on acl_action_epoch
@@ -147,6 +159,22 @@ class cz_ref_model;
 
   function int unsigned overflow_used();
     return overflow_occupied;
+  endfunction
+
+  function int unsigned live_rule_peak();
+    return live_peak;
+  endfunction
+
+  function int unsigned full_leaves_reached();
+    return leaf_was_full.size();
+  endfunction
+
+  function int unsigned overflow_placement_count();
+    return overflow_placements;
+  endfunction
+
+  function int unsigned overflow_spill_count();
+    return overflow_spills;
   endfunction
 
   function int unsigned batch_count();
@@ -471,6 +499,7 @@ class cz_ref_model;
     if (now && !was) begin
       leaf_occupied[tree*leaves+leaf]++;
       tree_occupied[tree]++;
+      if (leaf_occupied[tree*leaves+leaf] == slots) leaf_was_full[tree*leaves+leaf] = 1'b1;
     end else if (was && !now) begin
       leaf_occupied[tree*leaves+leaf]--;
       tree_occupied[tree]--;
@@ -569,6 +598,7 @@ class cz_ref_model;
   function bit place(rule_t rule, output location_t location);
     bit pair;
     bit found;
+    bit eligible;
     int unsigned leaf;
     int unsigned slot;
     int unsigned best_tree;
@@ -580,12 +610,15 @@ class cz_ref_model;
     location = '0;
     location.pair = pair;
     found = 1'b0;
+    eligible = 1'b0;
     best_tree = 0;
     best_leaf = 0;
     best_slot = 0;
     best_count = 0;
     for (int unsigned tree = 0; tree < trees; tree++) begin
-      if (leaf_of(rule, cuts[tree][rule.profile], leaf) && free_slot(tree, leaf, pair, slot)) begin
+      if (!leaf_of(rule, cuts[tree][rule.profile], leaf)) continue;
+      eligible = 1'b1;
+      if (free_slot(tree, leaf, pair, slot)) begin
         if (!found || leaf_occupied[tree*leaves+leaf] < best_count) begin
           found = 1'b1;
           best_tree = tree;
@@ -604,6 +637,8 @@ class cz_ref_model;
     if (free_entry(pair, slot)) begin
       location.overflow = 1'b1;
       location.slot = ENTRY_W'(slot);
+      overflow_placements++;
+      if (eligible) overflow_spills++;
       return 1'b1;
     end
     return 1'b0;
@@ -645,6 +680,7 @@ class cz_ref_model;
     if (!place(rule, location)) return STATUS_FULL;
     version = add_version(rule, location);
     current[rule.rule_id] = version;
+    if (current.size() > live_peak) live_peak = current.size();
     set_building(location, 1'b1);
     batch_touched.push_back(location);
     completion.placed = 1'b1;
