@@ -140,26 +140,77 @@ class cz_test;
   endtask
 endclass
 
-// Random insert, delete, modify, commit and tree-cut with full lookup load
+// Random insert, delete, modify, commit and tree-cut with full lookup load,
+// after an optional insert-only fill
 class cz_test_random_mix extends cz_test;
   function new(cz_tb_env env, string name);
     super.new(env, name);
   endfunction
 
+  // Batches of fresh rule IDs until the fill count is reached
+  task fill_traffic(int unsigned inserts);
+    int unsigned sent;
+    sent = 0;
+    while (sent < inserts) begin
+      command_t commands[$];
+      while (commands.size() < BATCH_MAX && sent < inserts) begin
+        while (env.stimulus.knows(next_fresh_id)) next_fresh_id++;
+        commands.push_back(env.insert(env.stimulus.random_rule(next_fresh_id)));
+        sent++;
+      end
+      commands.push_back(cz_tb_stimulus::commit_command());
+      env.host.submit(commands);
+      if (sent % 1024 < commands.size() - 1) begin
+        cz_tb_log::info($sformatf("fill: %0d of %0d inserts submitted, %0d commands complete, %0d live rules",
+                                  sent, inserts, env.host.executed, env.model.live_rules()));
+      end
+    end
+  endtask
+
   virtual task run();
-    int unsigned commands;
+    int unsigned     commands;
+    int unsigned     fill;
+    int unsigned     require_live;
+    bit              require_full;
     longint unsigned start;
     commands = plusarg("CZ_COMMANDS", 1200);
+    fill = plusarg("CZ_FILL", 0);
+    population = plusarg("CZ_POPULATION", population);
+    id_pool = plusarg("CZ_ID_POOL", id_pool);
+    require_live = plusarg("CZ_REQUIRE_LIVE", 0);
+    require_full = $test$plusargs("CZ_REQUIRE_FULL");
+    if (fill > 0) begin
+      env.host.command_size = 10;
+      env.host.completion_size = 10;
+    end
     env.bring_up(cz_tb_log::chance(50));
     env.default_cuts();
     env.lookups.enabled = 1;
     start = env.cycle;
+    fill_traffic(fill);
     random_traffic(commands, plusarg("CZ_BATCH_MAX", 64));
     finish_checks();
-    cz_tb_log::info($sformatf("%s: %0d lookups on two lanes in %0d cycles while %0d commands ran, latency errors %0d",
+    cz_tb_log::info($sformatf("%s: %0d lookups on two lanes in %0d cycles while %0d fill inserts and %0d mixed commands ran, latency errors %0d",
                               target("full lookup load"), env.scoreboard.presented[0] + env.scoreboard.presented[1],
-                              env.cycle - start, commands, env.scoreboard.latency_errors));
+                              env.cycle - start, fill, commands, env.scoreboard.latency_errors));
+    report_occupancy(require_live, require_full);
   endtask
+
+  // Occupancy the run reached, from the reference model
+  function void report_occupancy(int unsigned require_live, bit require_full);
+    cz_tb_log::info($sformatf("occupancy: live-rule peak %0d, FULL %0d, overflow placements %0d (%0d spilled from a full eligible leaf), full leaves reached %0d of %0d",
+                              env.model.live_rule_peak(), env.host.status_count[STATUS_FULL],
+                              env.model.overflow_placement_count(), env.model.overflow_spill_count(),
+                              env.model.full_leaves_reached(), env.trees * env.leaves));
+    if (env.model.live_rule_peak() < require_live) begin
+      cz_tb_log::error($sformatf("live-rule peak %0d below the required %0d", env.model.live_rule_peak(), require_live));
+    end
+    if (require_full) begin
+      if (env.model.full_leaves_reached() == 0) cz_tb_log::error("no leaf was ever full");
+      if (env.model.overflow_spill_count() == 0) cz_tb_log::error("no rule spilled to the overflow from a full leaf");
+      if (env.host.status_count[STATUS_FULL] == 0) cz_tb_log::error("no command was rejected FULL");
+    end
+  endfunction
 endclass
 
 // Update rate and batch visibility over the 4,096-command mix
