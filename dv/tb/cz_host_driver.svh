@@ -32,6 +32,13 @@ class cz_host_driver;
   // lost. The recovery executes those commands in the model unchecked.
   bit              allow_lost = 0;
 
+  // Control RAM errors. The model stops at command fatal_from, or, with
+  // fatal_open set, at the first FATAL completion from fatal_from on, whose
+  // index is kept in first_fatal.
+  int unsigned     fatal_from = 32'hFFFF_FFFF;
+  bit              fatal_open;
+  int              first_fatal = -1;
+
   // Statistics
   int unsigned     status_count[8];
   int unsigned     opcode_count[8];
@@ -55,6 +62,9 @@ class cz_host_driver;
     received.delete();
     completion_cycle.delete();
     memory.written.delete();
+    fatal_from = 32'hFFFF_FFFF;
+    fatal_open = 0;
+    first_fatal = -1;
   endfunction
 
   function int unsigned command_entries();
@@ -170,6 +180,13 @@ class cz_host_driver;
       return;
     end
     command = sent[index];
+    if (index >= fatal_from && !model.engine_fatal() &&
+        (!fatal_open || record[31:24] == STATUS_FATAL)) begin
+      model.set_fatal();
+      first_fatal = index;
+      cz_tb_log::info($sformatf("engine stopped: command %0d (opcode %0d) is the first to complete FATAL",
+                                index, command.opcode));
+    end
     expected = execute(command);
     executed++;
     expected_record = completion_pack(expected);

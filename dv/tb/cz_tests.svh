@@ -1164,6 +1164,372 @@ class cz_test_idle_violation extends cz_test;
   endtask
 endclass
 
+// Uncorrectable error in a control RAM: FATAL from the command that reads it
+class cz_test_control_fatal extends cz_test;
+  memory_class_e          memory_class;
+  logic [MEMORY_ID_W-1:0] poisoned;
+  int unsigned            base_rules = 48;
+  logic [31:0]            epoch_stopped;
+  longint unsigned        checked_stopped;
+  longint unsigned        hits_stopped;
+
+  function new(cz_tb_env env, string name, memory_class_e memory_class);
+    super.new(env, name);
+    this.memory_class = memory_class;
+  endfunction
+
+  // Poll STATUS until no command is in flight and no cleanup runs
+  task wait_quiet();
+    logic [31:0] value;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      env.wait_cycles(16);
+      read_register(REG_STATUS, value);
+      polls++;
+      if (polls > 2000) cz_tb_log::fatal($sformatf("engine and epoch controller not idle, STATUS 0x%0h", value));
+    end while (!value[STATUS_ENGINE_IDLE] || !value[STATUS_EPOCH_IDLE]);
+  endtask
+
+  // Bring up without scrubbing, so only commands read the control RAMs
+  task prepare();
+    command_t commands[$];
+    env.bring_up(1'b0);
+    env.registers.write_checked(REG_IRQ_ENABLE, 1 << IRQ_ENGINE_FATAL);
+    env.default_cuts();
+    env.stimulus.hit_percent = 90;
+    env.lookups.enabled = 1;
+    for (int unsigned id = 0; id < base_rules; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "base rules");
+    wait_quiet();
+    env.registers.write_checked(REG_ECC_UNCORRECTABLE, 0);
+    env.registers.write_checked(REG_ECC_CORRECTED, 0);
+    env.registers.write_checked(REG_IRQ_STATUS, '1);
+    check_running("before the injection");
+  endtask
+
+  // Arm a double-bit error on two distinct payload bits of the next write
+  task arm_double(int unsigned tree, int unsigned payload_width);
+    int unsigned first;
+    int unsigned second;
+    first = $urandom % payload_width;
+    second = (first + 1 + $urandom % (payload_width - 1)) % payload_width;
+    poisoned = memory_id(memory_class, 0, tree, 0);
+    cz_tb_log::info($sformatf("arming a double-bit error in memory 0x%0h (class %0d tree %0d), code-word bits %0d and %0d",
+                              poisoned, memory_class, tree, first, second));
+    arm_injection(memory_class, 0, tree, 0, 1'b1, first, second);
+  endtask
+
+  task check_injection_taken();
+    logic [31:0] value;
+    read_register(REG_ECC_INJECT, value);
+    if (value[31]) cz_tb_log::error("ECC_INJECT still armed after the write that should have taken it");
+  endtask
+
+  task check_running(string when);
+    logic [31:0] value;
+    read_register(REG_STATUS, value);
+    if (value[STATUS_ENGINE_FATAL]) cz_tb_log::error($sformatf("STATUS.engine_fatal set %s", when));
+    read_register(REG_IRQ_STATUS, value);
+    if (value[IRQ_ENGINE_FATAL]) cz_tb_log::error($sformatf("IRQ cause 4 set %s", when));
+    if (env.tb_vif.irq) cz_tb_log::error($sformatf("irq high %s", when));
+  endtask
+
+  // Registers after the stop
+  task check_stopped();
+    logic [31:0] value;
+    read_register(REG_STATUS, value);
+    if (!value[STATUS_ENGINE_FATAL]) cz_tb_log::error($sformatf("STATUS 0x%0h without engine_fatal after a FATAL completion", value));
+    read_register(REG_IRQ_STATUS, value);
+    if (!value[IRQ_ENGINE_FATAL] || !value[IRQ_ECC_UNCORRECTABLE]) begin
+      cz_tb_log::error($sformatf("IRQ_STATUS 0x%0h, expected causes 3 and 4", value));
+    end
+    if (!env.tb_vif.irq) cz_tb_log::error("irq low with cause 4 enabled and set");
+    read_register(REG_ECC_UNCORRECTABLE, value);
+    if (value == 0) cz_tb_log::error("ECC_UNCORRECTABLE did not count the error");
+    cz_tb_log::info($sformatf("ECC_UNCORRECTABLE reads %0d", value));
+    read_register(REG_ECC_LAST_MEMORY, value);
+    if (value[12:0] != poisoned || !value[16]) begin
+      cz_tb_log::error($sformatf("ECC_LAST_MEMORY 0x%0h, expected memory 0x%0h with bit 16", value, poisoned));
+    end
+    read_register(REG_ECC_LAST_ADDRESS, value);
+    cz_tb_log::info($sformatf("ECC_LAST_ADDRESS reads 0x%0h", value));
+    read_register(REG_EPOCH, epoch_stopped);
+    if (epoch_stopped[15:0] != env.model.epoch()) begin
+      cz_tb_log::error($sformatf("EPOCH %0d after the stop, model %0d", epoch_stopped[15:0], env.model.epoch()));
+    end
+    env.check_live_rules();
+  endtask
+
+  // Every later command, of every kind, completes FATAL and changes nothing
+  task check_later_commands();
+    command_t    commands[$];
+    int unsigned fatal_before;
+    logic [31:0] value;
+    random_batch(30, commands);
+    commands.push_back(env.stimulus.default_cut(0, PROFILE_IPV4));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    fatal_before = env.host.status_count[STATUS_FATAL];
+    env.run(commands, "commands after the stop");
+    if (env.host.status_count[STATUS_FATAL] - fatal_before != commands.size()) begin
+      cz_tb_log::error($sformatf("%0d of %0d commands after the stop completed FATAL",
+                                 env.host.status_count[STATUS_FATAL] - fatal_before, commands.size()));
+    end
+    read_register(REG_EPOCH, value);
+    if (value != epoch_stopped) cz_tb_log::error($sformatf("EPOCH moved from %0d to %0d after the stop", epoch_stopped, value));
+    read_register(REG_CMD_HEAD, value);
+    if (value[15:0] != env.host.tail[15:0]) cz_tb_log::error($sformatf("CMD_HEAD %0d, %0d commands written", value[15:0], env.host.tail));
+    env.check_live_rules();
+    read_register(REG_STATUS, value);
+    if (!value[STATUS_ENGINE_FATAL]) cz_tb_log::error("STATUS.engine_fatal cleared without a reset");
+  endtask
+
+  // Lookups keep hitting the last committed rules, checked at 24 cycles.
+  // Keys are aimed at the rules of the active epoch, because the stimulus
+  // also remembers rules of commands that completed FATAL.
+  task check_lookups_after_stop();
+    rule_t visible[$];
+    env.model.visible_rules(env.model.epoch(), visible);
+    env.stimulus.forget_all();
+    foreach (visible[index]) env.stimulus.remember(visible[index]);
+    env.lookups.load_percent = 100;
+    checked_stopped = env.scoreboard.checked;
+    hits_stopped = env.scoreboard.hits;
+    env.wait_cycles(3000);
+    cz_tb_log::info($sformatf("since the stop: %0d lookups checked, %0d hits, latency errors %0d in the run",
+                              env.scoreboard.checked - checked_stopped, env.scoreboard.hits - hits_stopped,
+                              env.scoreboard.latency_errors));
+    if (env.scoreboard.checked - checked_stopped < 1000) cz_tb_log::error("too few lookups checked after the stop");
+    if (env.scoreboard.hits == hits_stopped) cz_tb_log::error("no lookup hit a committed rule after the stop");
+    if (env.scoreboard.latency_errors != 0) cz_tb_log::error("lookups returned off 24 cycles");
+  endtask
+
+  // A reset clears the stop, and the engine takes commands again
+  task check_reset_recovers();
+    command_t    commands[$];
+    int unsigned ok_before;
+    logic [31:0] value;
+    env.bring_up(1'b0);
+    check_running("after the reset");
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    for (int unsigned id = 0; id < 16; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    ok_before = env.host.status_count[STATUS_OK];
+    env.run(commands, "commands after the reset");
+    if (env.host.status_count[STATUS_OK] - ok_before != commands.size()) begin
+      cz_tb_log::error("commands after the reset did not all complete OK");
+    end
+    read_register(REG_STATUS, value);
+    if (value[STATUS_ENGINE_FATAL]) cz_tb_log::error("STATUS.engine_fatal still set after the reset");
+    env.wait_cycles(500);
+    finish_checks();
+  endtask
+
+  // Rule that only the given tree of the default cut sets can take: value
+  // and mask bits on that tree's IPv4 cut positions, every other field open
+  function rule_t tree_only_rule(int unsigned tree, int unsigned rule_id, int unsigned leaf,
+                                 logic [15:0] priority_level);
+    command_t cut;
+    rule_t    rule;
+    cut = env.stimulus.default_cut(tree, PROFILE_IPV4);
+    rule = env.stimulus.tree0_rule(rule_id, 8'h00, priority_level);
+    rule.mask = '0;
+    rule.value = '0;
+    cz_tb_stimulus::set_port(rule, V4_SRC_PORT_LSB, 16'h0000, 16'hFFFF);
+    cz_tb_stimulus::set_port(rule, V4_DST_PORT_LSB, 16'h0000, 16'hFFFF);
+    for (int unsigned index = 0; index < cut.cut_count; index++) begin
+      rule.mask[cut.cut_position[index]] = 1'b1;
+      rule.value[cut.cut_position[index]] = leaf[index];
+    end
+    return rule;
+  endfunction
+endclass
+
+// Rule directory: the entry an insert wrote is read by the next command on its ID
+class cz_test_fatal_directory extends cz_test_control_fatal;
+  function new(cz_tb_env env, string name);
+    super.new(env, name, MEMORY_DIRECTORY);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    int unsigned target;
+    int unsigned reader;
+    target = 1000;
+    prepare();
+    arm_double(0, DIRECTORY_ENTRY_W);
+    commands.push_back(env.insert(env.stimulus.random_rule(target)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "insert with the poisoned directory write");
+    check_injection_taken();
+    wait_quiet();
+    check_running("before the poisoned entry is read");
+
+    // Delete, modify or insert again under the same ID
+    commands.delete();
+    case ($urandom % 3)
+      0: commands.push_back(cz_tb_stimulus::delete_command(target));
+      1: commands.push_back(cz_tb_stimulus::modify_command(env.stimulus.random_rule(target)));
+      default: commands.push_back(cz_tb_stimulus::insert_command(env.stimulus.random_rule(target)));
+    endcase
+    reader = env.host.tail;
+    env.host.fatal_from = reader;
+    env.run(commands, "command on the poisoned entry");
+    if (env.host.received[reader].status != STATUS_FATAL) cz_tb_log::error("the command on the poisoned entry did not complete FATAL");
+    check_stopped();
+    check_later_commands();
+    check_lookups_after_stop();
+    finish_checks();
+    check_reset_recovers();
+  endtask
+endclass
+
+// Shadow visibility: the word an insert wrote is read by the next insert into that leaf
+class cz_test_fatal_shadow extends cz_test_control_fatal;
+  function new(cz_tb_env env, string name);
+    super.new(env, name, MEMORY_SHADOW);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    int unsigned tree;
+    int unsigned leaf;
+    int unsigned writer;
+    int unsigned reader;
+    prepare();
+    tree = $urandom % (env.trees < 4 ? env.trees : 4);
+    leaf = $urandom % (1 << env.model.cut(tree, PROFILE_IPV4).count);
+    arm_double(tree, 2 * env.slots);
+    writer = env.host.tail;
+    commands.push_back(env.insert(tree_only_rule(tree, 1000, leaf, 16'hF000)));
+    env.run(commands, "insert with the poisoned shadow write");
+    if (env.host.received[writer].location.overflow || env.host.received[writer].location.tree != tree ||
+        env.host.received[writer].location.leaf != leaf) begin
+      cz_tb_log::fatal($sformatf("the first insert did not land in tree %0d leaf %0d", tree, leaf));
+    end
+    check_injection_taken();
+    wait_quiet();
+    check_running("before the poisoned shadow word is read");
+
+    // The second insert and the commit stop, so the first rule never shows
+    commands.delete();
+    commands.push_back(cz_tb_stimulus::insert_command(tree_only_rule(tree, 1001, leaf, 16'hF001)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    reader = env.host.tail;
+    env.host.fatal_from = reader;
+    env.run(commands, "insert into the poisoned leaf");
+    if (env.host.received[reader].status != STATUS_FATAL) cz_tb_log::error("the insert into the poisoned leaf did not complete FATAL");
+    check_stopped();
+    check_later_commands();
+    check_lookups_after_stop();
+    finish_checks();
+    check_reset_recovers();
+  endtask
+endclass
+
+// Batch log: the record an insert pushed is read by the cleanup of its commit
+class cz_test_fatal_batch_log extends cz_test_control_fatal;
+  function new(cz_tb_env env, string name);
+    super.new(env, name, MEMORY_BATCH_LOG);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    int unsigned commit_index;
+    prepare();
+    arm_double(0, BATCH_RECORD_W);
+    commands.push_back(env.insert(env.stimulus.random_rule(1000)));
+    commands.push_back(env.insert(env.stimulus.random_rule(1001)));
+    env.run(commands, "inserts with the poisoned batch record");
+    check_injection_taken();
+    wait_quiet();
+    check_running("before the poisoned record is read");
+
+    // The record can be read before or after the flip, so either the commit
+    // or the command after it is the first to complete FATAL
+    commit_index = env.host.tail;
+    env.host.fatal_from = commit_index;
+    env.host.fatal_open = 1;
+    env.commit();
+    commands.delete();
+    commands.push_back(cz_tb_stimulus::insert_command(env.stimulus.random_rule(1002)));
+    env.run(commands, "insert after the commit");
+    if (env.host.first_fatal < 0) cz_tb_log::fatal("neither the commit nor the insert after it completed FATAL");
+    cz_tb_log::info($sformatf("first FATAL at the %s", env.host.first_fatal == commit_index ? "commit" : "insert after the commit"));
+    check_stopped();
+    check_later_commands();
+    check_lookups_after_stop();
+    finish_checks();
+    check_reset_recovers();
+  endtask
+endclass
+
+// Action free list: an entry returned by a cleanup is popped again once the
+// entries ahead of it are used, so modifies cycle the list until it stops
+class cz_test_fatal_free_list extends cz_test_control_fatal;
+  function new(cz_tb_env env, string name);
+    super.new(env, name, MEMORY_FREE_LIST);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    int unsigned start;
+    int unsigned modifies;
+    int unsigned taken;
+    int unsigned limit;
+    base_rules = plusarg("CZ_BASE_RULES", 192);
+    env.host.command_size = 10;
+    env.host.completion_size = 10;
+    env.host.poll_interval = 2;
+    env.memory.latency_min = 1;
+    env.memory.latency_max = 6;
+    prepare();
+    arm_double(0, ACTION_INDEX_W);
+    env.stimulus.forget(0);
+    commands.push_back(cz_tb_stimulus::delete_command(0));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "delete whose cleanup returns the poisoned entry");
+    wait_quiet();
+    check_injection_taken();
+
+    // Every entry of the list is popped within ACTION_ENTRIES modifies
+    start = env.host.tail;
+    env.host.fatal_from = start;
+    env.host.fatal_open = 1;
+    limit = ACTION_ENTRIES + 2 * BATCH_MAX;
+    modifies = 0;
+
+    // Leave the lanes more idle cycles so the lane writes keep up
+    env.lookups.load_percent = 25;
+    while (env.host.first_fatal < 0 && modifies < limit) begin
+      commands.delete();
+      for (int unsigned id = 1; id < base_rules; id++) commands.push_back(env.modify(env.stimulus.random_rule(id)));
+      commands.push_back(cz_tb_stimulus::commit_command());
+      env.host.submit(commands);
+      modifies += base_rules - 1;
+      if (modifies % 2048 < base_rules - 1) begin
+        cz_tb_log::info($sformatf("%0d modifies submitted, %0d commands complete", modifies, env.host.executed - start));
+      end
+    end
+    env.host.wait_complete(2000000, "modifies");
+    if (env.host.first_fatal < 0) cz_tb_log::fatal($sformatf("no FATAL after %0d modifies", modifies));
+    taken = 0;
+    for (int unsigned index = start; index < env.host.first_fatal; index++) begin
+      if (env.host.sent[index].opcode == OPCODE_MODIFY && env.host.received[index].status == STATUS_OK) taken++;
+    end
+    cz_tb_log::info($sformatf("first FATAL at command %0d after %0d modifies took a free action entry, limit %0d",
+                              env.host.first_fatal - start, taken, ACTION_ENTRIES + 4));
+    if (taken > ACTION_ENTRIES + 4) cz_tb_log::error("the poisoned entry was not read within one pass of the free list");
+    check_stopped();
+    check_later_commands();
+    check_lookups_after_stop();
+    finish_checks();
+    check_reset_recovers();
+  endtask
+endclass
+
 // Test selected by +CZ_TEST
 function automatic cz_test create_test(string name, cz_tb_env env);
   case (name)
@@ -1194,6 +1560,10 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "bus_error_completion": begin cz_test_bus_error test = new(env, name, 1'b1); return test; end
     "idle_violation": begin cz_test_idle_violation test = new(env, name); return test; end
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
+    "fatal_directory": begin cz_test_fatal_directory test = new(env, name); return test; end
+    "fatal_shadow": begin cz_test_fatal_shadow test = new(env, name); return test; end
+    "fatal_free_list": begin cz_test_fatal_free_list test = new(env, name); return test; end
+    "fatal_batch_log": begin cz_test_fatal_batch_log test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction
