@@ -27,16 +27,17 @@ module cz_overflow_checker
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  // Writes stay inside the array and pairs are aligned
+  // Writes stay inside the array and pairs are aligned. The bound is
+  // compared at 32 bits because OVERFLOW 256 does not fit ENTRY_W.
   assert_write_in_range: assert property (
-    write_valid |-> write_entry < ENTRY_W'(OVERFLOW) && (!write_pair || write_entry[0] == 1'b0))
+    write_valid |-> 32'(write_entry) < OVERFLOW && (!write_pair || write_entry[0] == 1'b0))
     else $error("overflow write to entry %0d outside the array or misaligned", write_entry);
 
   // A rule word is written only into free entries. The array builds its
   // candidates from the stored words one cycle after the compare and relies
   // on this.
   assert_word_into_free: assert property (
-    write_valid && write_word && write_entry < ENTRY_W'(OVERFLOW) |->
+    write_valid && write_word && 32'(write_entry) < OVERFLOW |->
       visibility[write_entry] == 2'b00 && (!write_pair || visibility[{write_entry[ENTRY_W-1:1], 1'b1}] == 2'b00))
     else $error("overflow rule word written over a visible entry %0d", write_entry);
 
