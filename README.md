@@ -140,7 +140,12 @@ design review finding R6). Corrected-error interrupts from planted errors in
 consecutive hit counter words come exactly one scrub interval apart at 256
 (the reset value), 37 and 0 (one word per cycle) cycles
 (`make test-top-scrub_interval`). The Murphi models pass in 69 s and under 1 s
-(`make model`, see doc/epoch_model.rst).
+(`make model`, see doc/epoch_model.rst). The random mix at the minimum build
+fills past capacity: a live-rule peak of 853, 595 FULL rejects, 39 overflow
+placements of which 15 spilled from a full leaf, and 127 of 128 leaves full at
+some time. At the maximum build an insert-only fill followed by 600 mixed
+commands peaks at 4,161 live rules in 98,876 cycles, which took 398 CPU
+seconds (`make test-top-random_mix`).
 
 Place and route runs unit by unit at the minimum build (TREES 2, LEAVES 64,
 SLOTS 8, OVERFLOW 32) from one config and SDC, because the whole design is
@@ -170,6 +175,6 @@ Each line is an open item with its reason.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
 - `fatal_free_list` reaches the poisoned free-list word by cycling about 16,400 modifies (290,000 cycles at the minimum build), because the specification does not give the order in which free action entries are handed out. The test assumes every entry is handed out within one pass of ACTION_ENTRIES pops, which holds for a queue or a stack.
 - The specification does not say whether a commit whose cleanup reads an uncorrectable batch-log record completes OK or FATAL. `fatal_batch_log` accepts either as the first FATAL completion. The design completes the commit OK, flips the epoch and stops at the next command.
-- Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (0.4% at the maximum build).
+- Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
