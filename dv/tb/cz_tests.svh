@@ -240,8 +240,9 @@ class cz_test_update_rate extends cz_test;
     finish = env.memory.last_write_cycle;
     finish_checks();
     rate = real'(finish - start) / real'(commands);
-    cz_tb_log::info($sformatf("%s: %0d commands in batches of 1 to 256 (commits not counted) in %0d cycles with memory latency 1 to 6 cycles, %0.2f cycles per command, limit 40: %s",
-                              target("update rate"), commands, finish - start, rate, verdict(rate <= 40.0)));
+    cz_tb_log::info($sformatf("%s: %0d commands in batches of 1 to 256 (commits not counted) in %0d cycles with memory latency %s, %0.2f cycles per command, limit 40: %s",
+                              target("update rate"), commands, finish - start, env.memory.latency_text(), rate,
+                              verdict(rate <= 40.0)));
     cz_tb_log::info($sformatf("%s: worst %0d cycles, mean %0.1f over %0d batches with lane writes, %0d over 64, measured from the engine's last lane push of a batch to the cycle acl_action_epoch changes: %s",
                               target("batch visibility"), env.visibility_worst,
                               env.visibility_count == 0 ? 0.0 : real'(env.visibility_total) / env.visibility_count,
@@ -1284,6 +1285,165 @@ class cz_test_scrub_interval extends cz_test;
   endtask
 endclass
 
+// Batch limit: exactly 256 counted commands, BATCH_FULL past them, and a
+// batch count that saturates at 511
+class cz_test_batch_limit extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Check a completion against a figure the specification fixes
+  function void expect_completion(int unsigned index, status_e status, int unsigned count, string what,
+                                  bit any_status = 0);
+    completion_t completion;
+    completion = env.host.received[index];
+    if ((!any_status && completion.status != status) || completion.batch_count != count) begin
+      cz_tb_log::error($sformatf("%s: status %0d count %0d, expected status %0d count %0d", what,
+                                 completion.status, completion.batch_count, status, count));
+    end
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    command_t    command;
+    int unsigned first;
+    int unsigned limit_index;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+
+    // Exactly the limit
+    cz_tb_log::info("batch of 256 inserts");
+    first = env.host.tail;
+    for (int unsigned id = 0; id < BATCH_MAX; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "batch at the limit");
+    expect_completion(first + BATCH_MAX - 1, STATUS_OK, BATCH_MAX, "256th insert", 1'b1);
+    expect_completion(first + BATCH_MAX, STATUS_OK, BATCH_MAX, "commit of 256");
+
+    // Modifies and deletes up to the limit, with a tree-cut and an unknown
+    // opcode between them that do not count, then every counted type past it
+    cz_tb_log::info("batch past the limit");
+    commands.delete();
+    first = env.host.tail;
+    for (int unsigned id = 0; id < 250; id++) commands.push_back(env.modify(env.stimulus.random_rule(id)));
+    commands.push_back(env.stimulus.default_cut(0, PROFILE_IPV4));
+    command = cz_tb_stimulus::commit_command();
+    command.opcode = 8'h09;
+    commands.push_back(command);
+    for (int unsigned id = 250; id < BATCH_MAX; id++) begin
+      commands.push_back(cz_tb_stimulus::delete_command(id));
+      env.stimulus.forget(id);
+    end
+    limit_index = first + commands.size();
+    commands.push_back(cz_tb_stimulus::insert_command(env.stimulus.random_rule(1000)));
+    commands.push_back(cz_tb_stimulus::delete_command(0));
+    commands.push_back(cz_tb_stimulus::modify_command(env.stimulus.random_rule(1)));
+    command = cz_tb_stimulus::insert_command(env.stimulus.random_rule(1001));
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    commands.push_back(env.stimulus.default_cut(1, PROFILE_IPV6));
+    command = cz_tb_stimulus::commit_command();
+    command.opcode = 8'h00;
+    commands.push_back(command);
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "batch past the limit");
+    expect_completion(limit_index - 1, STATUS_OK, BATCH_MAX, "256th counted command", 1'b1);
+    expect_completion(limit_index, STATUS_BATCH_FULL, BATCH_MAX + 1, "257th counted command");
+    expect_completion(limit_index + 3, STATUS_BATCH_FULL, BATCH_MAX + 4, "insert with a reserved bit past the limit");
+    expect_completion(limit_index + 6, STATUS_OK, BATCH_MAX + 4, "commit past the limit");
+
+    // A count past 511 saturates, and the next batch counts from 1
+    cz_tb_log::info("batch of 520 inserts");
+    commands.delete();
+    first = env.host.tail;
+    for (int unsigned id = 2000; id < 2520; id++) begin
+      rule_t rule;
+      rule = env.stimulus.random_rule(id);
+      if (id < 2000 + BATCH_MAX) env.stimulus.remember(rule);
+      commands.push_back(cz_tb_stimulus::insert_command(rule));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    commands.push_back(env.insert(env.stimulus.random_rule(3000)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "batch of 520");
+    expect_completion(first + 519, STATUS_BATCH_FULL, 511, "520th insert");
+    expect_completion(first + 520, STATUS_OK, 511, "commit of 520");
+    expect_completion(first + 522, STATUS_OK, 1, "commit of the next batch");
+    finish_checks();
+  endtask
+endclass
+
+// Malformed commands of every type, each completing with BAD_COMMAND and no effect
+class cz_test_bad_commands extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    command_t    command;
+    rule_t       rule;
+    int unsigned positions[$];
+    int unsigned first;
+    int unsigned leaf_bits;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    for (int unsigned id = 0; id < 64; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts");
+
+    // A reserved bit in each command type, a port with low above high and an
+    // IPv4 modify with a mask bit above bit 147
+    cz_tb_log::info("malformed commands");
+    commands.delete();
+    first = env.host.tail;
+    command = cz_tb_stimulus::delete_command(1);
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    command = cz_tb_stimulus::modify_command(env.stimulus.random_rule(2));
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    command = cz_tb_stimulus::commit_command();
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    command = env.stimulus.default_cut(0, PROFILE_IPV4);
+    command.reserved_nonzero = 1'b1;
+    commands.push_back(command);
+    rule = env.stimulus.make_rule(3, PROFILE_IPV4);
+    rule.value[V4_DST_PORT_LSB+:PORT_W] = 16'h0200;
+    rule.mask[V4_DST_PORT_LSB+:PORT_W] = 16'h01FF;
+    commands.push_back(cz_tb_stimulus::modify_command(rule));
+    rule = env.stimulus.make_rule(4, PROFILE_IPV4);
+    rule.mask[200] = 1'b1;
+    commands.push_back(cz_tb_stimulus::modify_command(rule));
+
+    // Tree-cuts naming a missing tree, too many cut bits, or a position
+    // outside the IPv4 profile among the first count positions
+    for (int unsigned index = 0; index < CUT_BITS_MAX; index++) positions.push_back(index);
+    leaf_bits = $clog2(env.leaves);
+    if (env.trees < TREES_MAX) commands.push_back(cz_tb_stimulus::cut_command(env.trees, PROFILE_IPV4, 1, positions));
+    else commands.push_back(cz_tb_stimulus::cut_command(1, PROFILE_IPV6, leaf_bits + 1, positions));
+    commands.push_back(cz_tb_stimulus::cut_command(0, PROFILE_IPV4, leaf_bits + 1, positions));
+    positions[0] = 150;
+    commands.push_back(cz_tb_stimulus::cut_command(0, PROFILE_IPV4, 1, positions));
+
+    // A modify of an absent rule ID, then a commit
+    commands.push_back(cz_tb_stimulus::modify_command(env.stimulus.random_rule(900)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "malformed commands");
+    for (int unsigned index = 0; index < 9; index++) begin
+      if (env.host.received[first + index].status != STATUS_BAD_COMMAND) begin
+        cz_tb_log::error($sformatf("malformed command %0d of the batch completed with status %0d, not BAD_COMMAND",
+                                   index, env.host.received[first + index].status));
+      end
+    end
+    if (env.host.received[first + 9].status != STATUS_NOT_FOUND) cz_tb_log::error("modify of an absent rule ID was not NOT_FOUND");
+    finish_checks();
+  endtask
+endclass
+
 // Uncorrectable error in a control RAM: FATAL from the command that reads it
 class cz_test_control_fatal extends cz_test;
   memory_class_e          memory_class;
@@ -1655,6 +1815,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
   case (name)
     "random_mix": begin cz_test_random_mix test = new(env, name); return test; end
     "update_rate_mix": begin cz_test_update_rate test = new(env, name); return test; end
+    "update_rate_mix_latency": begin cz_test_update_rate test = new(env, name); return test; end
     "table1_placement": begin cz_test_table1_placement test = new(env, name); return test; end
     "r1_modify_batch": begin cz_test_r1_modify_batch test = new(env, name); return test; end
     "r2_commits": begin cz_test_r2_commits test = new(env, name); return test; end
@@ -1681,6 +1842,8 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "idle_violation": begin cz_test_idle_violation test = new(env, name); return test; end
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
     "scrub_interval": begin cz_test_scrub_interval test = new(env, name); return test; end
+    "batch_limit": begin cz_test_batch_limit test = new(env, name); return test; end
+    "bad_commands": begin cz_test_bad_commands test = new(env, name); return test; end
     "fatal_directory": begin cz_test_fatal_directory test = new(env, name); return test; end
     "fatal_shadow": begin cz_test_fatal_shadow test = new(env, name); return test; end
     "fatal_free_list": begin cz_test_fatal_free_list test = new(env, name); return test; end
