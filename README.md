@@ -146,7 +146,12 @@ design review finding R6). Corrected-error interrupts from planted errors in
 consecutive hit counter words come exactly one scrub interval apart at 256
 (the reset value), 37 and 0 (one word per cycle) cycles
 (`make test-top-scrub_interval`). The Murphi models pass in 69 s and under 1 s
-(`make model`, see doc/epoch_model.rst).
+(`make model`, see doc/epoch_model.rst). The random mix at the minimum build
+fills past capacity: a live-rule peak of 857, 616 FULL rejects, 37 overflow
+placements of which 9 spilled from a full leaf, and 128 of 128 leaves full at
+some time. At the maximum build an insert-only fill followed by 600 mixed
+commands peaks at 4,161 live rules in 98,876 cycles, which took 398 CPU
+seconds (`make test-top-random_mix`).
 
 Place and route runs unit by unit at the minimum build (TREES 2, LEAVES 64,
 SLOTS 8, OVERFLOW 32) from one config and SDC, because the whole design is
@@ -167,7 +172,6 @@ Each line is an open item with its reason.
 - The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
 - The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
 - The gate-level run of a synthesized netlist from X in Icarus has not been done.
-- Uncorrectable errors in the directory, shadow visibility, free list and batch log are not reached by any top-level test. The engine FATAL path is reached only through a leaf counter (`make test-top-leaf_count_fatal`).
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
@@ -180,6 +184,9 @@ Each line is an open item with its reason.
 - Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
+- `fatal_free_list` reaches the poisoned free-list word by cycling about 16,400 modifies (290,000 cycles at the minimum build), because the specification does not give the order in which free action entries are handed out. The test assumes every entry is handed out within one pass of ACTION_ENTRIES pops, which holds for a queue or a stack.
+- The specification does not say whether a commit whose cleanup reads an uncorrectable batch-log record completes OK or FATAL. `fatal_batch_log` accepts either as the first FATAL completion. The design completes the commit OK, flips the epoch and stops at the next command.
+- Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
 - `make formal` proves neither exclusive ownership (one rule per slot or overflow entry, a leaf counter equal to its valid slots), nor the ring fetch's outstanding transfers, nor the free list holding each action index once, nor the drain before cleanup on the epoch controller, whose proof did not close (Formal proofs, Not proved). Those properties rest on simulation only.
