@@ -33,13 +33,15 @@ stage  unit                 work
 1      key intake           zero the bits outside the profile
 2      tree index           gather the cut bits of each tree into a leaf
                             address
-3      bucket match         present the leaf address to every slot bank and
-                            the visibility RAM (the RAM read stage)
+3      bucket match         pick the owner of the RAM port and register the
+                            bank controls (the port schedule stage)
 3      overflow array       compare every entry with the key
-4      bucket match         register the raw code words
-5      bucket match         SECDED correction
-6      bucket match         field compare, pair combine, visibility
-7-12   bucket match         priority tree, padded to reach stage 13
+4      bucket match         the bank registers drive every slot bank and the
+                            visibility RAM (the RAM read stage)
+5      bucket match         register the raw code words
+6      bucket match         SECDED correction
+7      bucket match         field compare, pair combine, visibility
+8-12   bucket match         priority tree, padded to reach stage 13
 4-12   overflow array       priority tree, padded to reach stage 13
 13-16  result resolver      best of trees and overflow, error merge
 17     result resolver      action table read stage
@@ -55,7 +57,7 @@ for every legal build. ``cz_priority_tree`` takes a ``LATENCY`` parameter that
 pads its output with delay registers for this purpose.
 
 A lane RAM is written only in a cycle in which that lane has no valid lookup
-at the RAM's read stage (stage 3 for bucket RAMs, stage 17 for the action
+at the RAM's read stage (stage 4 for bucket RAMs, stage 17 for the action
 table). A lookup with the bypass flag reads no RAM and yields a miss with no
 error.
 
@@ -65,8 +67,10 @@ Lane write queues
 Each ``cz_bucket_match`` holds two ``cz_write_queue`` instances of
 ``tree_write_t``, one per lane, and each ``cz_result_resolver`` holds one of
 ``action_write_t``. A push goes to both lanes' queues in the same cycle, so a
-pusher checks ``push_full`` (either lane full) first. A lane retires its head
-in the first cycle with no lookup at its read stage. ``queues_empty`` is set
+pusher checks ``push_full`` (either lane full) first. A bucket lane retires
+its head in the first cycle with no lookup at its port schedule stage and
+writes it one cycle later, and a resolver lane retires its head in the first
+cycle with no lookup at its read stage. ``queues_empty`` is set
 when both lanes have retired every entry, which is how the epoch controller
 knows that a batch has landed.
 
@@ -96,13 +100,49 @@ The bucket match error flag is set when the lookup reads a visibility word
 with an uncorrectable error, or when a slot that is visible in the lookup's
 parity has one. Errors in invisible slots are counted but not flagged.
 
-The RAM port of a lane goes, in order of priority, to a lookup at stage 3,
-the initialization sweep, the write queue head and the scrubber. A bypass
-lookup reads no RAM, so it does not hold off the sweep. The scrubber reads a
-whole leaf, writes back one corrected word per read, and reads the leaf again
-until it comes back clean. A bucket reports one ECC event per cycle,
-uncorrectable before corrected, and holds one event over when both lanes
-report together.
+Bucket RAM port
+---------------
+
+Each lane of a bucket match is split into bank groups and a spine. A bank
+group (``cz_bucket_bank_group``) contains two slot banks with their port
+registers, the RAM wrappers with their SECDED decode, the corrected word
+registers and the slot compare of its two slots, so an IPv6 pair never
+crosses a group. The spine contains the write queue, the port schedule, the
+visibility RAM, the key copies and the priority tree. A group is the unit
+that is laid out on its own.
+
+The port of the next cycle is decided at stage 3 and registered per bank.
+Every bank, and the visibility RAM, has its own copy of the enable, write,
+address and write code registers, so one register drives only the macros of
+its bank (four ``fakeram7_256x256`` at the default build). The owner is, in
+order of priority:
+
+1. a lookup at stage 3 that is not a bypass lookup, which reads every bank;
+2. the initialization sweep, which writes the all-zero code word;
+3. the write queue head, which writes its visibility word and its slot or
+   slot pair;
+4. the scrubber's write-back of the corrected code word it kept;
+5. a scrub read of a whole leaf.
+
+Only the first choice depends on the lookup valid. The write code of the
+next write is picked from registered state alone (the sweep flag, the queue
+head and the scrubber state) and loaded whenever a write is pending, so the
+lookup valid reaches only the enable and address registers. A bypass lookup
+reads no RAM, so it does not hold off the sweep.
+
+The scrubber reads a whole leaf, writes back one corrected word per read,
+and reads the leaf again until it comes back clean. Each group keeps the
+lowest corrected word of its banks, and the spine writes back the one of the
+lowest corrected bank of the leaf. A scrub read needs ``scrub_enable`` and
+either a pending credit or ``scrub_tick`` in that cycle. ``scrub_tick`` sets
+the credit and a scrub read clears it. A bucket reports one ECC event per
+cycle, uncorrectable before corrected, and holds one event over when both
+lanes report together.
+
+An injection is taken by the write that lands in the RAM, and the lane
+reports ``inject_taken`` in the next cycle. In that cycle the injection is
+still armed in the register block, so the lane masks it, and no second write
+can take it.
 
 Update path
 -----------
@@ -213,7 +253,8 @@ checker                         what it asserts
 ``cz_lookup_checker``           one result per lookup, exactly 24 cycles later,
                                 the idle cycle in every aligned window
 ``cz_bucket_match_checker``     no lane RAM write beside a reading lookup, no
-                                push when full, the 10-cycle candidate latency
+                                push when full, the 10-cycle candidate latency,
+                                one ``inject_taken`` per injection
 ``cz_overflow_checker``         the 10-cycle latency, word writes only into free
                                 entries
 ``cz_result_resolver_checker``  candidate alignment at stage 13, the result

@@ -13,6 +13,7 @@ rtl/cz_priority_tree.sv
 rtl/cz_key_intake.sv
 rtl/cz_tree_index.sv
 rtl/cz_bucket_compare.sv
+rtl/cz_bucket_bank_group.sv
 rtl/cz_bucket_lane.sv
 rtl/cz_bucket_match.sv
 rtl/cz_overflow_array.sv

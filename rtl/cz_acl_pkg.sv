@@ -265,16 +265,19 @@ package cz_acl_pkg;
   } result_t;
 
   // Pipeline stages. A lookup at the port in cycle t is at stage k in cycle
-  // t + k. Each constant names the stage whose logic does the work.
+  // t + k. Each constant names the stage whose logic does the work. The
+  // bucket match registers its bank controls at STAGE_BUCKET_PORT, so the
+  // banks are read one stage later.
   localparam int unsigned STAGE_INPUT = 0;
   localparam int unsigned STAGE_KEY_INTAKE = 1;
   localparam int unsigned STAGE_TREE_INDEX = 2;
   localparam int unsigned STAGE_OVERFLOW_COMPARE = 3;
-  localparam int unsigned STAGE_BUCKET_READ = 3;
-  localparam int unsigned STAGE_BUCKET_DATA = 4;
-  localparam int unsigned STAGE_BUCKET_CORRECT = 5;
-  localparam int unsigned STAGE_BUCKET_COMPARE = 6;
-  localparam int unsigned STAGE_BUCKET_REDUCE = 7;
+  localparam int unsigned STAGE_BUCKET_PORT = 3;
+  localparam int unsigned STAGE_BUCKET_READ = 4;
+  localparam int unsigned STAGE_BUCKET_DATA = 5;
+  localparam int unsigned STAGE_BUCKET_CORRECT = 6;
+  localparam int unsigned STAGE_BUCKET_COMPARE = 7;
+  localparam int unsigned STAGE_BUCKET_REDUCE = 8;
   localparam int unsigned STAGE_RESOLVE = 13;
   localparam int unsigned STAGE_ACTION_READ = 17;
   localparam int unsigned STAGE_ACTION_DATA = 18;

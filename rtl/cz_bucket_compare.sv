@@ -1,34 +1,29 @@
-// Bucket slot compare, one lane
+// Bucket slot compare
 
 module cz_bucket_compare
   import cz_acl_pkg::*;
 #(
-  parameter  int unsigned SLOTS        = SLOTS_DEFAULT,
-  parameter  int unsigned KEY_COPIES   = 2,
+  parameter  int unsigned SLOTS        = 2,
   localparam int unsigned VISIBILITY_W = 2 * SLOTS
 ) (
   input logic clk,
-  input logic rst_n,
 
   // Lookup and bucket contents after correction
-  input logic                                      in_valid_s6,
-  input logic                                      in_read_s6,
-  input logic                                      in_parity_s6,
-  input logic       [  KEY_COPIES-1:0]             in_profile_s6,
-  input logic       [  KEY_COPIES-1:0][HALF_W-1:0] in_even_half_s6,
-  input logic       [  KEY_COPIES-1:0][HALF_W-1:0] in_odd_half_s6,
-  input slot_word_t [       SLOTS-1:0]             in_word_s6,
-  input logic       [       SLOTS-1:0]             in_word_uncorrectable_s6,
-  input logic       [VISIBILITY_W-1:0]             in_visibility_s6,
-  input logic                                      in_visibility_uncorrectable_s6,
+  input logic                          in_valid_s7,
+  input logic                          in_read_s7,
+  input logic                          in_parity_s7,
+  input logic                          in_profile_s7,
+  input logic       [      HALF_W-1:0] in_even_half_s7,
+  input logic       [      HALF_W-1:0] in_odd_half_s7,
+  input slot_word_t [       SLOTS-1:0] in_word_s7,
+  input logic       [       SLOTS-1:0] in_word_uncorrectable_s7,
+  input logic       [VISIBILITY_W-1:0] in_visibility_s7,
 
   // One candidate and error flag per slot
-  output logic                   out_valid_s7,
-  output candidate_t [SLOTS-1:0] out_candidate_s7,
-  output logic       [SLOTS-1:0] out_error_s7
+  output candidate_t [SLOTS-1:0] out_candidate_s8,
+  output logic       [SLOTS-1:0] out_error_s8
 );
 
-  localparam int unsigned SLOTS_PER_COPY = SLOTS / KEY_COPIES;
   localparam logic [KEY_W-1:0] FIELD_V4 = masked_field_bits(PROFILE_IPV4);
   localparam logic [KEY_W-1:0] FIELD_V6 = masked_field_bits(PROFILE_IPV6);
   localparam logic [HALF_W-1:0] FIELD_V4_HALF0 = FIELD_V4[HALF_W-1:0];
@@ -44,7 +39,6 @@ module cz_bucket_compare
 
   // Compare each slot with its half of the key
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    localparam int unsigned COPY = slot / SLOTS_PER_COPY;
     localparam bit ODD = (slot % 2) == 1;
 
     slot_word_t              word;
@@ -61,16 +55,16 @@ module cz_bucket_compare
     logic                    ports_present;
     logic                    ports_in_range;
 
-    assign word = in_word_s6[slot];
-    assign profile = in_profile_s6[COPY];
+    assign word = in_word_s7[slot];
+    assign profile = in_profile_s7;
 
     // Pick the key half and the masked fields of the slot's half
     if (ODD) begin : g_odd
-      assign key_half = in_odd_half_s6[COPY];
+      assign key_half = in_odd_half_s7;
       assign field_bits = profile == PROFILE_IPV6 ? FIELD_V6_HALF1 : FIELD_V4_HALF0;
       assign ports_present = 1'b1;
     end else begin : g_even
-      assign key_half = in_even_half_s6[COPY];
+      assign key_half = in_even_half_s7;
       assign field_bits = profile == PROFILE_IPV6 ? FIELD_V6_HALF0 : FIELD_V4_HALF0;
       assign ports_present = profile == PROFILE_IPV4;
     end
@@ -102,12 +96,12 @@ module cz_bucket_compare
                              destination_key <= destination_high);
 
     assign slot_match[slot] = word.profile == profile && fields_equal && ports_in_range;
-    assign slot_visible[slot] = in_parity_s6 ? in_visibility_s6[SLOTS+slot] :
-                                               in_visibility_s6[slot];
+    assign slot_visible[slot] = in_parity_s7 ? in_visibility_s7[SLOTS+slot] :
+                                               in_visibility_s7[slot];
     assign slot_v4_hit[slot] = profile == PROFILE_IPV4 && slot_match[slot] && slot_visible[slot];
 
     // Form the candidate from this word, the even word of a pair
-    assign candidate[slot].valid = in_read_s6 && (slot_v4_hit[slot] || slot_v6_hit[slot]);
+    assign candidate[slot].valid = in_read_s7 && (slot_v4_hit[slot] || slot_v6_hit[slot]);
     assign candidate[slot].priority_level = word.priority_level;
     assign candidate[slot].rule_id = word.rule_id;
     assign candidate[slot].action_index = word.action_index;
@@ -115,10 +109,8 @@ module cz_bucket_compare
 
   // Combine aligned pairs at the even slot
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pair
-    localparam int unsigned COPY = slot / SLOTS_PER_COPY;
-
     if ((slot % 2) == 0) begin : g_even
-      assign slot_v6_hit[slot] = in_profile_s6[COPY] == PROFILE_IPV6 &&
+      assign slot_v6_hit[slot] = in_profile_s7 == PROFILE_IPV6 &&
                                  slot_match[slot] && slot_match[slot+1] &&
                                  slot_visible[slot] && slot_visible[slot+1];
     end else begin : g_odd
@@ -127,25 +119,12 @@ module cz_bucket_compare
   end
 
   // Flag uncorrectable words the lookup can see
-  always_comb begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      error[slot] = in_read_s6 && slot_visible[slot] && in_word_uncorrectable_s6[slot];
-    end
-    error[0] = error[0] || (in_read_s6 && in_visibility_uncorrectable_s6);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_s7 <= 1'b0;
-    end else begin
-      out_valid_s7 <= in_valid_s6;
-    end
-  end
+  assign error = in_read_s7 ? slot_visible & in_word_uncorrectable_s7 : '0;
 
   always_ff @(posedge clk) begin
-    if (in_valid_s6) begin
-      out_candidate_s7 <= candidate;
-      out_error_s7 <= error;
+    if (in_valid_s7) begin
+      out_candidate_s8 <= candidate;
+      out_error_s8 <= error;
     end
   end
 

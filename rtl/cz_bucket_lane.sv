@@ -11,7 +11,7 @@ module cz_bucket_lane
   input logic clk,
   input logic rst_n,
 
-  // Lookup at the RAM read stage
+  // Lookup at the port schedule stage
   input logic                 in_valid_s3,
   input lookup_t              in_lookup_s3,
   input logic    [LEAF_W-1:0] in_leaf_s3,
@@ -27,11 +27,12 @@ module cz_bucket_lane
   output logic        queue_full,
   output logic        queue_empty,
 
-  // Port activity, for the bound checker
+  // Port activity at the read stage, for the bound checker
   output logic ram_write,
 
   // Scrubbing, initialization and error injection
   input  logic        scrub_enable,
+  input  logic        scrub_tick,
   output logic        init_done,
   input  ecc_inject_t inject,
   output logic        inject_taken,
@@ -43,10 +44,17 @@ module cz_bucket_lane
   localparam int unsigned BANKS = SLOTS + 1;
   localparam int unsigned VISIBILITY_BANK = SLOTS;
   localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned GROUP_BANKS = 2;
+  localparam int unsigned GROUPS = SLOTS / GROUP_BANKS;
   localparam int unsigned SLOTS_PER_KEY_COPY = 8;
   localparam int unsigned KEY_COPIES = SLOTS / SLOTS_PER_KEY_COPY;
   localparam int unsigned TREE_LATENCY = STAGE_RESOLVE - STAGE_BUCKET_REDUCE;
   localparam logic [ADDRESS_W-1:0] LAST_LEAF = ADDRESS_W'(LEAVES - 1);
+
+  // The priority tree must fit between the compare and the resolver
+  if (TREE_LATENCY < $clog2(SLOTS)) begin : g_tree_latency
+    $error("the bucket priority tree needs more stages than STAGE_RESOLVE leaves");
+  end
 
   typedef logic [BANKS-1:0][MEMORY_ID_W-1:0] memory_table_t;
 
@@ -91,123 +99,174 @@ module cz_bucket_lane
     .head_data(queue_head)
   );
 
-  // Port schedule for the RAM read stage. A lookup that reads the bucket
-  // always takes the port. A bypass lookup reads nothing, so the sweep can run
-  // under the lookups of the initialization. The queue head comes next, then
-  // the scrubber.
-  logic                         lookup_read_s3;
-  logic                         port_free;
+  // Pending work of the port, from registered state only. The sweep comes
+  // first, then the queue head, then the scrub write-back.
   logic                         init_done_q;
   logic         [ADDRESS_W-1:0] walk_leaf_q;
   scrub_state_e                 scrub_state_q;
   logic                         scrub_stale_q;
   logic                         scrub_retry_q;
-  slot_word_t                   hold_word_q;
+  logic                         scrub_credit_q;
   logic         [   BANK_W-1:0] hold_bank_q;
-  logic                         sweep_write;
-  logic                         queue_write;
-  logic                         scrub_write;
-  logic                         scrub_read;
-  logic         [ADDRESS_W-1:0] ram_address;
+  logic                         queue_pending;
+  logic                         write_back_pending;
+  logic                         write_pending;
+  logic                         scrub_pending;
+  logic         [ADDRESS_W-1:0] write_address;
+  logic         [    BANKS-1:0] bank_write_pending;
+  logic         [    SLOTS-1:0] queue_select_high;
 
-  assign lookup_read_s3 = in_valid_s3 && !in_lookup_s3.bypass;
-  assign port_free = !lookup_read_s3;
-  assign sweep_write = !init_done_q && port_free;
-  assign queue_write = init_done_q && port_free && !queue_empty;
-  assign scrub_write = init_done_q && port_free && queue_empty &&
-                       scrub_state_q == SCRUB_WRITE_BACK && !scrub_stale_q;
-  assign scrub_read = init_done_q && port_free && queue_empty &&
-                      scrub_state_q == SCRUB_IDLE && scrub_enable;
-  assign queue_pop = queue_write;
-  assign ram_write = sweep_write || queue_write || scrub_write;
+  assign queue_pending = init_done_q && !queue_empty;
+  assign write_back_pending = init_done_q && queue_empty && scrub_state_q == SCRUB_WRITE_BACK &&
+                              !scrub_stale_q;
+  assign write_pending = !init_done_q || queue_pending || write_back_pending;
+  assign scrub_pending = init_done_q && queue_empty && scrub_state_q == SCRUB_IDLE &&
+                         scrub_enable && (scrub_credit_q || scrub_tick);
+  assign write_address = queue_pending ? queue_head.leaf[ADDRESS_W-1:0] : walk_leaf_q;
 
-  always_comb begin
-    if (lookup_read_s3) begin
-      ram_address = in_leaf_s3[ADDRESS_W-1:0];
-    end else if (queue_write) begin
-      ram_address = queue_head.leaf[ADDRESS_W-1:0];
-    end else begin
-      ram_address = walk_leaf_q;
-    end
-  end
-
-  // Slot banks and the visibility RAM
-  logic       [       SLOTS-1:0] bank_enable;
-  slot_word_t [       SLOTS-1:0] bank_write_data;
-  slot_word_t [       SLOTS-1:0] bank_read_data;
-  logic       [       BANKS-1:0] ram_corrected;
-  logic       [       BANKS-1:0] ram_uncorrectable;
-  logic       [       BANKS-1:0] ram_inject_taken;
-  logic                          visibility_enable;
-  logic       [VISIBILITY_W-1:0] visibility_write_data;
-  logic       [VISIBILITY_W-1:0] visibility_read_data;
-
-  for (genvar bank = 0; bank < SLOTS; bank++) begin : g_bank
+  for (genvar bank = 0; bank < SLOTS; bank++) begin : g_bank_pending
     logic queue_low;
-    logic queue_high;
 
     // Match the queue head's slot, or the odd half of its pair
     assign queue_low = queue_head.slot_write && queue_head.slot == SLOT_W'(bank);
     if ((bank % 2) == 1) begin : g_odd
-      assign queue_high = queue_head.slot_write && queue_head.pair && queue_head.slot == SLOT_W'(bank - 1);
+      assign queue_select_high[bank] = queue_head.slot_write && queue_head.pair && queue_head.slot == SLOT_W'(bank - 1);
     end else begin : g_even
-      assign queue_high = 1'b0;
+      assign queue_select_high[bank] = 1'b0;
     end
 
-    assign bank_enable[bank] = lookup_read_s3 || sweep_write || scrub_read ||
-                               (queue_write && (queue_low || queue_high)) ||
-                               (scrub_write && hold_bank_q == BANK_W'(bank));
+    assign bank_write_pending[bank] = !init_done_q ||
+                                      (queue_pending && (queue_low || queue_select_high[bank])) ||
+                                      (write_back_pending && hold_bank_q == BANK_W'(bank));
+  end
 
-    always_comb begin
-      if (sweep_write) begin
-        bank_write_data[bank] = '0;
-      end else if (queue_write) begin
-        bank_write_data[bank] = queue_high ? queue_head.word_high : queue_head.word_low;
-      end else begin
-        bank_write_data[bank] = hold_word_q;
-      end
+  assign bank_write_pending[VISIBILITY_BANK] = !init_done_q || queue_pending ||
+                                               (write_back_pending &&
+                                                hold_bank_q == BANK_W'(VISIBILITY_BANK));
+
+  // Port schedule, stage 3. A lookup that reads the bucket takes the port of
+  // the next cycle. A bypass lookup reads nothing, so the sweep can run under
+  // the lookups of the initialization.
+  logic                 lookup_read_s3;
+  logic                 port_free;
+  logic                 port_write;
+  logic                 scrub_read;
+  logic                 sweep_write;
+  logic                 scrub_write;
+  logic [    BANKS-1:0] port_enable;
+  logic [ADDRESS_W-1:0] port_address;
+
+  assign lookup_read_s3 = in_valid_s3 && !in_lookup_s3.bypass;
+  assign port_free = !lookup_read_s3;
+  assign port_write = port_free && write_pending;
+  assign scrub_read = port_free && scrub_pending;
+  assign sweep_write = port_free && !init_done_q;
+  assign scrub_write = port_free && write_back_pending;
+  assign queue_pop = port_free && queue_pending;
+  assign port_enable = lookup_read_s3 || scrub_read ? '1 : port_free ? bank_write_pending : '0;
+  assign port_address = lookup_read_s3 ? in_leaf_s3[ADDRESS_W-1:0] : write_address;
+
+  // Bank groups, each with its own port registers
+  logic        [       SLOTS-1:0]             corrected_s7;
+  logic        [       SLOTS-1:0]             uncorrectable_s7;
+  candidate_t  [       SLOTS-1:0]             candidate_s8;
+  logic        [       SLOTS-1:0]             error_s8;
+  logic        [      GROUPS-1:0]             group_inject_taken;
+  logic                                       hold_capture_s6;
+  ecc_inject_t                                inject_once;
+
+  // Lookup pipeline registers, defined with the read pipeline below
+  logic                                       valid_s7;
+  logic                                       lookup_read_s7;
+  logic                                       parity_s7;
+  logic        [  KEY_COPIES-1:0]             profile_s7;
+  logic        [  KEY_COPIES-1:0][HALF_W-1:0] even_half_s7;
+  logic        [  KEY_COPIES-1:0][HALF_W-1:0] odd_half_s7;
+  logic        [VISIBILITY_W-1:0]             visibility_s7;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    localparam int unsigned FIRST = group * GROUP_BANKS;
+    localparam int unsigned COPY = FIRST / SLOTS_PER_KEY_COPY;
+
+    logic [  GROUP_BANKS-1:0][MEMORY_ID_W-1:0] bank_memory;
+    logic [2*GROUP_BANKS-1:0]                  group_visibility_s7;
+
+    for (genvar bank = 0; bank < GROUP_BANKS; bank++) begin : g_memory
+      assign bank_memory[bank] = MEMORY_OF_BANK[FIRST+bank];
     end
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic read_valid;
-    /* verilator lint_on UNUSEDSIGNAL */
+    assign group_visibility_s7 = {visibility_s7[SLOTS+FIRST+:GROUP_BANKS], visibility_s7[FIRST+:GROUP_BANKS]};
 
-    cz_ecc_ram #(
-      .DATA_W(SLOT_WORD_W),
-      .DEPTH (LEAVES)
-    ) u_slot_ram (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .memory            (memory_id(MEMORY_SLOT, LANE, TREE, bank)),
-      .enable            (bank_enable[bank]),
-      .write             (ram_write),
-      .address           (ram_address),
-      .write_data        (bank_write_data[bank]),
-      .read_valid        (read_valid),
-      .read_data         (bank_read_data[bank]),
-      .read_corrected    (ram_corrected[bank]),
-      .read_uncorrectable(ram_uncorrectable[bank]),
-      .inject            (inject),
-      .inject_taken      (ram_inject_taken[bank])
+    cz_bucket_bank_group #(
+      .LEAVES(LEAVES),
+      .BANKS (GROUP_BANKS)
+    ) u_bank_group (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bank_memory         (bank_memory),
+      .port_enable_s3      (port_enable[FIRST+:GROUP_BANKS]),
+      .port_write_s3       (port_write),
+      .port_address_s3     (port_address),
+      .write_load_s3       (write_pending),
+      .write_zero_s3       (!init_done_q),
+      .write_hold_s3       (!queue_pending),
+      .write_select_high_s3(queue_select_high[FIRST+:GROUP_BANKS]),
+      .write_word_low_s3   (queue_head.word_low),
+      .write_word_high_s3  (queue_head.word_high),
+      .hold_capture_s6     (hold_capture_s6),
+      .in_valid_s7         (valid_s7),
+      .in_read_s7          (lookup_read_s7),
+      .in_parity_s7        (parity_s7),
+      .in_profile_s7       (profile_s7[COPY]),
+      .in_even_half_s7     (even_half_s7[COPY]),
+      .in_odd_half_s7      (odd_half_s7[COPY]),
+      .in_visibility_s7    (group_visibility_s7),
+      .out_candidate_s8    (candidate_s8[FIRST+:GROUP_BANKS]),
+      .out_error_s8        (error_s8[FIRST+:GROUP_BANKS]),
+      .out_corrected_s7    (corrected_s7[FIRST+:GROUP_BANKS]),
+      .out_uncorrectable_s7(uncorrectable_s7[FIRST+:GROUP_BANKS]),
+      .inject              (inject_once),
+      .inject_taken        (group_inject_taken[group])
     );
   end
 
-  assign visibility_enable = lookup_read_s3 || sweep_write || scrub_read || queue_write ||
-                             (scrub_write && hold_bank_q == BANK_W'(VISIBILITY_BANK));
+  // Visibility RAM port registers
+  logic                    visibility_enable_q;
+  logic                    visibility_write_q;
+  logic [   ADDRESS_W-1:0] visibility_address_q;
+  logic [VISIBILITY_W-1:0] visibility_write_word_q;
+  logic [VISIBILITY_W-1:0] visibility_hold_q;
 
-  always_comb begin
-    if (sweep_write) begin
-      visibility_write_data = '0;
-    end else if (queue_write) begin
-      visibility_write_data = queue_head.visibility[VISIBILITY_W-1:0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visibility_enable_q <= 1'b0;
+      visibility_write_q <= 1'b0;
     end else begin
-      visibility_write_data = hold_word_q[VISIBILITY_W-1:0];
+      visibility_enable_q <= port_enable[VISIBILITY_BANK];
+      visibility_write_q <= port_write;
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic visibility_read_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  always_ff @(posedge clk) begin
+    if (port_enable[VISIBILITY_BANK]) begin
+      visibility_address_q <= port_address;
+    end
+    if (write_pending) begin
+      if (!init_done_q) begin
+        visibility_write_word_q <= '0;
+      end else if (queue_pending) begin
+        visibility_write_word_q <= queue_head.visibility[VISIBILITY_W-1:0];
+      end else begin
+        visibility_write_word_q <= visibility_hold_q;
+      end
+    end
+  end
+
+  logic                    visibility_read_valid;
+  logic [VISIBILITY_W-1:0] visibility_read_data;
+  logic                    visibility_corrected;
+  logic                    visibility_uncorrectable;
+  logic                    visibility_inject_taken;
 
   cz_ecc_ram #(
     .DATA_W(VISIBILITY_W),
@@ -215,22 +274,48 @@ module cz_bucket_lane
   ) u_visibility_ram (
     .clk               (clk),
     .rst_n             (rst_n),
-    .memory            (memory_id(MEMORY_VISIBILITY, LANE, TREE, 0)),
-    .enable            (visibility_enable),
-    .write             (ram_write),
-    .address           (ram_address),
-    .write_data        (visibility_write_data),
+    .memory            (MEMORY_OF_BANK[VISIBILITY_BANK]),
+    .enable            (visibility_enable_q),
+    .write             (visibility_write_q),
+    .address           (visibility_address_q),
+    .write_data        (visibility_write_word_q),
     .read_valid        (visibility_read_valid),
     .read_data         (visibility_read_data),
-    .read_corrected    (ram_corrected[VISIBILITY_BANK]),
-    .read_uncorrectable(ram_uncorrectable[VISIBILITY_BANK]),
-    .inject            (inject),
-    .inject_taken      (ram_inject_taken[VISIBILITY_BANK])
+    .read_corrected    (visibility_corrected),
+    .read_uncorrectable(visibility_uncorrectable),
+    .inject            (inject_once),
+    .inject_taken      (visibility_inject_taken)
   );
 
-  assign inject_taken = |ram_inject_taken;
+  // Report a taken injection one cycle after its write, and hold off the
+  // still armed request in that cycle, so that it flips exactly one write
+  logic inject_taken_q;
 
-  // Read pipeline, stages 4 and 5
+  always_comb begin
+    inject_once = inject;
+    inject_once.armed = inject.armed && !inject_taken_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_taken_q <= 1'b0;
+    end else begin
+      inject_taken_q <= |group_inject_taken || visibility_inject_taken;
+    end
+  end
+
+  assign inject_taken = inject_taken_q;
+
+  // Write activity at the read stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_write <= 1'b0;
+    end else begin
+      ram_write <= port_write;
+    end
+  end
+
+  // Lookup and scrub read pipeline, stages 4 to 6
   logic                 valid_s4;
   logic                 lookup_read_s4;
   logic                 scrub_read_s4;
@@ -245,6 +330,13 @@ module cz_bucket_lane
   logic                 profile_s5;
   logic                 parity_s5;
   logic [    KEY_W-1:0] key_s5;
+  logic                 valid_s6;
+  logic                 lookup_read_s6;
+  logic                 scrub_read_s6;
+  logic [ADDRESS_W-1:0] leaf_s6;
+  logic                 profile_s6;
+  logic                 parity_s6;
+  logic [    KEY_W-1:0] key_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,6 +346,9 @@ module cz_bucket_lane
       valid_s5 <= 1'b0;
       lookup_read_s5 <= 1'b0;
       scrub_read_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+      lookup_read_s6 <= 1'b0;
+      scrub_read_s6 <= 1'b0;
     end else begin
       valid_s4 <= in_valid_s3;
       lookup_read_s4 <= lookup_read_s3;
@@ -261,12 +356,15 @@ module cz_bucket_lane
       valid_s5 <= valid_s4;
       lookup_read_s5 <= lookup_read_s4;
       scrub_read_s5 <= scrub_read_s4;
+      valid_s6 <= valid_s5;
+      lookup_read_s6 <= lookup_read_s5;
+      scrub_read_s6 <= scrub_read_s5;
     end
   end
 
   always_ff @(posedge clk) begin
     if (lookup_read_s3 || scrub_read) begin
-      leaf_s4 <= ram_address;
+      leaf_s4 <= port_address;
     end
     if (lookup_read_s3) begin
       profile_s4 <= in_lookup_s3.profile;
@@ -281,108 +379,113 @@ module cz_bucket_lane
       parity_s5 <= parity_s4;
       key_s5 <= key_s4;
     end
+    if (lookup_read_s5 || scrub_read_s5) begin
+      leaf_s6 <= leaf_s5;
+    end
+    if (lookup_read_s5) begin
+      profile_s6 <= profile_s5;
+      parity_s6 <= parity_s5;
+      key_s6 <= key_s5;
+    end
   end
 
-  // Register the corrected bucket for the compare stage
-  logic                                      valid_s6;
-  logic                                      lookup_read_s6;
-  logic                                      scrub_read_s6;
-  logic       [   ADDRESS_W-1:0]             leaf_s6;
-  logic                                      parity_s6;
-  logic       [  KEY_COPIES-1:0]             profile_s6;
-  logic       [  KEY_COPIES-1:0][HALF_W-1:0] even_half_s6;
-  logic       [  KEY_COPIES-1:0][HALF_W-1:0] odd_half_s6;
-  slot_word_t [       SLOTS-1:0]             word_s6;
-  logic       [VISIBILITY_W-1:0]             visibility_s6;
-  logic       [       BANKS-1:0]             corrected_s6;
-  logic       [       BANKS-1:0]             uncorrectable_s6;
+  assign hold_capture_s6 = scrub_read_s6;
+
+  // Register the visibility word and the lookup for the compare stage
+  logic                 scrub_read_s7;
+  logic [ADDRESS_W-1:0] leaf_s7;
+  logic                 visibility_corrected_s7;
+  logic                 visibility_uncorrectable_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s6 <= 1'b0;
-      lookup_read_s6 <= 1'b0;
-      scrub_read_s6 <= 1'b0;
-      corrected_s6 <= '0;
-      uncorrectable_s6 <= '0;
+      valid_s7 <= 1'b0;
+      lookup_read_s7 <= 1'b0;
+      scrub_read_s7 <= 1'b0;
+      visibility_corrected_s7 <= 1'b0;
+      visibility_uncorrectable_s7 <= 1'b0;
     end else begin
-      valid_s6 <= valid_s5;
-      lookup_read_s6 <= lookup_read_s5;
-      scrub_read_s6 <= scrub_read_s5;
-      corrected_s6 <= ram_corrected;
-      uncorrectable_s6 <= ram_uncorrectable;
+      valid_s7 <= valid_s6;
+      lookup_read_s7 <= lookup_read_s6;
+      scrub_read_s7 <= scrub_read_s6;
+      visibility_corrected_s7 <= visibility_corrected;
+      visibility_uncorrectable_s7 <= visibility_uncorrectable;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_read_s5 || scrub_read_s5) begin
-      leaf_s6 <= leaf_s5;
-      word_s6 <= bank_read_data;
-      visibility_s6 <= visibility_read_data;
+    if (lookup_read_s6 || scrub_read_s6) begin
+      leaf_s7 <= leaf_s6;
+    end
+    if (visibility_read_valid) begin
+      visibility_s7 <= visibility_read_data;
+    end
+    if (scrub_read_s6 && visibility_corrected) begin
+      visibility_hold_q <= visibility_read_data;
     end
   end
 
   // Keep one copy of the key per eight slots to bound the fan-out of each bit.
   // Odd slots of an IPv6 lookup see key half 1, every other slot half 0.
   always_ff @(posedge clk) begin
-    if (lookup_read_s5) begin
-      parity_s6 <= parity_s5;
+    if (lookup_read_s6) begin
+      parity_s7 <= parity_s6;
       for (int unsigned copy = 0; copy < KEY_COPIES; copy++) begin
-        profile_s6[copy] <= profile_s5;
-        even_half_s6[copy] <= key_s5[HALF_W-1:0];
-        odd_half_s6[copy] <= profile_s5 == PROFILE_IPV6 ? key_s5[KEY_W-1:HALF_W] :
-                                                          key_s5[HALF_W-1:0];
+        profile_s7[copy] <= profile_s6;
+        even_half_s7[copy] <= key_s6[HALF_W-1:0];
+        odd_half_s7[copy] <= profile_s6 == PROFILE_IPV6 ? key_s6[KEY_W-1:HALF_W] :
+                                                          key_s6[HALF_W-1:0];
       end
     end
   end
 
-  // Field compare, stage 6
-  logic                   compare_valid_s7;
-  candidate_t [SLOTS-1:0] compare_candidate_s7;
-  logic       [SLOTS-1:0] compare_error_s7;
+  // An uncorrectable visibility word flags the lookup at the first slot
+  logic             valid_s8;
+  logic             visibility_error_s8;
+  logic [SLOTS-1:0] tree_error_s8;
 
-  cz_bucket_compare #(
-    .SLOTS     (SLOTS),
-    .KEY_COPIES(KEY_COPIES)
-  ) u_compare (
-    .clk                           (clk),
-    .rst_n                         (rst_n),
-    .in_valid_s6                   (valid_s6),
-    .in_read_s6                    (lookup_read_s6),
-    .in_parity_s6                  (parity_s6),
-    .in_profile_s6                 (profile_s6),
-    .in_even_half_s6               (even_half_s6),
-    .in_odd_half_s6                (odd_half_s6),
-    .in_word_s6                    (word_s6),
-    .in_word_uncorrectable_s6      (uncorrectable_s6[SLOTS-1:0]),
-    .in_visibility_s6              (visibility_s6),
-    .in_visibility_uncorrectable_s6(uncorrectable_s6[VISIBILITY_BANK]),
-    .out_valid_s7                  (compare_valid_s7),
-    .out_candidate_s7              (compare_candidate_s7),
-    .out_error_s7                  (compare_error_s7)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s8 <= valid_s7;
+    end
+  end
 
-  // Reduce the bucket, stages 7 to 12
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      visibility_error_s8 <= lookup_read_s7 && visibility_uncorrectable_s7;
+    end
+  end
+
+  assign tree_error_s8 = {error_s8[SLOTS-1:1], error_s8[0] || visibility_error_s8};
+
+  // Reduce the bucket, stages 8 to 12
   cz_priority_tree #(
     .INPUTS (SLOTS),
     .LATENCY(TREE_LATENCY)
   ) u_priority_tree (
     .clk          (clk),
     .rst_n        (rst_n),
-    .in_valid     (compare_valid_s7),
-    .in_candidate (compare_candidate_s7),
-    .in_error     (compare_error_s7),
+    .in_valid     (valid_s8),
+    .in_candidate (candidate_s8),
+    .in_error     (tree_error_s8),
     .out_valid    (out_valid),
     .out_candidate(out_candidate),
     .out_error    (out_error)
   );
 
   // Report one error per read, uncorrectable first, lowest bank first
+  logic       [      BANKS-1:0] all_corrected_s7;
+  logic       [      BANKS-1:0] all_uncorrectable_s7;
   logic       [      BANKS-1:0] event_source;
   logic       [      BANKS-1:0] event_first;
   logic       [MEMORY_ID_W-1:0] event_memory;
   ecc_event_t                   ecc_event_q;
 
-  assign event_source = |uncorrectable_s6 ? uncorrectable_s6 : corrected_s6;
+  assign all_corrected_s7 = {visibility_corrected_s7, corrected_s7};
+  assign all_uncorrectable_s7 = {visibility_uncorrectable_s7, uncorrectable_s7};
+  assign event_source = |all_uncorrectable_s7 ? all_uncorrectable_s7 : all_corrected_s7;
   assign event_first = event_source & (~event_source + 1'b1);
 
   always_comb begin
@@ -396,38 +499,35 @@ module cz_bucket_lane
     if (!rst_n) begin
       ecc_event_q <= '0;
     end else begin
-      ecc_event_q.uncorrectable <= |uncorrectable_s6;
-      ecc_event_q.corrected <= !(|uncorrectable_s6) && |corrected_s6;
+      ecc_event_q.uncorrectable <= |all_uncorrectable_s7;
+      ecc_event_q.corrected <= !(|all_uncorrectable_s7) && |all_corrected_s7;
       if (|event_source) begin
         ecc_event_q.memory <= event_memory;
-        ecc_event_q.address <= 16'(leaf_s6);
+        ecc_event_q.address <= 16'(leaf_s7);
       end
     end
   end
 
   assign ecc_event = ecc_event_q;
 
-  // Pick the lowest corrected word of a scrub read for the write-back
-  logic       [ BANKS-1:0] corrected_first;
-  slot_word_t              hold_word;
-  logic       [BANK_W-1:0] hold_bank;
-  logic                    scrub_corrected_s6;
+  // Pick the lowest corrected bank of a scrub read for the write-back. Its
+  // group or the visibility RAM has kept the corrected word.
+  logic [ BANKS-1:0] corrected_first;
+  logic [BANK_W-1:0] hold_bank;
+  logic              scrub_corrected_s7;
 
-  assign corrected_first = corrected_s6 & (~corrected_s6 + 1'b1);
-  assign scrub_corrected_s6 = scrub_read_s6 && |corrected_s6;
+  assign corrected_first = all_corrected_s7 & (~all_corrected_s7 + 1'b1);
+  assign scrub_corrected_s7 = scrub_read_s7 && |all_corrected_s7;
 
   always_comb begin
-    hold_word = corrected_first[VISIBILITY_BANK] ? SLOT_WORD_W'(visibility_s6) : '0;
-    hold_bank = corrected_first[VISIBILITY_BANK] ? BANK_W'(VISIBILITY_BANK) : '0;
-    for (int unsigned bank = 0; bank < SLOTS; bank++) begin
-      hold_word = hold_word | (corrected_first[bank] ? word_s6[bank] : '0);
+    hold_bank = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
       hold_bank = hold_bank | (corrected_first[bank] ? BANK_W'(bank) : '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scrub_corrected_s6) begin
-      hold_word_q <= hold_word;
+    if (scrub_corrected_s7) begin
       hold_bank_q <= hold_bank;
     end
   end
@@ -436,13 +536,13 @@ module cz_bucket_lane
   // A write-back is dropped when anything was pushed since its read, because
   // the queued write may carry newer contents for that word. The leaf is
   // read once more after a write-back to catch a second corrected word.
-  logic scrub_done_s6;
+  logic scrub_done_s7;
   logic scrub_leave;
   logic scrub_advance;
 
-  assign scrub_done_s6 = scrub_state_q == SCRUB_READ && scrub_read_s6;
+  assign scrub_done_s7 = scrub_state_q == SCRUB_READ && scrub_read_s7;
   assign scrub_leave = scrub_state_q == SCRUB_WRITE_BACK && (scrub_write || scrub_stale_q);
-  assign scrub_advance = (scrub_done_s6 && !(|corrected_s6)) || (scrub_leave && scrub_retry_q);
+  assign scrub_advance = (scrub_done_s7 && !(|all_corrected_s7)) || (scrub_leave && scrub_retry_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,12 +551,20 @@ module cz_bucket_lane
       scrub_state_q <= SCRUB_IDLE;
       scrub_stale_q <= 1'b0;
       scrub_retry_q <= 1'b0;
+      scrub_credit_q <= 1'b0;
     end else begin
       if (sweep_write && walk_leaf_q == LAST_LEAF) begin
         init_done_q <= 1'b1;
       end
       if (sweep_write || scrub_advance) begin
         walk_leaf_q <= walk_leaf_q + 1'b1;
+      end
+
+      // Keep one scrub credit between interval ticks
+      if (scrub_read) begin
+        scrub_credit_q <= 1'b0;
+      end else if (scrub_tick) begin
+        scrub_credit_q <= 1'b1;
       end
 
       if (scrub_read) begin
@@ -472,8 +580,8 @@ module cz_bucket_lane
           end
         end
         SCRUB_READ: begin
-          if (scrub_done_s6) begin
-            if (|corrected_s6) begin
+          if (scrub_done_s7) begin
+            if (|all_corrected_s7) begin
               scrub_state_q <= SCRUB_WRITE_BACK;
             end else begin
               scrub_state_q <= SCRUB_IDLE;

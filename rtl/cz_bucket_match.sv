@@ -10,7 +10,7 @@ module cz_bucket_match
   input logic clk,
   input logic rst_n,
 
-  // Lookups at the RAM read stage, both lanes
+  // Lookups at the port schedule stage, both lanes
   input logic    [LANES-1:0]             in_valid_s3,
   input lookup_t [LANES-1:0]             in_lookup_s3,
   input logic    [LANES-1:0][LEAF_W-1:0] in_leaf_s3,
@@ -28,6 +28,7 @@ module cz_bucket_match
 
   // Scrubbing, initialization and error injection
   input  logic        scrub_enable,
+  input  logic        scrub_tick,
   output logic        init_done,
   input  ecc_inject_t inject,
   output logic        inject_taken,
@@ -71,6 +72,7 @@ module cz_bucket_match
       .queue_empty  (lane_queue_empty[lane]),
       .ram_write    (lane_ram_write[lane]),
       .scrub_enable (scrub_enable),
+      .scrub_tick   (scrub_tick),
       .init_done    (lane_init_done[lane]),
       .inject       (inject),
       .inject_taken (lane_inject_taken[lane]),

@@ -20,7 +20,7 @@ module cz_overflow_array
   output logic            [OVERFLOW-1:0][1:0] visibility
 );
 
-  localparam int unsigned STAGE_COMPARE = STAGE_BUCKET_READ;
+  localparam int unsigned STAGE_COMPARE = STAGE_OVERFLOW_COMPARE;
   localparam int unsigned TREE_LATENCY = STAGE_RESOLVE - STAGE_COMPARE - 1;
 
   // Compared key bits of each half, ports excluded

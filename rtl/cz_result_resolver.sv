@@ -47,7 +47,7 @@ module cz_result_resolver
   output ecc_event_t  ecc_event
 );
 
-  localparam int unsigned STAGE_FIRST = STAGE_BUCKET_READ + 1;
+  localparam int unsigned STAGE_FIRST = STAGE_BUCKET_PORT + 1;
   localparam int unsigned RESOLVE_INPUTS = TREES + 1;
   localparam int unsigned ACTION_ADDRESS_W = $clog2(ACTION_ENTRIES);
   localparam logic [ACTION_ADDRESS_W-1:0] ACTION_LAST = ACTION_ADDRESS_W'(ACTION_ENTRIES - 1);

@@ -19,7 +19,8 @@ module cz_bucket_match_checker
   input logic [LANES-1:0]       lane_ram_write
 );
 
-  localparam int unsigned MATCH_LATENCY = STAGE_RESOLVE - STAGE_BUCKET_READ;
+  localparam int unsigned MATCH_LATENCY = STAGE_RESOLVE - STAGE_BUCKET_PORT;
+  localparam int unsigned PORT_DELAY = STAGE_BUCKET_READ - STAGE_BUCKET_PORT;
 
   default clocking @(posedge clk); endclocking
 
@@ -39,6 +40,10 @@ module cz_bucket_match_checker
   assert_init_stays: assert property (init_done |=> init_done)
     else $error("init_done fell");
 
+  // An injection is taken by one write and then held off until it is disarmed
+  assert_inject_once: assert property (inject_taken |=> !inject_taken)
+    else $error("inject_taken in two consecutive cycles");
+
   // One error class per event
   assert_event_one_class: assert property (!(ecc_event.corrected && ecc_event.uncorrectable))
     else $error("ECC event both corrected and uncorrectable");
@@ -54,13 +59,23 @@ module cz_bucket_match_checker
     else $error("unknown ECC event fields");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic reads_ram_s3;
+    logic                  reads_ram_s3;
+    logic [PORT_DELAY-1:0] reads_ram_q;
 
     assign reads_ram_s3 = in_valid_s3[lane] && !in_lookup_s3[lane].bypass;
 
+    // Carry the lookup's read to the read stage
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reads_ram_q <= '0;
+      end else begin
+        reads_ram_q <= PORT_DELAY'({reads_ram_q, reads_ram_s3});
+      end
+    end
+
     // Table writes use only cycles the lookups leave free
-    assert_write_idle: assert property (lane_ram_write[lane] |-> !reads_ram_s3)
-      else $error("lane %0d RAM written under a lookup at stage 3", lane);
+    assert_write_idle: assert property (lane_ram_write[lane] |-> !reads_ram_q[PORT_DELAY-1])
+      else $error("lane %0d RAM written under a lookup at the read stage", lane);
 
     // A lookup reads the RAMs only after the sweep
     assert_read_after_init: assert property (reads_ram_s3 |-> init_done)

@@ -18,7 +18,7 @@ module cz_overflow_checker
   input logic [OVERFLOW-1:0][1:0] visibility
 );
 
-  localparam int unsigned OVERFLOW_LATENCY = STAGE_RESOLVE - STAGE_BUCKET_READ;
+  localparam int unsigned OVERFLOW_LATENCY = STAGE_RESOLVE - STAGE_OVERFLOW_COMPARE;
 
   default clocking @(posedge clk); endclocking
 

@@ -23,9 +23,9 @@ module cz_result_resolver_checker
   input logic             ecc_uncorrectable
 );
 
-  localparam int unsigned RESOLVE_DELAY = STAGE_RESOLVE - STAGE_BUCKET_READ;
-  localparam int unsigned COUNTER_DELAY = STAGE_COUNTER - STAGE_BUCKET_READ;
-  localparam int unsigned RESULT_DELAY = STAGE_RESULT - STAGE_BUCKET_READ;
+  localparam int unsigned RESOLVE_DELAY = STAGE_RESOLVE - STAGE_BUCKET_PORT;
+  localparam int unsigned COUNTER_DELAY = STAGE_COUNTER - STAGE_BUCKET_PORT;
+  localparam int unsigned RESULT_DELAY = STAGE_RESULT - STAGE_BUCKET_PORT;
 
   default clocking @(posedge clk); endclocking
 

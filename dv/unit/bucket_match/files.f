@@ -8,7 +8,9 @@ rtl/cz_ecc_ram.sv
 rtl/cz_write_queue.sv
 rtl/cz_priority_tree.sv
 rtl/cz_bucket_compare.sv
+rtl/cz_bucket_bank_group.sv
 rtl/cz_bucket_lane.sv
 rtl/cz_bucket_match.sv
 dv/unit/bucket_match/tb_bucket_match_pkg.sv
 dv/unit/bucket_match/tb_bucket_match.sv
+dv/checkers/cz_bucket_match_checker.sv

@@ -8,7 +8,8 @@ module tb_bucket_match;
   parameter int unsigned LEAVES = 64;
   parameter int unsigned SLOTS = 8;
 
-  localparam int unsigned RESULT_DELAY = STAGE_RESOLVE - STAGE_BUCKET_READ;
+  localparam int unsigned RESULT_DELAY = STAGE_RESOLVE - STAGE_BUCKET_PORT;
+  localparam int unsigned INJECT_DELAY = STAGE_BUCKET_READ - STAGE_BUCKET_PORT + 1;
   localparam int unsigned WINDOW = 16;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam longint EVENT_WINDOW = 16;
@@ -42,8 +43,10 @@ module tb_bucket_match;
   logic                         push_full;
   logic                         queues_empty;
   logic                         scrub_enable;
+  logic                         scrub_tick;
   logic                         init_done;
   ecc_inject_t                  inject;
+  ecc_inject_t                  inject_request;
   logic                         inject_taken;
   ecc_event_t                   ecc_event;
 
@@ -65,6 +68,7 @@ module tb_bucket_match;
     .push_full    (push_full),
     .queues_empty (queues_empty),
     .scrub_enable (scrub_enable),
+    .scrub_tick   (scrub_tick),
     .init_done    (init_done),
     .inject       (inject),
     .inject_taken (inject_taken),
@@ -77,6 +81,12 @@ module tb_bucket_match;
   pending_t       pending[LANES][$];
   tree_write_t    lane_queue[LANES][$];
   injection_t     injection;
+  longint         taken_due;
+  bit             inject_disarm;
+  int unsigned    scrub_interval;
+  longint         count_scrub_ticks[LANES];
+  longint         count_scrub_reads[LANES];
+  bit             count_scrub_on;
   longint         cycle;
   longint         cycle_limit;
   longint         init_start;
@@ -119,6 +129,16 @@ module tb_bucket_match;
   longint         count_events_uncorrectable;
   longint         count_parity[2];
   longint         count_scrub_events;
+
+  // Scrub reads against interval ticks, seen inside each lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_scrub_count
+    always @(posedge clk) begin
+      if (count_scrub_on && rst_n && scrub_enable) begin
+        if (scrub_tick) count_scrub_ticks[lane]++;
+        if (u_dut.g_lane[lane].u_lane.scrub_read) count_scrub_reads[lane]++;
+      end
+    end
+  end
 
   // Clock
   initial begin
@@ -263,12 +283,15 @@ module tb_bucket_match;
         if (in_valid_s3[1-lane]) count_writes_beside_lookup++;
       end
     end
-    if (inject.armed && inject_taken !== expect_taken) begin
-      $fatal(1, "tb_bucket_match: FAIL, cycle %0d inject_taken %0d, the model lands the injected write %s",
-             cycle, inject_taken, expect_taken ? "in this cycle" : "in another cycle");
+    // The injected write lands in the next cycle and is reported one later
+    if (expect_taken) taken_due = cycle + INJECT_DELAY;
+    if (inject_taken !== (cycle == taken_due)) begin
+      $fatal(1, "tb_bucket_match: FAIL, cycle %0d inject_taken %0d, the injected write was scheduled %s",
+             cycle, inject_taken, taken_due < 0 ? "never" : $sformatf("for report at cycle %0d", taken_due));
     end
-    if (!inject.armed && inject_taken) begin
-      $fatal(1, "tb_bucket_match: FAIL, cycle %0d inject_taken with no injection armed", cycle);
+    if (inject_taken) begin
+      inject_disarm = 1'b1;
+      taken_due = -1;
     end
 
     if (push) begin
@@ -316,8 +339,15 @@ module tb_bucket_match;
       end
     end
 
-    // Drop the injection once it was taken
-    if (!injection.armed) inject.armed = 1'b0;
+    // Disarm the injection after its report, as the register block does. The
+    // model lands a write in the cycle it is scheduled, one cycle before it
+    // reaches the RAM, so the port sees a new injection one cycle late.
+    if (inject_disarm) begin
+      inject_request.armed = 1'b0;
+      inject_disarm = 1'b0;
+    end
+    inject = inject_request;
+    scrub_tick = scrub_interval == 0 || cycle % scrub_interval == 0;
 
     push = 1'b0;
     if (writes_on && init_seen && lane_queue[0].size() < QUEUE_DEPTH && lane_queue[1].size() < QUEUE_DEPTH &&
@@ -327,7 +357,8 @@ module tb_bucket_match;
 
       // Arm an injection on a memory this write touches. The error is planted
       // by the inject port on the lane write that lands it, as a real write does.
-      if (injections_on && !injection.armed && $urandom_range(99) < 12) begin
+      if (injections_on && !injection.armed && !inject_request.armed && !inject.armed &&
+          $urandom_range(99) < 12) begin
         injection.armed = 1'b1;
         injection.lane = $urandom_range(1);
         injection.double_bit = $urandom_range(1);
@@ -337,12 +368,12 @@ module tb_bucket_match;
         first_bit = $urandom_range(width - 1);
         second_bit = $urandom_range(width - 2);
         if (second_bit >= first_bit) second_bit++;
-        inject.armed = 1'b1;
-        inject.double_bit = injection.double_bit;
-        inject.memory = memory_id(injection.visibility_word ? MEMORY_VISIBILITY : MEMORY_SLOT,
-                                  injection.lane, TREE, injection.visibility_word ? 0 : injection.bank);
-        inject.bit_first = CODE_BIT_W'(first_bit);
-        inject.bit_second = CODE_BIT_W'(second_bit);
+        inject_request.armed = 1'b1;
+        inject_request.double_bit = injection.double_bit;
+        inject_request.memory = memory_id(injection.visibility_word ? MEMORY_VISIBILITY : MEMORY_SLOT,
+                                          injection.lane, TREE, injection.visibility_word ? 0 : injection.bank);
+        inject_request.bit_first = CODE_BIT_W'(first_bit);
+        inject_request.bit_second = CODE_BIT_W'(second_bit);
         count_injections++;
       end
     end
@@ -362,6 +393,9 @@ module tb_bucket_match;
         end
         injection.armed = 1'b0;
         inject = '0;
+        inject_request = '0;
+        inject_disarm = 1'b0;
+        taken_due = -1;
         init_seen = 1'b0;
         model.clear(cycle);
         stimulus.clear();
@@ -456,7 +490,13 @@ module tb_bucket_match;
     push = 1'b0;
     push_write = '0;
     scrub_enable = 1'b0;
+    scrub_interval = 0;
+    scrub_tick = 1'b1;
+    count_scrub_on = 1'b0;
+    taken_due = -1;
+    inject_disarm = 1'b0;
     inject = '0;
+    inject_request = '0;
     injection = '{default: 0};
     traffic_on = 1'b1;
     writes_on = 1'b0;
@@ -500,8 +540,24 @@ module tb_bucket_match;
     writes_on = 1'b1;
     idle_percent = 20;
     push_percent = 8;
-    run(run_cycles / 8);
+    run(run_cycles / 16);
     report_progress("scrubbing with traffic");
+
+    // Scrubbing at an interval issues at most one read per tick and one held credit
+    scrub_interval = 6;
+    count_scrub_on = 1'b1;
+    run(run_cycles / 16);
+    count_scrub_on = 1'b0;
+    scrub_interval = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      $display("tb_bucket_match: lane %0d issued %0d scrub reads on %0d interval ticks", lane,
+               count_scrub_reads[lane], count_scrub_ticks[lane]);
+      if (count_scrub_reads[lane] == 0 || count_scrub_reads[lane] > count_scrub_ticks[lane] + 1) begin
+        $fatal(1, "tb_bucket_match: FAIL, lane %0d issued %0d scrub reads on %0d ticks", lane,
+               count_scrub_reads[lane], count_scrub_ticks[lane]);
+      end
+    end
+    report_progress("scrubbing at an interval");
 
     // Scrubbing alone, so every error report comes from the scrubber
     settle();

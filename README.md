@@ -150,8 +150,7 @@ Each line is an open item with its reason.
 - `make elab-max` (Yosys on the maximum build) had not finished after 50 minutes and is not part of `make elab`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys.
 - Coverage, formal (SymbiYosys) and mutant targets are not built yet.
 - `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
-- The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
-- The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
+- The bucket match at the default build missed 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`) through a lane's slot RAM address, one unbuffered net with 69 loads. The address and the other bank controls are now registered per bank, but the unit has not been synthesized again, so the figures in doc/implementation.rst are those of the earlier RTL.
 - The gate-level run of a synthesized netlist from X in Icarus has not been done.
 - Uncorrectable control-RAM errors (directory, shadow visibility, free list, batch log) are not reached by any top-level test, so the FATAL path is covered only by reasoning and by a probe run outside the regression.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
