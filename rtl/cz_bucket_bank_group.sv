@@ -19,15 +19,15 @@ module cz_bucket_bank_group
   input logic                 port_write_s3,
   input logic [ADDRESS_W-1:0] port_address_s3,
 
-  // Write data, chosen from registered state only
+  // Write code words, chosen from registered state only
   input logic                   write_load_s3,
   input logic                   write_zero_s3,
   input logic                   write_hold_s3,
   input logic       [BANKS-1:0] write_select_high_s3,
-  input slot_word_t             write_word_low_s3,
-  input slot_word_t             write_word_high_s3,
+  input slot_code_t             write_code_low_s3,
+  input slot_code_t             write_code_high_s3,
 
-  // Scrub read data to keep for the write-back
+  // Scrub read code words to keep for the write-back
   input logic hold_capture_s6,
 
   // Lookup at the compare stage
@@ -56,8 +56,8 @@ module cz_bucket_bank_group
   logic       [BANKS-1:0]                bank_enable_q;
   logic       [BANKS-1:0]                bank_write_q;
   logic       [BANKS-1:0][ADDRESS_W-1:0] bank_address_q;
-  slot_word_t [BANKS-1:0]                bank_write_word_q;
-  slot_word_t                            hold_word_q;
+  slot_code_t [BANKS-1:0]                bank_write_code_q;
+  slot_code_t                            hold_code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,22 +76,23 @@ module cz_bucket_bank_group
       end
       if (write_load_s3) begin
         if (write_zero_s3) begin
-          bank_write_word_q[bank] <= '0;
+          bank_write_code_q[bank] <= '0;
         end else if (write_hold_s3) begin
-          bank_write_word_q[bank] <= hold_word_q;
+          bank_write_code_q[bank] <= hold_code_q;
         end else begin
-          bank_write_word_q[bank] <= write_select_high_s3[bank] ? write_word_high_s3 : write_word_low_s3;
+          bank_write_code_q[bank] <= write_select_high_s3[bank] ? write_code_high_s3 : write_code_low_s3;
         end
       end
     end
   end
 
   // Slot RAMs
-  logic       [BANKS-1:0] read_valid;
-  slot_word_t [BANKS-1:0] read_data;
-  logic       [BANKS-1:0] read_corrected;
-  logic       [BANKS-1:0] read_uncorrectable;
-  logic       [BANKS-1:0] bank_inject_taken;
+  logic       [BANKS-1:0]                   read_valid;
+  slot_word_t [BANKS-1:0]                   read_data;
+  logic       [BANKS-1:0][SLOT_CHECK_W-1:0] read_check;
+  logic       [BANKS-1:0]                   read_corrected;
+  logic       [BANKS-1:0]                   read_uncorrectable;
+  logic       [BANKS-1:0]                   bank_inject_taken;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     cz_ecc_ram #(
@@ -104,9 +105,10 @@ module cz_bucket_bank_group
       .enable            (bank_enable_q[bank]),
       .write             (bank_write_q[bank]),
       .address           (bank_address_q[bank]),
-      .write_data        (bank_write_word_q[bank]),
+      .write_code        (bank_write_code_q[bank]),
       .read_valid        (read_valid[bank]),
       .read_data         (read_data[bank]),
+      .read_check        (read_check[bank]),
       .read_corrected    (read_corrected[bank]),
       .read_uncorrectable(read_uncorrectable[bank]),
       .inject            (inject),
@@ -137,23 +139,23 @@ module cz_bucket_bank_group
     end
   end
 
-  // Keep the lowest corrected word of a scrub read. The lane writes it back
-  // only when this group holds the lowest corrected bank of the leaf.
+  // Keep the lowest corrected code word of a scrub read. The lane writes it
+  // back only when this group holds the lowest corrected bank of the leaf.
   logic       [BANKS-1:0] corrected_first;
-  slot_word_t             hold_word;
+  slot_code_t             hold_code;
 
   assign corrected_first = read_corrected & (~read_corrected + 1'b1);
 
   always_comb begin
-    hold_word = '0;
+    hold_code = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      hold_word = hold_word | (corrected_first[bank] ? read_data[bank] : '0);
+      hold_code = hold_code | (corrected_first[bank] ? {read_check[bank], read_data[bank]} : '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (hold_capture_s6 && |read_corrected) begin
-      hold_word_q <= hold_word;
+      hold_code_q <= hold_code;
     end
   end
 

@@ -22,10 +22,10 @@ module cz_bucket_lane
   output logic       out_error,
 
   // Table writes
-  input  logic        push,
-  input  tree_write_t push_write,
-  output logic        queue_full,
-  output logic        queue_empty,
+  input  logic             push,
+  input  tree_code_write_t push_write,
+  output logic             queue_full,
+  output logic             queue_empty,
 
   // Port activity at the read stage, for the bound checker
   output logic ram_write,
@@ -41,6 +41,8 @@ module cz_bucket_lane
 
   localparam int unsigned ADDRESS_W = $clog2(LEAVES);
   localparam int unsigned VISIBILITY_W = 2 * SLOTS;
+  localparam int unsigned VISIBILITY_CHECK_W = secded_check_bits(VISIBILITY_W);
+  localparam int unsigned VISIBILITY_CODE_W = VISIBILITY_W + VISIBILITY_CHECK_W;
   localparam int unsigned BANKS = SLOTS + 1;
   localparam int unsigned VISIBILITY_BANK = SLOTS;
   localparam int unsigned BANK_W = $clog2(BANKS);
@@ -83,11 +85,11 @@ module cz_bucket_lane
   assign unused_fields = ^{in_lookup_s3.tag, in_lookup_s3.length, in_leaf_s3};
 
   // Write queue
-  tree_write_t queue_head;
-  logic        queue_pop;
+  tree_code_write_t queue_head;
+  logic             queue_pop;
 
   cz_write_queue #(
-    .WIDTH($bits(tree_write_t))
+    .WIDTH($bits(tree_code_write_t))
   ) u_queue (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -211,8 +213,8 @@ module cz_bucket_lane
       .write_zero_s3       (!init_done_q),
       .write_hold_s3       (!queue_pending),
       .write_select_high_s3(queue_select_high[FIRST+:GROUP_BANKS]),
-      .write_word_low_s3   (queue_head.word_low),
-      .write_word_high_s3  (queue_head.word_high),
+      .write_code_low_s3   (queue_head.code_low),
+      .write_code_high_s3  (queue_head.code_high),
       .hold_capture_s6     (hold_capture_s6),
       .in_valid_s7         (valid_s7),
       .in_read_s7          (lookup_read_s7),
@@ -231,11 +233,11 @@ module cz_bucket_lane
   end
 
   // Visibility RAM port registers
-  logic                    visibility_enable_q;
-  logic                    visibility_write_q;
-  logic [   ADDRESS_W-1:0] visibility_address_q;
-  logic [VISIBILITY_W-1:0] visibility_write_word_q;
-  logic [VISIBILITY_W-1:0] visibility_hold_q;
+  logic                         visibility_enable_q;
+  logic                         visibility_write_q;
+  logic [        ADDRESS_W-1:0] visibility_address_q;
+  logic [VISIBILITY_CODE_W-1:0] visibility_write_code_q;
+  logic [VISIBILITY_CODE_W-1:0] visibility_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,20 +255,21 @@ module cz_bucket_lane
     end
     if (write_pending) begin
       if (!init_done_q) begin
-        visibility_write_word_q <= '0;
+        visibility_write_code_q <= '0;
       end else if (queue_pending) begin
-        visibility_write_word_q <= queue_head.visibility[VISIBILITY_W-1:0];
+        visibility_write_code_q <= queue_head.visibility_code[VISIBILITY_CODE_W-1:0];
       end else begin
-        visibility_write_word_q <= visibility_hold_q;
+        visibility_write_code_q <= visibility_hold_q;
       end
     end
   end
 
-  logic                    visibility_read_valid;
-  logic [VISIBILITY_W-1:0] visibility_read_data;
-  logic                    visibility_corrected;
-  logic                    visibility_uncorrectable;
-  logic                    visibility_inject_taken;
+  logic                          visibility_read_valid;
+  logic [      VISIBILITY_W-1:0] visibility_read_data;
+  logic [VISIBILITY_CHECK_W-1:0] visibility_read_check;
+  logic                          visibility_corrected;
+  logic                          visibility_uncorrectable;
+  logic                          visibility_inject_taken;
 
   cz_ecc_ram #(
     .DATA_W(VISIBILITY_W),
@@ -278,9 +281,10 @@ module cz_bucket_lane
     .enable            (visibility_enable_q),
     .write             (visibility_write_q),
     .address           (visibility_address_q),
-    .write_data        (visibility_write_word_q),
+    .write_code        (visibility_write_code_q),
     .read_valid        (visibility_read_valid),
     .read_data         (visibility_read_data),
+    .read_check        (visibility_read_check),
     .read_corrected    (visibility_corrected),
     .read_uncorrectable(visibility_uncorrectable),
     .inject            (inject_once),
@@ -421,7 +425,7 @@ module cz_bucket_lane
       visibility_s7 <= visibility_read_data;
     end
     if (scrub_read_s6 && visibility_corrected) begin
-      visibility_hold_q <= visibility_read_data;
+      visibility_hold_q <= {visibility_read_check, visibility_read_data};
     end
   end
 

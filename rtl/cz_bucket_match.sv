@@ -21,10 +21,10 @@ module cz_bucket_match
   output logic       [LANES-1:0] out_error,
 
   // Table writes, pushed to both lanes at once
-  input  logic        push,
-  input  tree_write_t push_write,
-  output logic        push_full,
-  output logic        queues_empty,
+  input  logic             push,
+  input  tree_code_write_t push_write,
+  output logic             push_full,
+  output logic             queues_empty,
 
   // Scrubbing, initialization and error injection
   input  logic        scrub_enable,
