@@ -65,18 +65,18 @@ Lane write queues
 -----------------
 
 Each ``cz_bucket_match`` holds two ``cz_write_queue`` instances of
-``tree_write_t``, one per lane, and each ``cz_result_resolver`` holds one of
-``action_write_t``. A push goes to both lanes' queues in the same cycle, so a
-pusher checks ``push_full`` (either lane full) first. A bucket lane retires
-its head in the first cycle with no lookup at its port schedule stage and
-writes it one cycle later, and a resolver lane retires its head in the first
-cycle with no lookup at its read stage. ``queues_empty`` is set
+``tree_code_write_t``, one per lane, and each ``cz_result_resolver`` holds
+one of ``action_code_write_t``. A push goes to both lanes' queues in the same
+cycle, so a pusher checks ``push_full`` (either lane full) first. A bucket
+lane retires its head in the first cycle with no lookup at its port schedule
+stage and writes it one cycle later, and a resolver lane retires its head in
+the first cycle with no lookup at its read stage. ``queues_empty`` is set
 when both lanes have retired every entry, which is how the epoch controller
 knows that a batch has landed.
 
-A ``tree_write_t`` always writes the visibility word of its leaf. When
-``slot_write`` is set it also writes ``word_low`` to ``slot`` and, with
-``pair`` set, ``word_high`` to ``slot + 1``. ``slot`` is even for a pair.
+A tree write always writes the visibility word of its leaf. When
+``slot_write`` is set it also writes ``code_low`` to ``slot`` and, with
+``pair`` set, ``code_high`` to ``slot + 1``. ``slot`` is even for a pair.
 The update engine and the epoch controller's cleanup are the two pushers.
 The cleanup pushes only while the engine is held off, and the top level
 gives it the queues whenever it pushes.
@@ -108,8 +108,8 @@ group (``cz_bucket_bank_group``) contains two slot banks with their port
 registers, the RAM wrappers with their SECDED decode, the corrected word
 registers and the slot compare of its two slots, so an IPv6 pair never
 crosses a group. The spine contains the write queue, the port schedule, the
-visibility RAM, the key copies and the priority tree. A group is the unit
-that is laid out on its own.
+visibility RAM, the key copies and the priority tree. The group is meant as
+the unit of a layout.
 
 The port of the next cycle is decided at stage 3 and registered per bank.
 Every bank, and the visibility RAM, has its own copy of the enable, write,

@@ -166,4 +166,5 @@ Each line is an open item with its reason.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
 - The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
+- At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The maximum build has not been synthesized.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
