@@ -133,11 +133,10 @@ reads no RAM, so it does not hold off the sweep.
 The scrubber reads a whole leaf, writes back one corrected word per read,
 and reads the leaf again until it comes back clean. Each group keeps the
 lowest corrected word of its banks, and the spine writes back the one of the
-lowest corrected bank of the leaf. A scrub read needs ``scrub_enable`` and
-either a pending credit or ``scrub_tick`` in that cycle. ``scrub_tick`` sets
-the credit and a scrub read clears it. A bucket reports one ECC event per
-cycle, uncorrectable before corrected, and holds one event over when both
-lanes report together.
+lowest corrected bank of the leaf. Scrub reads are paced by ``scrub_tick``
+as described under Memories and protection. A bucket reports one ECC event
+per cycle, uncorrectable before corrected, and holds one event over when
+both lanes report together.
 
 An injection is taken by the write that lands in the RAM, and the lane
 reports ``inject_taken`` in the next cycle. In that cycle the injection is

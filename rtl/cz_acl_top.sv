@@ -268,7 +268,7 @@ module cz_acl_top
       .push_full    (match_push_full[tree]),
       .queues_empty (match_queues_empty[tree]),
       .scrub_enable (regs_all_scrub_enable),
-      .scrub_tick   (1'b1),
+      .scrub_tick   (regs_all_scrub_tick),
       .init_done    (bucket_init_done[tree]),
       .inject       (regs_all_inject),
       .inject_taken (all_regs_inject_taken[ECC_SOURCE_BUCKET+tree]),

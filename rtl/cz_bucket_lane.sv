@@ -564,9 +564,10 @@ module cz_bucket_lane
         walk_leaf_q <= walk_leaf_q + 1'b1;
       end
 
-      // Keep one scrub credit between interval ticks
+      // Keep one scrub credit between interval ticks. A tick in the cycle a
+      // read spends the old credit becomes the new one.
       if (scrub_read) begin
-        scrub_credit_q <= 1'b0;
+        scrub_credit_q <= scrub_credit_q && scrub_tick;
       end else if (scrub_tick) begin
         scrub_credit_q <= 1'b1;
       end
