@@ -7,3 +7,31 @@ bind cz_epoch_ctrl cz_epoch_checker #(.TREES(TREES)) u_epoch_checker (
   .overflow_word_write(overflow_write.word_write), .release_valid, .fatal, .init_done,
   .ecc_corrected(ecc_event.corrected), .ecc_uncorrectable(ecc_event.uncorrectable),
   .cleanup_free_push(cleanup_free_push), .log_count(log_count_q));
+
+bind cz_write_queue cz_write_queue_checker #(.WIDTH(WIDTH)) u_write_queue_checker (
+  .clk, .rst_n, .push, .push_data, .full, .empty, .pop, .head_data);
+
+bind cz_update_fifo cz_update_fifo_checker #(.WIDTH(WIDTH), .DEPTH(DEPTH)) u_update_fifo_checker (
+  .clk, .rst_n, .push, .push_data, .pop, .head_data, .empty, .full, .count);
+
+bind cz_priority_tree cz_priority_tree_checker #(.INPUTS(INPUTS), .LATENCY(LATENCY)) u_priority_tree_checker (
+  .clk, .rst_n, .in_valid, .in_candidate, .in_error, .out_valid, .out_candidate, .out_error);
+
+bind cz_key_intake cz_key_intake_checker u_key_intake_checker (
+  .clk, .rst_n, .in_valid_s1, .in_lookup_s1, .out_valid_s2, .out_lookup_s2);
+
+bind cz_tree_index cz_tree_index_checker #(.TREES(TREES), .LEAVES(LEAVES)) u_tree_index_checker (
+  .clk, .rst_n, .cut, .in_valid_s2, .in_lookup_s2, .out_valid_s3, .out_lookup_s3, .out_leaf_s3);
+
+bind cz_bucket_match cz_bucket_drain_checker u_bucket_drain_checker (
+  .clk, .rst_n, .push, .push_full, .queues_empty);
+
+bind cz_result_resolver cz_resolver_order_checker #(.TREES(TREES)) u_resolver_order_checker (
+  .clk, .rst_n, .in_valid_s3, .in_lookup_s3, .bucket_valid, .bucket_candidate, .bucket_error,
+  .overflow_candidate, .miss_action, .fail_action, .counter_valid, .out_valid, .out_result);
+
+bind cz_epoch_ctrl cz_epoch_commit_checker u_epoch_commit_checker (
+  .clk, .rst_n, .commit_request, .commit_done, .queues_empty, .idle, .fatal);
+
+bind cz_overflow_array cz_overflow_visibility_checker #(.OVERFLOW(OVERFLOW)) u_overflow_visibility_checker (
+  .clk, .rst_n, .write_valid, .write, .visibility);

@@ -10,6 +10,15 @@ dv/checkers/cz_result_resolver_checker.sv
 dv/checkers/cz_axi_checker.sv
 dv/checkers/cz_axil_checker.sv
 dv/checkers/cz_ring_checker.sv
+dv/checkers/cz_write_queue_checker.sv
+dv/checkers/cz_update_fifo_checker.sv
+dv/checkers/cz_priority_tree_checker.sv
+dv/checkers/cz_key_intake_checker.sv
+dv/checkers/cz_tree_index_checker.sv
+dv/checkers/cz_bucket_drain_checker.sv
+dv/checkers/cz_resolver_order_checker.sv
+dv/checkers/cz_epoch_commit_checker.sv
+dv/checkers/cz_overflow_visibility_checker.sv
 dv/tb/cz_tb_if.sv
 dv/tb/cz_lookup_if.sv
 dv/tb/cz_axil_if.sv
@@ -17,3 +26,4 @@ dv/tb/cz_axi_if.sv
 dv/tb/cz_tb_pkg.sv
 dv/tb/cz_tb_top.sv
 dv/tb/cz_tb_binds.sv
+dv/tb/cz_coverage_probe.sv
