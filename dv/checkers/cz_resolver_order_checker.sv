@@ -20,7 +20,7 @@ module cz_resolver_order_checker
   input result_t                out_result
 );
 
-  localparam int unsigned RESULT_DELAY = STAGE_RESULT - STAGE_BUCKET_READ;
+  localparam int unsigned RESULT_DELAY = STAGE_RESULT - STAGE_BUCKET_PORT;
   localparam int unsigned BEST_DELAY = STAGE_RESULT - STAGE_RESOLVE;
   localparam int unsigned COUNTER_LEAD = STAGE_RESULT - STAGE_COUNTER;
   localparam int unsigned STABLE_W = 6;

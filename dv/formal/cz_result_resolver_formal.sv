@@ -24,8 +24,8 @@ module cz_result_resolver_formal
   input ecc_inject_t   inject
 );
 
-  localparam int unsigned RESOLVE_DELAY = STAGE_RESOLVE - STAGE_BUCKET_READ;
-  localparam int unsigned RESULT_DELAY = STAGE_RESULT - STAGE_BUCKET_READ;
+  localparam int unsigned RESOLVE_DELAY = STAGE_RESOLVE - STAGE_BUCKET_PORT;
+  localparam int unsigned RESULT_DELAY = STAGE_RESULT - STAGE_BUCKET_PORT;
   localparam int unsigned COUNTER_LEAD = STAGE_RESULT - STAGE_COUNTER;
 
   logic       [TREES-1:0] bucket_valid;
