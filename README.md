@@ -169,8 +169,7 @@ Each line is an open item with its reason.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
 - `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
-- The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
-- The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
+- The bucket match at the default build missed 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`) through a lane's slot RAM address, one unbuffered net with 69 loads. The address and the other bank controls are now registered per bank, but the unit has not been synthesized again, so the figures in doc/implementation.rst are those of the earlier RTL.
 - The gate-level run of a synthesized netlist from X in Icarus has not been done.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
@@ -188,6 +187,7 @@ Each line is an open item with its reason.
 - The specification does not say whether a commit whose cleanup reads an uncorrectable batch-log record completes OK or FATAL. `fatal_batch_log` accepts either as the first FATAL completion. The design completes the commit OK, flips the epoch and stops at the next command.
 - Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
+- At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The maximum build has not been synthesized.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
 - `make formal` proves neither exclusive ownership (one rule per slot or overflow entry, a leaf counter equal to its valid slots), nor the ring fetch's outstanding transfers, nor the free list holding each action index once, nor the drain before cleanup on the epoch controller, whose proof did not close (Formal proofs, Not proved). Those properties rest on simulation only.
 - Of the bound checkers that carry the formal properties, only `cz_write_queue_checker` and `cz_resolver_order_checker` have been shown to fire on a planted fault in simulation.
