@@ -30,5 +30,14 @@ export ADDITIONAL_LIBS = $(foreach macro,$(CZ_MACROS),$(FLOW_HOME)/platforms/asa
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Give every macro clock pin its own cluster buffer beside the pin, as a
+# flop cluster gets. Clustered macros otherwise share one buffer and reach
+# their clock pins through long unbuffered wires.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+  -macro_clustering_size 1 -macro_clustering_max_diameter 20
+
+# Leave room beside the logic for hold buffers, and repair hold a little past
+# zero so that routed parasitics do not reopen it
 export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.55
+export PLACE_DENSITY ?= 0.50
+export HOLD_SLACK_MARGIN ?= 20
