@@ -92,6 +92,14 @@ matches; for IPv6 both halves of the aligned pair must match and the
 candidate is formed at the even slot only. The overflow array applies the
 same rules to its entries.
 
+The overflow array is built from groups of eight entries
+(``cz_overflow_group``). Each group stores its entries, compares them with
+both lanes' keys at stage 3 and reduces its matches over the first three
+levels of the priority tree. The array then reduces the group winners of
+each lane over the remaining levels. The levels are the same as those of
+one tree over all entries, so the winner and its stage do not depend on the
+grouping.
+
 The bucket match error flag is set when the lookup reads a visibility word
 with an uncorrectable error, or when a slot that is visible in the lookup's
 parity has one. Errors in invisible slots are counted but not flagged.

@@ -15,6 +15,7 @@ rtl/cz_tree_index.sv
 rtl/cz_bucket_compare.sv
 rtl/cz_bucket_lane.sv
 rtl/cz_bucket_match.sv
+rtl/cz_overflow_group.sv
 rtl/cz_overflow_array.sv
 rtl/cz_result_resolver.sv
 rtl/cz_hit_counters.sv
