@@ -41,3 +41,6 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.50
 export HOLD_SLACK_MARGIN ?= 20
+
+# Per-corner sign-off report for make pnr-check
+export POST_FINAL_REPORT_TCL = $(CZ_ROOT)/syn/pnr_signoff.tcl

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Layout sign-off check from the ORFS reports."""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+ENDPOINT = re.compile(r"^\S.*\s(-?\d+\.\d+)\s+\((MET|VIOLATED)\)$")
+HEADERS = (
+    re.compile(r"^\S+ group \S+$"),
+    re.compile(r"^Required\s+Actual$"),
+    re.compile(r"^Endpoint\s+Delay\s+Delay\s+Slack$"),
+    re.compile(r"^-+$"),
+)
+
+
+def route_violations(log_file, problems):
+    """Router DRC count after the last detailed-route iteration."""
+    if not log_file.is_file():
+        problems.append(f"missing {log_file}")
+        return None
+    counts = VIOLATIONS.findall(log_file.read_text(errors="replace"))
+    if not counts:
+        problems.append(f"no violation count in {log_file}")
+        return None
+    return int(counts[-1])
+
+
+def signoff(report_file, problems):
+    """Routed flag and worst slack per corner and check."""
+    if not report_file.is_file():
+        problems.append(f"missing {report_file}")
+        return None, {}
+    routed = None
+    slack = {}
+    section = None
+    for number, line in enumerate(report_file.read_text(errors="replace").splitlines(), 1):
+        text = line.strip()
+        if not text:
+            continue
+        fields = text.split()
+        if fields[0] == "routed" and len(fields) == 2 and fields[1] in ("0", "1"):
+            routed = fields[1] == "1"
+        elif fields[0] == "section" and len(fields) == 3:
+            section = (fields[1], fields[2])
+            slack.setdefault(section, None)
+        elif section and ENDPOINT.match(text):
+            value = float(ENDPOINT.match(text).group(1))
+            worst = slack[section]
+            slack[section] = value if worst is None else min(worst, value)
+        elif section and any(header.match(text) for header in HEADERS):
+            continue
+        else:
+            problems.append(f"unparsed line {number} of {report_file}: {text}")
+    if routed is None:
+        problems.append(f"no routed flag in {report_file}")
+    return routed, slack
+
+
+def check_top(pnr_dir, build, top):
+    problems = []
+    logs = pnr_dir / "logs" / "asap7" / top / build
+    reports = pnr_dir / "reports" / "asap7" / top / build
+    violations = route_violations(logs / "5_2_route.log", problems)
+    routed, slack = signoff(reports / "6_signoff.rpt", problems)
+
+    if routed is False:
+        problems.append("unrouted nets")
+    if violations:
+        problems.append(f"{violations} router DRC violations")
+    figures = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            value = slack.get((corner, check))
+            if value is None:
+                problems.append(f"no {corner} {check} slack")
+                figures.append(f"{corner} {check} none")
+                continue
+            if value < 0.0:
+                problems.append(f"negative {corner} {check} slack")
+            figures.append(f"{corner} {check} {value:+.1f} ps")
+
+    routed_text = {True: "yes", False: "no", None: "unknown"}[routed]
+    violations_text = "unknown" if violations is None else str(violations)
+    verdict = "FAIL" if problems else "PASS"
+    print(f"pnr-check: {top} {build}: routed {routed_text}, DRC {violations_text}, "
+          f"{', '.join(figures)}: {verdict}")
+    for problem in problems:
+        print(f"pnr-check:   {problem}")
+    return not problems
+
+
+def main():
+    if len(sys.argv) < 4:
+        print("usage: pnr_check.py <pnr dir> <build> <top>...")
+        return 2
+    pnr_dir = Path(sys.argv[1])
+    build = sys.argv[2]
+    tops = sys.argv[3:]
+    print(f"pnr-check: {len(tops)} tops in {pnr_dir}, build {build}")
+    results = [check_top(pnr_dir, build, top) for top in tops]
+    failed = results.count(False)
+    print(f"pnr-check: {len(tops) - failed} of {len(tops)} tops pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
