@@ -113,20 +113,20 @@ module cz_overflow_group
 
   // Compare sets, one per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic                      lookup_profile;
-    logic                      lookup_parity;
-    logic       [   KEY_W-1:0] lookup_key;
-    logic                      lookup_active;
-    logic       [  HALF_W-1:0] key_even;
-    logic       [  HALF_W-1:0] key_odd;
-    port_pair_t                port_even;
-    port_pair_t                port_odd;
+    logic                     lookup_profile;
+    logic                     lookup_parity;
+    logic       [  KEY_W-1:0] lookup_key;
+    logic                     lookup_active;
+    logic       [ HALF_W-1:0] key_even;
+    logic       [ HALF_W-1:0] key_odd;
+    port_pair_t               port_even;
+    port_pair_t               port_odd;
     logic       [ENTRIES-1:0] entry_hit;
     logic       [ENTRIES-1:0] match_d;
     logic       [ENTRIES-1:0] match_s4;
-    logic                      valid_s4;
+    logic                     valid_s4;
     candidate_t [ENTRIES-1:0] candidate_s4;
-    logic                      tree_error;
+    logic                     tree_error;
 
     assign lookup_profile = in_lookup_s3[lane].profile;
     assign lookup_parity = in_lookup_s3[lane].parity;
