@@ -30,11 +30,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(CZ_MACROS),$(FLOW_HOME)/platforms/asa
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Give every macro clock pin its own cluster buffer beside the pin, as a
-# flop cluster gets. Clustered macros otherwise share one buffer and reach
-# their clock pins through long unbuffered wires.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-  -macro_clustering_size 1 -macro_clustering_max_diameter 20
+# Keep the clock tree options at the ORFS defaults. A macro cluster size of
+# one, which would give every macro clock pin a buffer of its own, stops
+# OpenROAD 26Q2 clock tree synthesis with a segmentation fault, and a size of
+# two or a diameter limit gave a larger macro to flop skew than the default.
 
 # Leave room beside the logic for hold buffers, and repair hold a little past
 # zero so that routed parasitics do not reopen it
