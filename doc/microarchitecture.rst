@@ -143,6 +143,14 @@ module                 work
                        completion FIFO
 =====================  ======================================================
 
+The engine pushes one tree's lane write per cycle. The tree is picked by a
+rotating priority: a one-hot priority register selects the first ready tree
+at or after it, found with a find-first-set over the ready vector written
+twice side by side (so the search wraps), and the priority moves to the tree
+after the one granted. A tree whose queue is full or empty is skipped, so no
+tree waits behind a full one, and a ready tree is granted within ``TREES``
+grants.
+
 A command takes its tree-lane queue entries and its free action index as
 credits at issue, so stage 5 never waits. Credits are taken in every tree the
 rule is eligible for, because the tree is not known until stage 4. One full
@@ -193,9 +201,22 @@ Memories and protection
 -----------------------
 
 ``cz_ecc_ram`` (one port) and ``cz_ecc_ram_1r1w`` wrap ``cz_ram_1p`` and
-``cz_ram_1r1w`` with SECDED. Read data is valid two cycles after the
+``cz_ram_1r1w`` with SECDED decoding. They take a whole code word on
+``write_code`` and hold no encoder, because the check bits are computed
+once where a word is formed. Read data is valid two cycles after the
 address, already corrected, with ``read_corrected`` and
-``read_uncorrectable`` flags. Each instance has its memory identifier, built
+``read_uncorrectable`` flags, and ``read_check`` gives the corrected check
+bits, so that ``{read_check, read_data}`` is the corrected code word.
+
+Tree and action table writes are encoded by ``cz_write_encode`` in the top
+level, after the merge of the engine's and the epoch controller's pushes, so
+one set of encoders serves every slot bank, visibility RAM and action table
+of both lanes. The lane queues carry code words (``tree_code_write_t``,
+``action_code_write_t``). The initialization sweep writes the all-zero code
+word, which is valid for a zero payload, and the bucket and action table
+scrubbers write back the corrected code word. The control RAMs (directory,
+shadow visibility, free list, batch log) and the counter banks have one
+encoder each at their owner, in front of the wrapper. Each instance has its memory identifier, built
 with ``memory_id()``, strapped on its ``memory`` port rather than set by a
 parameter, so that every RAM of one shape shares one simulation model. The register block broadcasts ``ecc_inject_t``. The
 instance whose identifier matches flips the chosen code-word bits on its next
@@ -207,6 +228,19 @@ After reset every unit sweeps its own RAMs with zero payload and raises
 A unit scrubs its RAMs only while ``scrub_enable`` is set, in cycles the
 lookups and writes leave free, and drops a write-back if a write to that word
 was queued after the scrub read.
+
+The register block paces every scrubber with ``scrub_tick``, a one-cycle pulse
+every SCRUB_INTERVAL cycles from a down-counter that is reloaded on each tick
+and on a write to the register. The pulse is registered before it fans out to
+the units, and it stays high while the interval is 0 or 1. Each scrubber keeps
+one credit flop, set by ``scrub_tick`` and cleared when a scrub read issues. A
+read issues when ``scrub_enable`` is set, the port is free, and either the
+credit or ``scrub_tick`` is set in that cycle. A tick that arrives in the
+cycle a read takes the old credit is kept as the new credit. Ticks that come
+while a credit is already waiting are dropped, so a scrubber that was held off
+for a long time catches up with one read, not a burst. The write-back of a
+corrected word needs no credit. The directory scrubber takes four cycles per
+word, so an interval below 4 runs it back to back.
 
 Checkers
 --------
@@ -230,7 +264,8 @@ checker                         what it asserts
                                 sweep
 ``cz_update_checker``           command and completion handshakes, no state
                                 change while the epoch controller is busy,
-                                leaf counters against their shadow words
+                                leaf counters against their shadow words, a
+                                ready tree pushed within ``TREES`` grants
 ``cz_epoch_checker``            commit only when idle, the drain before any
                                 cleanup write, the epoch stepping by one
 ``cz_axi_checker``              AXI4 manager handshakes, bursts inside one 4 KB

@@ -135,6 +135,7 @@ module cz_acl_top
   logic        [           63:0]      regs_resolver_miss_action;
   logic        [           63:0]      regs_resolver_fail_action;
   logic                               regs_all_scrub_enable;
+  logic                               regs_all_scrub_tick;
   ecc_inject_t                        regs_all_inject;
   logic        [ECC_SOURCES-1:0]      all_regs_inject_taken;
   ecc_event_t  [ECC_SOURCES-1:0]      all_regs_ecc_event;
@@ -224,6 +225,19 @@ module cz_acl_top
   assign match_write = (|epoch_match_push) ? epoch_match_write : engine_match_write;
   assign queues_empty = (&match_queues_empty) && (&resolver_queue_empty);
 
+  // Encode table writes once for both lane copies
+  tree_code_write_t   match_code_write;
+  action_code_write_t engine_resolver_code_write;
+
+  cz_write_encode #(
+    .SLOTS(SLOTS)
+  ) u_write_encode (
+    .tree_write       (match_write),
+    .tree_code_write  (match_code_write),
+    .action_write     (engine_resolver_write),
+    .action_code_write(engine_resolver_code_write)
+  );
+
   // Bucket match, one per tree
   logic       [TREES-1:0][LANES-1:0] match_resolver_valid;
   candidate_t [TREES-1:0][LANES-1:0] match_resolver_candidate;
@@ -250,7 +264,7 @@ module cz_acl_top
       .out_candidate(match_resolver_candidate[tree]),
       .out_error    (match_resolver_error[tree]),
       .push         (match_push[tree]),
-      .push_write   (match_write),
+      .push_write   (match_code_write),
       .push_full    (match_push_full[tree]),
       .queues_empty (match_queues_empty[tree]),
       .scrub_enable (regs_all_scrub_enable),
@@ -317,10 +331,11 @@ module cz_acl_top
       .miss_action       (regs_resolver_miss_action),
       .fail_action       (regs_resolver_fail_action),
       .push              (engine_resolver_push),
-      .push_write        (engine_resolver_write),
+      .push_write        (engine_resolver_code_write),
       .push_full         (resolver_push_full[lane]),
       .queue_empty       (resolver_queue_empty[lane]),
       .scrub_enable      (regs_all_scrub_enable),
+      .scrub_tick        (regs_all_scrub_tick),
       .init_done         (resolver_init_done[lane]),
       .counter_valid     (resolver_counters_valid[lane]),
       .counter_index     (resolver_counters_index[lane]),
@@ -358,6 +373,7 @@ module cz_acl_top
     .response_valid(counters_regs_response_valid),
     .response      (counters_regs_response),
     .scrub_enable  (regs_all_scrub_enable),
+    .scrub_tick    (regs_all_scrub_tick),
     .init_done     (counters_init_done),
     .inject        (regs_all_inject),
     .inject_taken  (all_regs_inject_taken[ECC_SOURCE_COUNTERS]),
@@ -449,6 +465,7 @@ module cz_acl_top
     .live_rules               (engine_regs_live_rules),
     .engine_init_done         (engine_init_done),
     .scrub_enable             (regs_all_scrub_enable),
+    .scrub_tick               (regs_all_scrub_tick),
     .inject                   (regs_all_inject),
     .inject_taken             (all_regs_inject_taken[ECC_SOURCE_ENGINE]),
     .ecc_event                (all_regs_ecc_event[ECC_SOURCE_ENGINE])
@@ -493,6 +510,7 @@ module cz_acl_top
     .shadow_read_uncorrectable(epoch_engine_shadow_read_uncorrectable),
     .init_done                (epoch_init_done),
     .scrub_enable             (regs_all_scrub_enable),
+    .scrub_tick               (regs_all_scrub_tick),
     .inject                   (regs_all_inject),
     .inject_taken             (all_regs_inject_taken[ECC_SOURCE_EPOCH]),
     .ecc_event                (all_regs_ecc_event[ECC_SOURCE_EPOCH])
@@ -628,6 +646,7 @@ module cz_acl_top
     .miss_action           (regs_resolver_miss_action),
     .fail_action           (regs_resolver_fail_action),
     .scrub_enable          (regs_all_scrub_enable),
+    .scrub_tick            (regs_all_scrub_tick),
     .counter_request_valid (regs_counters_request_valid),
     .counter_request       (regs_counters_request),
     .counter_request_ready (counters_regs_request_ready),

@@ -60,6 +60,7 @@ module cz_epoch_ctrl
   output logic        [TREES-1:0] shadow_read_uncorrectable,
   output logic                    init_done,
   input  logic                    scrub_enable,
+  input  logic                    scrub_tick,
   input  ecc_inject_t             inject,
   output logic                    inject_taken,
   output ecc_event_t              ecc_event
@@ -127,6 +128,7 @@ module cz_epoch_ctrl
   logic                                                  scrub_writeback_q;
   logic                                                  scrub_dirty_q;
   logic          [   SCRUB_DATA_W-1:0]                   scrub_data_q;
+  logic                                                  scrub_credit_q;
   logic                                                  scrub_issue;
   logic                                                  scrub_store;
   logic                                                  scrub_advance;
@@ -307,6 +309,21 @@ module cz_epoch_ctrl
       end
     end
 
+    logic [secded_check_bits(PLANE_W)-1:0] ram_write_check;
+
+    // Scrub write-backs go through the encoder, so the corrected check bits are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [secded_check_bits(PLANE_W)-1:0] ram_read_check;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Encode the word as written
+    cz_secded_encode #(
+      .DATA_W(PLANE_W)
+    ) u_ram_encode (
+      .data (ram_write_data),
+      .check(ram_write_check)
+    );
+
     cz_ecc_ram #(
       .DATA_W(PLANE_W),
       .DEPTH (LEAVES)
@@ -317,9 +334,10 @@ module cz_epoch_ctrl
       .enable            (ram_enable),
       .write             (ram_write),
       .address           (ram_address),
-      .write_data        (ram_write_data),
+      .write_code        ({ram_write_check, ram_write_data}),
       .read_valid        (target_read_valid[tree]),
       .read_data         (shadow_ram_read_data[tree]),
+      .read_check        (ram_read_check),
       .read_corrected    (target_corrected[tree]),
       .read_uncorrectable(target_uncorrectable[tree]),
       .inject            (inject),
@@ -375,6 +393,21 @@ module cz_epoch_ctrl
     end
   end
 
+  logic [secded_check_bits(ACTION_INDEX_W)-1:0] free_ram_write_check;
+
+  // Scrub write-backs go through the encoder, so the corrected check bits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [secded_check_bits(ACTION_INDEX_W)-1:0] free_ram_read_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Encode the word as written
+  cz_secded_encode #(
+    .DATA_W(ACTION_INDEX_W)
+  ) u_free_ram_encode (
+    .data (free_ram_write_data),
+    .check(free_ram_write_check)
+  );
+
   cz_ecc_ram #(
     .DATA_W(ACTION_INDEX_W),
     .DEPTH (ACTION_ENTRIES)
@@ -385,9 +418,10 @@ module cz_epoch_ctrl
     .enable            (free_ram_enable),
     .write             (free_ram_write),
     .address           (free_ram_address),
-    .write_data        (free_ram_write_data),
+    .write_code        ({free_ram_write_check, free_ram_write_data}),
     .read_valid        (target_read_valid[TARGET_FREE]),
     .read_data         (free_ram_read_data),
+    .read_check        (free_ram_read_check),
     .read_corrected    (target_corrected[TARGET_FREE]),
     .read_uncorrectable(target_uncorrectable[TARGET_FREE]),
     .inject            (inject),
@@ -425,6 +459,21 @@ module cz_epoch_ctrl
     end
   end
 
+  logic [secded_check_bits(BATCH_RECORD_W)-1:0] log_ram_write_check;
+
+  // Scrub write-backs go through the encoder, so the corrected check bits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [secded_check_bits(BATCH_RECORD_W)-1:0] log_ram_read_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Encode the word as written
+  cz_secded_encode #(
+    .DATA_W(BATCH_RECORD_W)
+  ) u_log_ram_encode (
+    .data (log_ram_write_data),
+    .check(log_ram_write_check)
+  );
+
   cz_ecc_ram #(
     .DATA_W(BATCH_RECORD_W),
     .DEPTH (BATCH_MAX)
@@ -435,9 +484,10 @@ module cz_epoch_ctrl
     .enable            (log_ram_enable),
     .write             (log_ram_write),
     .address           (log_ram_address),
-    .write_data        (log_ram_write_data),
+    .write_code        ({log_ram_write_check, log_ram_write_data}),
     .read_valid        (target_read_valid[TARGET_LOG]),
     .read_data         (log_ram_read_data),
+    .read_check        (log_ram_read_check),
     .read_corrected    (target_corrected[TARGET_LOG]),
     .read_uncorrectable(target_uncorrectable[TARGET_LOG]),
     .inject            (inject),
@@ -456,8 +506,8 @@ module cz_epoch_ctrl
   // write reached the RAM after the read, or when the port is taken in the
   // write-back cycle, so a stale word never lands over newer state.
   assign scrub_allowed = scrub_enable && engine_idle && idle_now;
-  assign scrub_issue = scrub_allowed && scrub_pending_q == '0 && !scrub_writeback_q &&
-                       !target_access[scrub_target_q];
+  assign scrub_issue = scrub_allowed && (scrub_credit_q || scrub_tick) && scrub_pending_q == '0 &&
+                       !scrub_writeback_q && !target_access[scrub_target_q];
   assign scrub_store = scrub_writeback_q && scrub_allowed && !scrub_dirty_q &&
                        !target_access[scrub_target_q];
   assign scrub_advance = (scrub_pending_q[1] && !target_corrected[scrub_target_q]) || scrub_writeback_q;
@@ -512,6 +562,17 @@ module cz_epoch_ctrl
   always_ff @(posedge clk) begin
     if (scrub_pending_q[1]) begin
       scrub_data_q <= target_read_data[scrub_target_q];
+    end
+  end
+
+  // Hold one scrub tick until a read can take it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_credit_q <= 1'b0;
+    end else if (scrub_issue) begin
+      scrub_credit_q <= scrub_credit_q && scrub_tick;
+    end else begin
+      scrub_credit_q <= scrub_credit_q || scrub_tick;
     end
   end
 

@@ -25,12 +25,13 @@ module cz_result_resolver
   input logic [ACTION_W-1:0] fail_action,
 
   // Action table writes
-  input  logic          push,
-  input  action_write_t push_write,
-  output logic          push_full,
-  output logic          queue_empty,
+  input  logic               push,
+  input  action_code_write_t push_write,
+  output logic               push_full,
+  output logic               queue_empty,
 
   input  logic scrub_enable,
+  input  logic scrub_tick,
   output logic init_done,
 
   // Hit to the counters at stage 20
@@ -169,31 +170,33 @@ module cz_result_resolver
   end
 
   // Action table port
-  logic                                 queue_pop;
-  action_write_t                        queue_head;
-  logic                                 init_done_q;
-  logic          [ACTION_ADDRESS_W-1:0] init_address_q;
-  scrub_state_e                         scrub_state_q;
-  logic          [ACTION_ADDRESS_W-1:0] scrub_address_q;
-  action_entry_t                        scrub_entry_q;
-  logic                                 scrub_pushed_q;
-  logic                                 scrub_read_issue;
-  logic                                 scrub_write_issue;
-  logic                                 scrub_read_s1;
-  logic                                 scrub_read_s2;
-  logic                                 ram_enable;
-  logic                                 ram_write;
-  logic          [ACTION_ADDRESS_W-1:0] ram_address;
-  action_entry_t                        ram_write_data;
-  logic                                 ram_read_valid;
-  action_entry_t                        ram_read_data;
-  logic                                 ram_read_corrected;
-  logic                                 ram_read_uncorrectable;
-  logic          [ACTION_ADDRESS_W-1:0] read_address_s1;
-  logic          [ACTION_ADDRESS_W-1:0] read_address_s2;
+  logic                                      queue_pop;
+  action_code_write_t                        queue_head;
+  logic                                      init_done_q;
+  logic               [ACTION_ADDRESS_W-1:0] init_address_q;
+  scrub_state_e                              scrub_state_q;
+  logic               [ACTION_ADDRESS_W-1:0] scrub_address_q;
+  action_code_t                              scrub_code_q;
+  logic                                      scrub_pushed_q;
+  logic                                      scrub_credit_q;
+  logic                                      scrub_read_issue;
+  logic                                      scrub_write_issue;
+  logic                                      scrub_read_s1;
+  logic                                      scrub_read_s2;
+  logic                                      ram_enable;
+  logic                                      ram_write;
+  logic               [ACTION_ADDRESS_W-1:0] ram_address;
+  action_code_t                              ram_write_code;
+  logic                                      ram_read_valid;
+  action_entry_t                             ram_read_data;
+  logic               [  ACTION_CHECK_W-1:0] ram_read_check;
+  logic                                      ram_read_corrected;
+  logic                                      ram_read_uncorrectable;
+  logic               [ACTION_ADDRESS_W-1:0] read_address_s1;
+  logic               [ACTION_ADDRESS_W-1:0] read_address_s2;
 
   cz_write_queue #(
-    .WIDTH($bits(action_write_t))
+    .WIDTH($bits(action_code_write_t))
   ) u_write_queue (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -210,13 +213,13 @@ module cz_result_resolver
   assign scrub_write_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_WRITE &&
                              !scrub_pushed_q && queue_empty;
   assign scrub_read_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_IDLE &&
-                            scrub_enable && queue_empty;
+                            scrub_enable && (scrub_credit_q || scrub_tick) && queue_empty;
 
   always_comb begin
     ram_enable = 1'b1;
     ram_write = 1'b0;
     ram_address = scrub_address_q;
-    ram_write_data = '0;
+    ram_write_code = '0;
     if (!init_done_q) begin
       ram_write = 1'b1;
       ram_address = init_address_q;
@@ -225,10 +228,10 @@ module cz_result_resolver
     end else if (queue_pop) begin
       ram_write = 1'b1;
       ram_address = queue_head.index;
-      ram_write_data = queue_head.entry;
+      ram_write_code = queue_head.code;
     end else if (scrub_write_issue) begin
       ram_write = 1'b1;
-      ram_write_data = scrub_entry_q;
+      ram_write_code = scrub_code_q;
     end else if (!scrub_read_issue) begin
       ram_enable = 1'b0;
     end
@@ -244,9 +247,10 @@ module cz_result_resolver
     .enable            (ram_enable),
     .write             (ram_write),
     .address           (ram_address),
-    .write_data        (ram_write_data),
+    .write_code        (ram_write_code),
     .read_valid        (ram_read_valid),
     .read_data         (ram_read_data),
+    .read_check        (ram_read_check),
     .read_corrected    (ram_read_corrected),
     .read_uncorrectable(ram_read_uncorrectable),
     .inject            (inject),
@@ -285,6 +289,17 @@ module cz_result_resolver
     end
     if (scrub_read_s1 || lookup_read_s18) begin
       read_address_s2 <= read_address_s1;
+    end
+  end
+
+  // Hold one scrub tick until a read can take it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_credit_q <= 1'b0;
+    end else if (scrub_read_issue) begin
+      scrub_credit_q <= scrub_credit_q && scrub_tick;
+    end else begin
+      scrub_credit_q <= scrub_credit_q || scrub_tick;
     end
   end
 
@@ -334,7 +349,7 @@ module cz_result_resolver
 
   always_ff @(posedge clk) begin
     if (scrub_read_s2) begin
-      scrub_entry_q <= ram_read_data;
+      scrub_code_q <= {ram_read_check, ram_read_data};
     end
   end
 

@@ -59,7 +59,9 @@ commit, in one cycle, so traffic never stops and never sees half a batch.
 - 40-bit packet and 48-bit byte hit counters per rule counter index, with
   read-and-clear.
 - SECDED on every SRAM with scrubbing, error counters, error injection, and a
-  configured fail action for lookups that meet an uncorrectable error.
+  configured fail action for lookups that meet an uncorrectable error. Check
+  bits are computed once where a word is formed, so the two lane copies of
+  every table share one set of encoders.
 - AXI4-Lite register port, AXI4 ring-fetch manager, one interrupt.
 
 The specification is in [doc/interface.rst](doc/interface.rst). The unit
@@ -125,16 +127,19 @@ unit regression of this landing. The targets are the requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 134,964 lookups in 71,972 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 135,277 lookups in 72,137 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
 | sustained update rate over 4,096 commands in batches of 1 to 256 | at most 40 cycles per update | 17.6 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
-| batch visibility after the batch's last lane write | within 64 cycles | worst 48, mean 26.8 cycles over 33 batches | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write | within 64 cycles | worst 48, mean 25.2 cycles over 35 batches | `make test-top-update_rate_mix` |
 | batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 53 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
 
 Other figures, with no target: single-command batches run at 50.6 cycles per
 update with a worst visibility of 45 cycles (`make test-top-r6_single_batches`,
-design review finding R6). The Murphi models pass in 69 s and under 1 s
+design review finding R6). Corrected-error interrupts from planted errors in
+consecutive hit counter words come exactly one scrub interval apart at 256
+(the reset value), 37 and 0 (one word per cycle) cycles
+(`make test-top-scrub_interval`). The Murphi models pass in 69 s and under 1 s
 (`make model`, see doc/epoch_model.rst).
 
 Place and route runs unit by unit at the minimum build (TREES 2, LEAVES 64,
@@ -157,7 +162,7 @@ Each line is an open item with its reason.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
-- The counter scrubber uses every free lane cycle with no rate limit, which costs power.
+- The update checker's assertion that a ready tree is pushed within TREES grants did not fire against a deliberately planted fixed-priority arbiter, applied to a copy, in `random_mix_min_birch`, `random_mix_default_amber` or `update_rate_mix_default_delta`. No test keeps a tree ready through several grants to other trees, so the bound rests on reasoning about the rotating priority.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
 - At the maximum build the leaf counters are 196,608 reset flops.
