@@ -12,9 +12,9 @@ you should set ``BUILD`` to a folder outside the repository.
 Constraints
 -----------
 
-Every unit and the whole design use one config (``syn/config.mk``) and one
-SDC (``syn/cz_acl.sdc``). The clock is 333 MHz, and every port has separate
-minimum and maximum delays.
+Every layout top and the whole design use one config (``syn/config.mk``) and
+one SDC (``syn/cz_acl.sdc``). The clock is 333 MHz, and every port has
+separate minimum and maximum delays.
 
 ========================  =========
 constraint                value
@@ -27,13 +27,59 @@ output delay, maximum     1200 ps
 output delay, minimum     100 ps
 ========================  =========
 
+The port delays are given against the clock at the clock pin of one of the
+top's own flops (``-reference_pin``), not against the ideal clock. The flops
+on the other side of a unit's ports hang on the same balanced tree, so they
+see the clock when the unit's flops do. Against the ideal clock, every input
+would miss hold by the whole insertion delay once the tree is built, and
+every output would gain that much. A virtual I/O clock with a source latency
+equal to the expected insertion delay does the same job at one corner, but
+it carries one latency for both, while the tree is faster at the fast
+corner (about 600 ps against 900 ps to the result resolver flops after clock tree
+synthesis). The reference pin is timed at each corner with its own tree delay.
+Before clock tree synthesis the reference pin sees the ideal clock like
+every other flop.
+
 Before placement the reset tree is a single unbuffered net, so ``make synth``
 times data pins only. It cuts the paths from the reset synchronizer output
 (``rst_sync_n``) for the whole design, or from the ``rst_n`` port for a unit.
-These are the only timing exceptions. ``make synth`` reports port paths in
-their own groups (``feedthrough``, ``inputs``, ``outputs``) apart from the
-internal group ``clk``. A unit's ports carry the block's port budgets, so a
-port path of a unit is pessimistic wherever its neighbour is a flop.
+These cuts are made in ``syn/synth_sta.tcl`` and not in the SDC, so the
+layout times recovery and removal on the buffered reset tree. They are the
+only timing exceptions. ``make synth`` reports port paths in their own
+groups (``feedthrough``, ``inputs``, ``outputs``) apart from the internal
+group ``clk``.
+
+The config sets these beyond the platform defaults.
+
+=============================================  ==========================================
+setting                                        reason
+=============================================  ==========================================
+``PLACE_DENSITY`` 0.50, ``CORE_UTILIZATION``   room beside the logic for the hold
+40                                             buffers that repair inserts
+``HOLD_SLACK_MARGIN`` 20 ps                    routed parasitics do not reopen a hold
+                                               path repaired to exactly zero
+``POST_FINAL_REPORT_TCL``                      writes the per-corner sign-off report
+                                               (``syn/pnr_signoff.tcl``)
+=============================================  ==========================================
+
+The clock tree options are the ORFS defaults. The macro clock pins should
+have been buffered one by one like flop clusters, with
+``-macro_clustering_size 1``, but OpenROAD 26Q2 stops with a segmentation
+fault in clock tree synthesis with that option, with or without
+``-macro_clustering_max_diameter 20``. The other options were tried by
+running ``clock_tree_synthesis`` by hand on the placed result resolver
+(``3_place.odb``) and reading ``report_clock_latency`` before any repair.
+Each gave a larger skew between the action RAM macros and the flops than
+the defaults, so the defaults are kept.
+
+=================================================  ==========  ==================
+clock tree options beyond the defaults             skew        worst hold slack
+=================================================  ==========  ==================
+none (the defaults)                                471.8 ps    -134.8 ps
+``-macro_clustering_size 2``                       816.6 ps    -201.6 ps
+``-macro_clustering_max_diameter 20``              852.9 ps    -308.3 ps
+``-distance_between_buffers 50``                   584.9 ps    -252.9 ps
+=================================================  ==========  ==================
 
 Memories
 --------
@@ -62,16 +108,6 @@ Pick the top with ``SYNTH_TOP`` or ``PNR_TOP`` and the size with
 ``SYNTH_BUILD`` or ``PNR_BUILD``, one of the shipped builds of the Makefile.
 Each top takes only the build parameters it declares.
 
-======================  ==============================  ==========================
-top                     parameters taken                used by
-======================  ==============================  ==========================
-``cz_acl_top``          TREES, LEAVES, SLOTS, OVERFLOW  ``make synth`` (default)
-``cz_bucket_match``     LEAVES, SLOTS                   release layout, synthesis
-``cz_result_resolver``  TREES                           release layout
-``cz_overflow_array``   OVERFLOW                        release layout, synthesis
-``cz_update_engine``    TREES, LEAVES, SLOTS, OVERFLOW  release layout, synthesis
-======================  ==============================  ==========================
-
 =======  =====  ======  =====  ========
 build    TREES  LEAVES  SLOTS  OVERFLOW
 =======  =====  ======  =====  ========
@@ -84,6 +120,7 @@ For example::
 
     make synth BUILD=/path/out SYNTH_TOP=cz_overflow_array SYNTH_BUILD=max
     make pnr BUILD=/path/out PNR_TOP=cz_result_resolver NUM_CORES=4
+    make pnr-check BUILD=/path/out PNR_CHECK_TOPS=cz_result_resolver
     make pnr-release BUILD=/path/out NUM_CORES=4
 
 Results land in ``$(BUILD)/synth`` or ``$(BUILD)/pnr`` under
@@ -91,23 +128,76 @@ Results land in ``$(BUILD)/synth`` or ``$(BUILD)/pnr`` under
 ``reports`` and ``logs``. ``make synth`` also writes
 ``<top>_<build>_sta.log``.
 
-Layout units and sizes
-----------------------
+``make pnr-check`` reads the ORFS reports of every layout top and prints,
+per top, whether every net is routed, the router DRC count and the worst
+setup and hold slack at the WC and BC corners, with PASS or FAIL. The DRC
+count is the last violation count in the detailed-route log
+(``5_2_route.log``). The routed flag and the slacks come from
+``6_signoff.rpt``, which the final report step writes with OpenROAD's
+``design_is_routed`` and ``report_checks -scenes <corner>``. Setup includes
+recovery and hold includes removal. A missing report, a missing figure or a
+line it cannot parse fails the top, and any failing top makes the target
+fail. ``make pnr-release`` lays out every release top in turn, goes on past
+a top whose flow stops, and then runs ``make pnr-check``.
+
+Layout tops
+-----------
 
 The whole design is past 40,000 cells at every build, because the rule
 directory (32,768 words), the two action tables (16,640 words each), the two
 counter banks (16,384 words each) and the free list are sized by the rule
 count and do not shrink with TREES, LEAVES, SLOTS or OVERFLOW. The release
-flow therefore lays out units one at a time, at the ``min`` build, from the
-same config and SDC (``make pnr-release``): ``cz_bucket_match``,
-``cz_result_resolver``, ``cz_overflow_array`` and ``cz_update_engine``.
+flow therefore lays out units one at a time at the ``min`` build, from the
+same config and SDC. A layout of about 60,000 ASAP7 cells takes about 18 GB,
+so every layout top is meant to stay under about 50,000 standard cells after
+synthesis. A macro counts as one cell.
+
+The overflow array at 32 entries is about 100,000 cells, so it is split in
+the RTL into groups of eight entries (``cz_overflow_group``), each with its
+own entry flops, compare logic for both lanes and the first three levels of
+the priority tree. The array reduces the group winners with one
+``cz_priority_tree`` per lane, which is laid out on its own. The grouping
+leaves the behaviour and the stage of every result unchanged.
+
+The release layout tops are listed below in the order ``make pnr-release``
+runs them. Cells are the std cells after synthesis at ``min``, from the
+runs under "Synthesis and slow-corner timing".
+
+======================  ===============================================  ==============  ===========================  ==========
+top                     unit covered                                     parameters      std cells (macros)           layout
+======================  ===============================================  ==============  ===========================  ==========
+``cz_key_intake``       key intake, one lane                             none            1,185                        queued
+``cz_tree_index``       tree index, one lane                             TREES, LEAVES   8,975                        queued
+``cz_priority_tree``    overflow array reduction, one lane               INPUTS 4,       1,734                        queued
+                                                                         LATENCY 6
+``cz_overflow_group``   overflow array, one group of eight entries       none            27,763                       run
+``cz_ring_fetch``       ring fetch                                       none            27,439                       not run
+``cz_regs``             registers and AXI4-Lite port                     all four        not measured                 not run
+``cz_result_resolver``  result resolver with its action table, lane 0    TREES           9,128 (27)                   run
+``cz_epoch_ctrl``       epoch controller, free list, cleanup             all four        not measured                 not run
+``cz_update_engine``    update engine, rule directory, placement         all four        not measured                 not run
+``cz_hit_counters``     hit counters, both banks                         none            65,956 (512)                 not run
+======================  ===============================================  ==============  ===========================  ==========
+
+The bucket match is not in the list. Its layout at ``min`` (169,366 cells)
+does not fit this machine, and its restructuring into bank groups with
+registered port controls, which would give layout tops of a bank group and
+the lane spine, had not reached the main branch when these runs were made.
+The hit counters are past 50,000 std cells at every build, because both
+lane banks of 16,384 words sit in one unit, each tiled onto 256
+register-file macros whose read data are selected in std cells. A split
+into one top per bank would roughly halve it, and it has not been made.
 
 Results
 -------
 
-The figures below are what was measured on the current RTL. They are not the
-targets, which are the 333 MHz clock, every net routed, no router DRC
-violation and no negative setup or hold slack at either corner.
+The figures below are what was measured, on the RTL named with each run.
+They are not the targets, which are the 333 MHz clock, every net routed, no
+router DRC violation and no negative setup or hold slack at either corner.
+The bucket match runs, the overflow array run at ``default`` and the first
+result resolver run were made on earlier RTL, before the overflow split and
+before the action table took whole code words. The other synthesis runs were
+made on commit ``54816d2``.
 
 Synthesis and slow-corner timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -123,6 +213,12 @@ cz_bucket_match     default  313,915   128 ``fakeram7_256x256``,            397,
                                        8 ``fakeram7_256x32``
 cz_overflow_array   default  426,139   none                                 60,289      59,634   +2113.8 ps      +936.3 ps
 cz_result_resolver  min      9,155     27 ``fakeram7_2048x39``              91,879      1,697    see layout      see layout
+cz_overflow_group   any      27,763    none                                 3,820       3,634    +2226.9 ps      +1121.2 ps
+cz_priority_tree    min      1,734     none                                 268         342      +2414.7 ps      +1306.5 ps
+cz_key_intake       any      1,185     none                                 205         362      +2671.3 ps      +1579.4 ps
+cz_tree_index       min      8,975     none                                 1,057       366      +2665.3 ps      +1197.9 ps
+cz_ring_fetch       any      27,439    none                                 4,024       5,838    not timed       not timed
+cz_hit_counters     any      66,468    512 ``fakeregfile_128x64``           147,064     1,747    -7063.2 ps      -8055.5 ps
 ==================  =======  ========  ===================================  ==========  =======  ==============  ==============
 
 The runs were made as follows.
@@ -135,6 +231,22 @@ The runs were made as follows.
 - ``cz_bucket_match`` and ``cz_result_resolver`` at ``min`` were synthesized
   by the synthesis stage of ``make pnr PNR_TOP=<top>``, and
   ``syn/synth_sta.tcl`` was run by hand on the bucket match netlist.
+- ``cz_overflow_group``, ``cz_priority_tree`` (the overflow reduction, four
+  inputs), ``cz_key_intake``, ``cz_tree_index``, ``cz_ring_fetch`` and
+  ``cz_hit_counters`` were synthesized by ``make synth SYNTH_TOP=<top>
+  SYNTH_BUILD=min`` on the grouped overflow array. The timing step of the
+  ring fetch run had not finished when this was written. The overflow array row at ``default`` was measured before the
+  split into groups, on the same logic in one module.
+
+Before placement the port delays of the SDC are referenced to a flop that
+still sees the ideal clock, so these figures are the same as with port
+delays against the ideal clock.
+
+The hit counter paths fail on nets that synthesis leaves unbuffered. On the
+worst one, an AO21 cell between ``hit_valid[0]`` and the lane's
+``operation_p1`` register drives 257 loads (1280 fF) and takes 8.2 ns on its
+own. Like the bucket match address below, this measures the missing buffer
+tree, and placement was not run to show whether the path closes.
 
 Worst paths
 ~~~~~~~~~~~
@@ -176,68 +288,87 @@ stage 3 and meets timing with 936 ps to spare at 128 entries.
 Layout
 ~~~~~~
 
-``cz_result_resolver`` at ``min`` (lane 0, TREES 2) was run with
-``make pnr PNR_TOP=cz_result_resolver``. The die is 484 um square at 40%
-utilization, and 27 ``fakeram7_2048x39`` macros (91,448 um2) hold the action
-table beside 9,501 standard cells (1,341 um2) after floorplan.
+Every layout run is listed below, with the commit it ran on, the std cells
+after synthesis (macros apart), the die, the wall time and peak memory of
+the flow as printed by ``/usr/bin/time``, and the figures. A run that did
+not reach the final report has the figures of the stage where it stopped.
+Runs were made on an 8-core machine shared with other builds (load average
+about 28), so wall times are several times the CPU time.
 
-The first run stopped in CTS. After the clock tree was built, 1,869 endpoints
-failed hold, the worst of them fed from input ports into the action RAM and
-the result flops. The hold repair inserted more than 2,400 buffers, and
-detailed placement then failed to legalize them (DPL-0036).
+==================  =====  ========  ======  =========  =========  ========  ===========================
+top                 build  commit    cells   die (um)   wall time  memory    reached
+==================  =====  ========  ======  =========  =========  ========  ===========================
+cz_result_resolver  min    earlier   9,128   484 x 484  not kept   not kept  global route, diagnostic
+cz_result_resolver  min    ff457ae   9,128   484 x 484  51 min     1.6 GB    clock tree hold repair,
+                                                                             stopped by hand
+cz_overflow_group   min    54816d2   27,763  100 x 100  running    running   global route when written
+==================  =====  ========  ======  =========  =========  ========  ===========================
 
-A second run from the same placement skipped the CTS and post-route timing
-repair (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1``) to see whether
-the design routes. It is a diagnostic run and not a sign-off configuration.
-Its CTS report shows the clock reaching a macro clock pin at 1938.8 ps and a
-flop at 818.8 ps, the last stretch to the macro being a long unbuffered wire.
+The first ``cz_result_resolver`` run was made before this flow's constraints,
+with port delays against the ideal clock and ``make pnr
+PNR_TOP=cz_result_resolver``. Its clock tree stage failed hold on 1,869
+endpoints, and detailed placement could not legalize the 2,400 hold buffers
+(DPL-0036). A diagnostic rerun from the same placement with the timing
+repair skipped (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1``)
+routed globally with no overflow and showed 1,775 hold endpoints (worst
+-1208.0 ps, ``inject[2]`` to an action RAM ``wd_in``), a worst setup slack of
++131.7 ps and a macro clock pin 1158.5 ps later than a flop. Its detailed
+routing did not finish.
 
-=============================================  ==============================
-figure (diagnostic run, after global route)    value
-=============================================  ==============================
-global route overflow                          0 on every layer
-worst setup slack, slow corner                 +131.7 ps
-setup TNS                                      0
-hold violations (endpoints)                    1,775
-worst hold slack, slow corner                  -1208.0 ps (``inject[2]`` to an
-                                               action RAM ``wd_in``)
-worst removal slack, slow corner               -607.8 ps (``rst_n`` to
-                                               ``lookup_read_s18``)
-clock skew, macro against flop                 1158.5 ps
-=============================================  ==============================
+The second run used the reference-pin port delays (commit ``ff457ae``,
+``make pnr BUILD=/tmp/pnr_cz_result_resolver PNR_TOP=cz_result_resolver
+NUM_CORES=4``). Synthesis through the clock tree stage took 40 min 44 s with
+a peak of 1.6 GB, of which macro placement of the 27 action RAM macros took
+21 min. Clock tree synthesis with ``-macro_clustering_size 1
+-macro_clustering_max_diameter 20`` stopped with a segmentation fault. The
+clock tree stage was then rerun from the same placement with the default
+options (commit ``54816d2``). The tree holds 13 buffers for the macros and
+96 for the 1,697 flops, with 6 delay buffers to balance the two. Setup had
+no violation after the tree was built. Hold repair started from 2,412
+endpoints below the 20 ps margin (worst -684.4 ps, an action RAM
+``wd_in``, total -175,390 ps) and after about 2,800 hold buffers stalled at
+-463.1 ps on one action RAM ``ce_in`` (total -1,141 ps). The run was stopped
+by hand after 10 min in that state, so it has no routing, DRC or sign-off
+figures.
 
-Detailed routing of the diagnostic run had not finished when this was
-written. Its first iteration was 10% through after 18 minutes, so its DRC
-count, whether every net routed and its fast-corner figures are not known.
+``cz_overflow_group`` (``make pnr PNR_TOP=cz_overflow_group``) reached the
+clock tree stage after 29 min of synthesis and placement, on a die of
+9,944 um2 (core at 40% utilization). After its 231 clock buffers were
+built, no endpoint failed setup and the worst hold slack was -1.7 ps, at the
+lane 1 group winner register. Hold repair then inserted 4,534 buffers
+(8.2% more cell area) to bring 2,995 endpoints up to the 20 ps margin, and
+detailed placement legalized them. At the end of the clock tree stage the
+worst setup slack was +609.9 ps, the worst hold slack +20.0 ps (worst of
+both corners, placement parasitics) and the clock skew 88 ps, with 34,406
+instances. Routing had started and had not finished when this was written.
 
-The layout does not pass. Two causes are visible in the reports, and
-neither has been fixed yet. The macro clock pins are reached through long
-unbuffered wires, which is a matter for the CTS settings in
-``syn/config.mk``.
-The port delays are referenced to the ideal clock, so even a balanced tree
-with the 818.8 ps flop latency above leaves every input port about 700 ps
-short of hold against its 100 ps minimum delay. A unit layout needs its port
-delays given against the clock as it arrives at the neighbour flops. The worst
-setup path is the injection feedthrough from ``inject[22]`` to
-``inject_taken``, and no resolver path between flops misses 3.0 ns in this
-run.
+The worst hold endpoint after the tree differed between the flow and a
+separate run of the same clock tree on the same placement with placement
+parasitics (-684.4 ps against -134.8 ps, both at an action RAM input). The
+cause was not found before the run was stopped.
 
 Not run or not finished
 -----------------------
 
-- The layout of ``cz_bucket_match`` at ``min`` was stopped by hand at the
-  floorplan. Its netlist has 169,366 cells, and at about 18 GB for 60,000
-  ASAP7 cells a layout of that size does not fit the 24 GiB build machine.
-  The unit needs a further split before ``make pnr-release`` can finish. One lane is half of
-  it by construction, so a per-lane layout would still be past 80,000 cells.
-- The layouts of ``cz_overflow_array`` and ``cz_update_engine`` at ``min``
-  were not run for lack of time.
+- ``make pnr-release`` has not been run as a whole. The layouts above were
+  started one top at a time with ``make pnr``, and ``make pnr-check`` was
+  run on each finished one.
+- The layouts of ``cz_priority_tree``, ``cz_key_intake``, ``cz_tree_index``
+  and a second ``cz_result_resolver`` run on the merged RTL (the action
+  table written with whole code words) were queued behind
+  ``cz_overflow_group`` and had not finished when this was written.
+- ``cz_ring_fetch``, ``cz_regs``, ``cz_epoch_ctrl`` and ``cz_update_engine``
+  were not laid out for lack of time. ``cz_regs`` and ``cz_epoch_ctrl`` were
+  not synthesized either, and ``make synth SYNTH_TOP=cz_update_engine
+  SYNTH_BUILD=min`` had not finished technology mapping after an hour.
+- ``cz_hit_counters`` and ``cz_bucket_match`` were not laid out, for the
+  size reasons given under "Layout tops".
 - ``make synth`` of the whole design (``cz_acl_top`` at ``default``) was not
   run with this flow.
 - ``cz_overflow_array`` at ``max`` (256 entries) and ``cz_update_engine`` at
-  ``default`` were started with ``make synth``. Neither had finished
-  technology mapping in ABC when this was written (the engine after 70
-  minutes on 224,126 generic gates, the overflow array after 50 minutes on
-  720,382), so neither has figures.
+  ``default`` were started with ``make synth`` before this flow's changes.
+  Neither had finished technology mapping in ABC when this was written (the
+  engine after 70 minutes on 224,126 generic gates, the overflow array after
+  50 minutes on 720,382), so neither has figures.
 - The gate-level test of the synthesized netlist in Icarus, started from X,
   was not run.

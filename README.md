@@ -144,8 +144,21 @@ consecutive hit counter words come exactly one scrub interval apart at 256
 
 Place and route runs unit by unit at the minimum build (TREES 2, LEAVES 64,
 SLOTS 8, OVERFLOW 32) from one config and SDC, because the whole design is
-past 40,000 cells at every build. The figures measured so far, and the runs
-that did not finish, are in doc/implementation.rst.
+past 40,000 cells at every build. The overflow array is laid out as one group
+of eight entries (`cz_overflow_group`) and its reduction tree. `make
+pnr-release` lays out every top in turn and `make pnr-check` reads their ORFS
+reports. The target for every top is every net routed, no router DRC
+violation and no negative setup or hold slack at the WC and BC corners. No
+layout top has passed yet. The runs are listed in doc/implementation.rst with
+their figures.
+
+| top | build | result | make target |
+|---|---|---|---|
+| `cz_result_resolver` | min | fail: stopped in clock tree hold repair at -463 ps worst hold, not routed | `make pnr PNR_TOP=cz_result_resolver` |
+| `cz_overflow_group` | min | not finished: after the clock tree, setup +609.9 ps and hold +20.0 ps (both corners), routing not done | `make pnr PNR_TOP=cz_overflow_group` |
+| `cz_priority_tree`, `cz_key_intake`, `cz_tree_index`, `cz_result_resolver` rerun | min | not finished: queued | `make pnr PNR_TOP=<top>` |
+| `cz_ring_fetch`, `cz_regs`, `cz_epoch_ctrl`, `cz_update_engine` | min | not run | |
+| `cz_hit_counters`, `cz_bucket_match` | min | not run: past 50,000 cells | |
 
 ## Known issues
 
@@ -154,7 +167,8 @@ Each line is an open item with its reason.
 - `.ci/run` took 851 s (about 14 minutes on 8 cores) against the ten-minute aim. The default build simulates at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes.
 - `make elab-max` (Yosys on the maximum build) had not finished after 50 minutes and is not part of `make elab`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys.
 - Coverage, formal (SymbiYosys) and mutant targets are not built yet.
-- `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
+- `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst.
+- No layout top passes `make pnr-check` yet. The result resolver's clock tree stage stalls in hold repair at -463 ps on an action RAM enable, with the macro clock pins about 470 ps later than the flops (`make pnr PNR_TOP=cz_result_resolver`). Macro clustering of one, which would buffer every macro clock pin on its own, crashes OpenROAD 26Q2. The bucket match (169,366 cells at the minimum build) and the hit counters (65,956) are past the 50,000-cell limit of this machine, and the update engine, epoch controller, ring fetch and registers have not been laid out. The other tops had not finished when this was written.
 - The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
 - The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
 - The gate-level run of a synthesized netlist from X in Icarus has not been done.
