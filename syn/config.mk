@@ -30,5 +30,16 @@ export ADDITIONAL_LIBS = $(foreach macro,$(CZ_MACROS),$(FLOW_HOME)/platforms/asa
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Keep the clock tree options at the ORFS defaults. A macro cluster size of
+# one, which would give every macro clock pin a buffer of its own, stops
+# OpenROAD 26Q2 clock tree synthesis with a segmentation fault, and a size of
+# two or a diameter limit gave a larger macro to flop skew than the default.
+
+# Leave room beside the logic for hold buffers, and repair hold a little past
+# zero so that routed parasitics do not reopen it
 export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.55
+export PLACE_DENSITY ?= 0.50
+export HOLD_SLACK_MARGIN ?= 20
+
+# Per-corner sign-off report for make pnr-check
+export POST_FINAL_REPORT_TCL = $(CZ_ROOT)/syn/pnr_signoff.tcl

@@ -155,8 +155,21 @@ seconds (`make test-top-random_mix`).
 
 Place and route runs unit by unit at the minimum build (TREES 2, LEAVES 64,
 SLOTS 8, OVERFLOW 32) from one config and SDC, because the whole design is
-past 40,000 cells at every build. The figures measured so far, and the runs
-that did not finish, are in doc/implementation.rst.
+past 40,000 cells at every build. The overflow array is laid out as one group
+of eight entries (`cz_overflow_group`) and its reduction tree. `make
+pnr-release` lays out every top in turn and `make pnr-check` reads their ORFS
+reports. The target for every top is every net routed, no router DRC
+violation and no negative setup or hold slack at the WC and BC corners. No
+layout top has passed yet. The runs are listed in doc/implementation.rst with
+their figures.
+
+| top | build | result | make target |
+|---|---|---|---|
+| `cz_result_resolver` | min | fail: stopped in clock tree hold repair at -463 ps worst hold, not routed | `make pnr PNR_TOP=cz_result_resolver` |
+| `cz_overflow_group` | min | not finished: after the clock tree, setup +609.9 ps and hold +20.0 ps (both corners), routing not done | `make pnr PNR_TOP=cz_overflow_group` |
+| `cz_priority_tree`, `cz_key_intake`, `cz_tree_index`, `cz_result_resolver` rerun | min | not finished: queued | `make pnr PNR_TOP=<top>` |
+| `cz_ring_fetch`, `cz_regs`, `cz_epoch_ctrl`, `cz_update_engine` | min | not run | |
+| `cz_hit_counters`, `cz_bucket_match` | min | not run: past 50,000 cells | |
 
 ## Known issues
 
@@ -168,8 +181,9 @@ Each line is an open item with its reason.
 - `make coverage` has not yet run to completion. On the shared machine of this landing the coverage builds of the top level did not finish in time, so there is no line, branch or cover point figure for the whole regression, and no test has yet been added for what it misses.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
-- `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
 - The bucket match at the default build missed 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`) through a lane's slot RAM address, one unbuffered net with 69 loads. The address and the other bank controls are now registered per bank, but the unit has not been synthesized again, so the figures in doc/implementation.rst are those of the earlier RTL.
+- `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst.
+- No layout top passes `make pnr-check` yet. The result resolver's clock tree stage stalls in hold repair at -463 ps on an action RAM enable, with the macro clock pins about 470 ps later than the flops (`make pnr PNR_TOP=cz_result_resolver`). Macro clustering of one, which would buffer every macro clock pin on its own, crashes OpenROAD 26Q2. The bucket match (169,366 cells at the minimum build) and the hit counters (65,956) are past the 50,000-cell limit of this machine, and the update engine, epoch controller, ring fetch and registers have not been laid out. The other tops had not finished when this was written.
 - The gate-level run of a synthesized netlist from X in Icarus has not been done.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
