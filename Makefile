@@ -25,8 +25,8 @@ all: lint elab test
 # The per-landing checks, each target's independent parts in parallel
 ci:
 	$(MAKE) -j4 lint
-	$(MAKE) -j2 elab
-	$(MAKE) -j3 test
+	$(MAKE) -j4 elab formal
+	$(MAKE) -j3 coverage
 
 clean:
 	rm -rf $(BUILD)
