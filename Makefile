@@ -35,6 +35,7 @@ include dv/dv.mk
 include syn/syn.mk
 include model/model.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 # Format the RTL with Verible. The two RAM wrappers carry preprocessor
 # branches inside generate blocks, which Verible cannot parse, so they are
