@@ -6,7 +6,7 @@
 # never to the repository, and the row's test is built against the copy and
 # run. Every test named in the table first runs once on the unchanged RTL and
 # must pass. JOBS rows run at a time. ONLY, when set, keeps the rows whose id
-# or unit contains it. KEEP=1 keeps the object folders.
+# or unit contains one of its words. KEEP=1 keeps the object folders.
 set -uo pipefail
 
 table=$1
@@ -50,6 +50,7 @@ build_key() {
 reuse_objects() {
   local base=$1 new=$2 file name target deps pch_changed=0 stamp reused=()
   local -A changed
+  echo 0 > "$new/../reuse"
   for file in "$base"/*.mk; do
     cmp -s "$file" "$new/${file##*/}" || return 0
   done
@@ -57,6 +58,7 @@ reuse_objects() {
     cmp -s "$file" "$new/${file##*/}" || changed[${file##*/}]=1
   done
   for file in "$base"/*__pch.h.*.d; do
+    [ -f "$file" ] || continue
     for name in $(sed -e 's/\\$//' -e 's/^[^:]*://' "$file"); do
       [ -n "${changed[$name]:-}" ] && pch_changed=1
     done
@@ -75,7 +77,8 @@ reuse_objects() {
   # them as current
   stamp=$(date +%s.%N)
   [ ${#reused[@]} -gt 0 ] && touch -d "@$stamp" "${reused[@]}"
-  echo "$(( ${#reused[@]} / 2 )) objects reused, ${#changed[@]} generated files changed" > "$new/../reuse"
+  echo "$(( ${#reused[@]} / 2 ))" > "$new/../reuse"
+  echo "${#changed[@]}" > "$new/../changed"
 }
 
 # Verilate and compile a test's bench in a folder that holds source/rtl and
@@ -89,6 +92,17 @@ build() {
       --top-module "${fields[0]}" dv/sim.vlt -f "${fields[1]}" ${fields[2]} --Mdir ../obj) \
     > "$out/build.log" 2>&1 || return 1
   [ -z "$base" ] || reuse_objects "$base" "$out/obj"
+
+  # A changed header rebuilds nearly every object, which compiles faster as
+  # a few large files than as the single files kept for reuse
+  if [ -n "$base" ] && [ "$(cat "$out/reuse")" -lt $(( $(ls "$base"/*.o | wc -l) / 2 )) ]; then
+    rm -rf "$out/obj"
+    (cd "$out/source" && verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        -O2 --x-assign unique --x-initial unique -CFLAGS -O1 --output-groups 4 \
+        --top-module "${fields[0]}" dv/sim.vlt -f "${fields[1]}" ${fields[2]} --Mdir ../obj) \
+      >> "$out/build.log" 2>&1 || return 1
+    echo "grouped rebuild" >> "$out/reuse"
+  fi
   make -C "$out/obj" -f "V${fields[0]}.mk" -j "${4:-1}" >> "$out/build.log" 2>&1
 }
 
@@ -114,6 +128,22 @@ run() {
   fi
 }
 
+# Prove a row equivalent with its eqy file, gold on rtl/ and gate on the copy
+prove() {
+  local id=$1 out=$2 config=dv/mutants/equivalence/$1.eqy
+  if [ ! -f "$config" ]; then
+    echo no-proof > "$out/result"
+    return
+  fi
+  sed -e "s#@GOLD@#$root/rtl#g" -e "s#@GATE@#$out/source/rtl#g" "$config" > "$out/$id.eqy"
+  if (cd "$out" && TMPDIR=/tmp timeout 1800 eqy -f -d eqy "$id.eqy") > "$out/eqy.log" 2>&1 &&
+     grep -q "DONE (PASS" "$out/eqy.log"; then
+    echo equivalent > "$out/result"
+  else
+    echo not-proved > "$out/result"
+  fi
+}
+
 # Make a folder with a copy of rtl/ and a link to dv/
 make_source() {
   rm -rf "$1"
@@ -131,13 +161,19 @@ ids=() units=() files=() lines=() kinds=() olds=() news=() tests=() waivers=()
 while IFS=$'\t' read -r id unit file line kind operator old new test waiver; do
   [ -z "$id" ] && continue
   case "$id" in \#*) continue ;; esac
-  if [ -n "${ONLY:-}" ] && [[ "$id $unit" != *"$ONLY"* ]]; then continue; fi
+  if [ -n "${ONLY:-}" ]; then
+    keep=0
+    for word in $ONLY; do [[ "$id $unit" == *"$word"* ]] && keep=1; done
+    [ $keep = 1 ] || continue
+  fi
   ids+=("$id") units+=("$unit") files+=("$file") lines+=("$line") kinds+=("$kind")
   olds+=("$old") news+=("$new") tests+=("$test") waivers+=("${waiver:--}")
 done < "$table"
 [ ${#ids[@]} -gt 0 ] || { echo "mutants: FAIL, no rows in $table"; exit 1; }
 waived_rows=0
-for waiver in "${waivers[@]}"; do [ "$waiver" != - ] && waived_rows=$((waived_rows + 1)); done
+for waiver in "${waivers[@]}"; do
+  [ "$waiver" != - ] && [[ $waiver != equivalent:* ]] && waived_rows=$((waived_rows + 1))
+done
 echo "mutants: ${#ids[@]} rows from $table, $waived_rows with a waiver, $jobs at a time"
 
 # Build every bench once on the unchanged RTL, and run every named test
@@ -212,6 +248,15 @@ for index in "${!ids[@]}"; do
   fi
   diff "$file" "$out/source/$file" > "$out/change.diff"
 
+  # A fault shown equivalent is proved again on the copy instead of simulated
+  if [[ ${waivers[$index]} == equivalent:* ]]; then
+    wait_for_slot
+    echo "mutants: $id starting, ${units[$index]} line $at, equivalence proof"
+    ( prove "$id" "$out"
+      echo "mutants: $id done, $(cat "$out/result")" ) &
+    continue
+  fi
+
   wait_for_slot
   echo "mutants: $id starting, ${units[$index]} line $at, $test"
   ( if build "$test" "$out" "$work/base/${key_of[$test]}/obj"; then
@@ -220,12 +265,12 @@ for index in "${!ids[@]}"; do
       echo build-error > "$out/result"
     fi
     [ "${KEEP:-0}" = 1 ] || rm -rf "$out/obj"
-    echo "mutants: $id done, $(cat "$out/result"), $(cat "$out/reuse" 2>/dev/null || echo "no objects reused")" ) &
+    echo "mutants: $id done, $(cat "$out/result"), $(head -1 "$out/reuse" 2>/dev/null || echo 0) objects reused" ) &
 done
 wait
 
 # Report one line per row
-killed=0 survived=0 waived=0 not_run=0
+killed=0 equivalent=0 survived=0 waived=0 not_run=0
 for index in "${!ids[@]}"; do
   id=${ids[$index]} out=$work/${ids[$index]}
   result=$(cat "$out/result" 2>/dev/null || echo missing)
@@ -243,6 +288,12 @@ for index in "${!ids[@]}"; do
         survived=$((survived + 1))
         echo "mutants: $id SURVIVED ($where)"
       fi ;;
+    equivalent)
+      equivalent=$((equivalent + 1))
+      echo "mutants: $id equivalent ($where), proved by eqy: ${waivers[$index]#equivalent: }" ;;
+    not-proved | no-proof)
+      not_run=$((not_run + 1))
+      echo "mutants: $id NOT RUN, the equivalence proof $([ "$result" = no-proof ] && echo "is missing" || echo "failed"), see $out" ;;
     line-gone)
       not_run=$((not_run + 1))
       echo "mutants: $id NOT RUN, the old text is gone from ${files[$index]}" ;;
@@ -255,5 +306,8 @@ for index in "${!ids[@]}"; do
   esac
 done
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $not_run not run, of ${#ids[@]}"
+echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $waived waived, $not_run not run, of ${#ids[@]}"
+if [ $waived_rows -gt 2 ]; then
+  echo "mutants: FAIL, $waived_rows rows carry a waiver, at most 2 may"
+fi
 [ $survived -eq 0 ] && [ $not_run -eq 0 ] && [ $waived_rows -le 2 ]

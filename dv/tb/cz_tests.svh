@@ -1886,6 +1886,71 @@ class cz_test_leaf_count_fatal extends cz_test;
   endtask
 endclass
 
+// Register bank: reset values, then random values written in random order
+// and read back, so a write that leaks into another register shows
+class cz_test_register_readback extends cz_test;
+  localparam int unsigned RESET_INTERVAL = 256;
+
+  logic [15:0] address[$];
+  logic [31:0] field[$];
+  logic [31:0] expected[$];
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Read every register in random order and compare
+  task check_all(string what);
+    int unsigned order[$];
+    logic [31:0] value;
+    foreach (address[index]) order.push_back(index);
+    order.shuffle();
+    foreach (order[position]) begin
+      int unsigned index;
+      index = order[position];
+      read_register(address[index], value);
+      if (value != expected[index]) begin
+        cz_tb_log::error($sformatf("%s: register 0x%03h reads 0x%08h, expected 0x%08h", what, address[index], value,
+                                   expected[index]));
+      end
+    end
+    cz_tb_log::info($sformatf("%s: %0d registers read back", what, address.size()));
+  endtask
+
+  virtual task run();
+    env.reset_block(8);
+    env.wait_init();
+
+    // Read-write fields of the register table, armed left out of ECC_INJECT
+    address = '{REG_MISS_ACTION_LO, REG_MISS_ACTION_HI, REG_FAIL_ACTION_LO, REG_FAIL_ACTION_HI, REG_ECC_INJECT,
+                REG_ECC_INJECT_BITS, REG_SCRUB_INTERVAL, REG_IRQ_ENABLE};
+    field = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0001_1FFF, 32'h03FF_03FF, 32'h0000_FFFF,
+              32'h0000_003F};
+    expected = '{0, 0, 0, 0, 0, 0, RESET_INTERVAL, 0};
+    check_all("after reset");
+
+    // Write all of them in a new order each round
+    for (int unsigned round = 0; round < 16; round++) begin
+      int unsigned order[$];
+      foreach (address[index]) order.push_back(index);
+      order.shuffle();
+      foreach (order[position]) begin
+        int unsigned index;
+        logic [31:0] value;
+        index = order[position];
+        value = $urandom() & field[index];
+        env.registers.write_checked(address[index], value);
+        expected[index] = value;
+      end
+      check_all($sformatf("round %0d", round));
+    end
+
+    env.registers.write_checked(REG_SCRUB_INTERVAL, RESET_INTERVAL);
+    env.registers.write_checked(REG_IRQ_ENABLE, 0);
+    env.registers.write_checked(REG_ECC_INJECT, 0);
+  endtask
+endclass
+
 // Test selected by +CZ_TEST
 function automatic cz_test create_test(string name, cz_tb_env env);
   case (name)
@@ -1925,6 +1990,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "fatal_free_list": begin cz_test_fatal_free_list test = new(env, name); return test; end
     "fatal_batch_log": begin cz_test_fatal_batch_log test = new(env, name); return test; end
     "leaf_count_fatal": begin cz_test_leaf_count_fatal test = new(env, name); return test; end
+    "register_readback": begin cz_test_register_readback test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction

@@ -108,6 +108,7 @@ module tb_bucket_match;
   longint         init_start;
   int unsigned    seed;
   int unsigned    run_cycles;
+  int unsigned    race_rounds;
   bit             traffic_on;
   bit             writes_on;
   bit             injections_on;
@@ -117,6 +118,10 @@ module tb_bucket_match;
   int unsigned    idle_slot[LANES];
   bit             adversarial_idle;
   int unsigned    hold_reset;
+  bit             race_push;
+  bit             race_plant;
+  int unsigned    race_lane;
+  longint         count_races;
   bound_case_e    bound_of[LANES];
   bit             swapped_of[LANES];
 
@@ -154,6 +159,15 @@ module tb_bucket_match;
         if (u_dut.g_lane[lane].u_lane.scrub_read) count_scrub_reads[lane]++;
       end
     end
+  end
+
+  // Scrub reads and their leaf, seen inside each lane
+  logic [LANES-1:0] scrub_read_probe;
+  int unsigned      scrub_leaf_probe[LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_scrub_probe
+    assign scrub_read_probe[lane] = u_dut.g_lane[lane].u_lane.scrub_read;
+    assign scrub_leaf_probe[lane] = int'(u_dut.g_lane[lane].u_lane.port_address);
   end
 
   // Clock
@@ -393,6 +407,27 @@ module tb_bucket_match;
         count_injections++;
       end
     end
+
+    // A directed write of the scrub race, which can plant a corrected error
+    // in the visibility word of one lane
+    if (race_push && lane_queue[0].size() < QUEUE_DEPTH && lane_queue[1].size() < QUEUE_DEPTH) begin
+      race_push = 1'b0;
+      push = 1'b1;
+      push_write = stimulus.next_write();
+      if (race_plant) begin
+        injection.armed = 1'b1;
+        injection.lane = race_lane;
+        injection.double_bit = 1'b0;
+        injection.visibility_word = 1'b1;
+        injection.bank = 0;
+        inject_request.armed = 1'b1;
+        inject_request.double_bit = 1'b0;
+        inject_request.memory = memory_id(MEMORY_VISIBILITY, race_lane, TREE, 0);
+        inject_request.bit_first = CODE_BIT_W'($urandom_range(2 * SLOTS - 1));
+        inject_request.bit_second = '0;
+        count_injections++;
+      end
+    end
   endtask
 
   // One clock: drive this cycle's inputs, then observe and update the reference
@@ -487,6 +522,48 @@ module tb_bucket_match;
   task automatic require(string what, longint count);
     if (count == 0) $fatal(1, "tb_bucket_match: FAIL, no lookup exercised %s", what);
     $display("tb_bucket_match:   %-48s %0d", what, count);
+  endtask
+
+  // Write a leaf in the cycle after the scrubber of one lane reads it, with a
+  // corrected error in that lane's visibility word. The scrubber must drop
+  // its write-back, or the old visibility word lands over the new one.
+  task automatic scrub_race(int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned leaf;
+      bit          seen;
+
+      // Plant the error with the write of a hot leaf
+      settle();
+      traffic_on = 1'b0;
+      scrub_enable = 1'b0;
+      leaf = stimulus.hot_leaf[$urandom_range($size(stimulus.hot_leaf) - 1)];
+      stimulus.forced_leaf = leaf;
+      race_lane = $urandom_range(1);
+      race_plant = 1'b1;
+      race_push = 1'b1;
+      while (race_push) step();
+      race_plant = 1'b0;
+      settle();
+
+      // Scrub until that lane reads the leaf, then write the leaf at once
+      scrub_enable = 1'b1;
+      scrub_interval = 0;
+      seen = 1'b0;
+      for (int unsigned wait_cycle = 0; wait_cycle < 16 * LEAVES && !seen; wait_cycle++) begin
+        step();
+        seen = scrub_read_probe[race_lane] && scrub_leaf_probe[race_lane] == leaf;
+      end
+      if (!seen) $fatal(1, "tb_bucket_match: FAIL, lane %0d never scrubbed leaf %0d", race_lane, leaf);
+      race_push = 1'b1;
+      run(24);
+      scrub_enable = 1'b0;
+      count_races++;
+
+      // Look up the leaf on both lanes against the new visibility
+      traffic_on = 1'b1;
+      run(160);
+      stimulus.forced_leaf = -1;
+    end
   endtask
 
   initial begin
@@ -587,6 +664,15 @@ module tb_bucket_match;
     push_percent = 30;
     report_progress("scrubbing alone");
 
+    // Scrub write-backs racing a write to their leaf
+    if ($value$plusargs("scrub_race=%d", race_rounds) && race_rounds > 0) begin
+      scrub_race(race_rounds);
+      traffic_on = 1'b1;
+      idle_percent = 3;
+      push_percent = 30;
+      report_progress("scrub races");
+    end
+
     // Reset in mid-traffic and start again from a swept table
     reset_block(3);
     injections_on = 1'b0;
@@ -623,6 +709,7 @@ module tb_bucket_match;
     require("corrected error reports", count_events_corrected);
     require("error reports of the scrubber alone", count_scrub_events);
     require("uncorrectable error reports", count_events_uncorrectable);
+    if (race_rounds > 0) require("scrub reads raced by a write to their leaf", count_races);
     $display("tb_bucket_match: PASS, %0d lookups checked in %0d cycles", count_lookups, cycle);
     $finish;
   end

@@ -340,6 +340,7 @@ package tb_bucket_match_pkg;
     field_t              fields[2][$];
     bit                  key_swapped;
     bit                  fill_only;
+    int                  forced_leaf = -1;
 
     function new();
       field_t list[$];
@@ -391,6 +392,7 @@ package tb_bucket_match_pkg;
     endfunction
 
     function int unsigned pick_leaf();
+      if (forced_leaf >= 0) return forced_leaf;
       if (fill_only || $urandom_range(99) < 85) return hot_leaf[$urandom_range(HOT_LEAVES - 1)];
       return $urandom_range(LEAVES - 1);
     endfunction

@@ -73,6 +73,64 @@ module tb_hit_counters;
     else u_dut.g_bank[1].u_bank.u_ram.memory[index] = {preload_check, preload_value};
   endtask
 
+  // Record every ECC report of the unit
+  ecc_event_t events[$];
+
+  always @(posedge clk) begin
+    if (rst_n && (ecc_event.corrected || ecc_event.uncorrectable)) events.push_back(ecc_event);
+  end
+
+  // Write one bank word with the given code-word bits flipped
+  task automatic preload_flipped(input int unsigned lane, input int unsigned index, input counter_value_t value,
+                                 input int unsigned first_bit, input int unsigned second_bit, input logic double_bit);
+    logic [COUNTER_W+CHECK_W-1:0] code;
+    preload_value = value;
+    #1;
+    code = {preload_check, preload_value};
+    code[first_bit] = !code[first_bit];
+    if (double_bit) code[second_bit] = !code[second_bit];
+    if (lane == 0) u_dut.g_bank[0].u_bank.u_ram.memory[index] = code;
+    else u_dut.g_bank[1].u_bank.u_ram.memory[index] = code;
+  endtask
+
+  // Compare the reports since the last check with the expected ones, in any order
+  task automatic check_events(input ecc_event_t expected[$], input string what);
+    ecc_event_t seen[$];
+    repeat (8) @(posedge clk);
+    seen = events;
+    events.delete();
+    foreach (expected[index]) begin
+      int found[$];
+      found = seen.find_first_index(event_seen) with (event_seen == expected[index]);
+      if (found.size() == 0) begin
+        $error("hit_counters: %s: no report of %s at memory 0x%0h address %0d", what,
+               expected[index].corrected ? "a corrected error" : "an uncorrectable error", expected[index].memory,
+               expected[index].address);
+        failures++;
+      end else begin
+        seen.delete(found[0]);
+      end
+    end
+    foreach (seen[index]) begin
+      $error("hit_counters: %s: unexpected report, corrected %0b uncorrectable %0b memory 0x%0h address %0d", what,
+             seen[index].corrected, seen[index].uncorrectable, seen[index].memory, seen[index].address);
+      failures++;
+    end
+    if (expected.size() != 0 && seen.size() == 0) begin
+      $display("hit_counters: %s: %0d reports as expected", what, expected.size());
+    end
+  endtask
+
+  function automatic ecc_event_t counter_event(input logic uncorrectable, input int unsigned lane,
+                                               input int unsigned index);
+    ecc_event_t report;
+    report.corrected = !uncorrectable;
+    report.uncorrectable = uncorrectable;
+    report.memory = {4'(MEMORY_COUNTER), 1'(lane), 3'd0, 5'd0};
+    report.address = 16'(index);
+    return report;
+  endfunction
+
   // Read one index through the host port and compare with the expected sum
   task automatic check_read(input int unsigned index, input logic clear, input counter_value_t expected,
                             input string what);
@@ -155,6 +213,49 @@ module tb_hit_counters;
       preload(0, 100 + round, small_first);
       preload(1, 100 + round, small_second);
       check_read(100 + round, 1'b0, saturated_sum(small_first, small_second), $sformatf("random pair %0d", round));
+    end
+
+    // Planted errors in the banks: reports and the values read
+    if ($test$plusargs("ecc_events")) begin
+      counter_value_t   value;
+      counter_value_t   other;
+      ecc_event_t       expected[$];
+      int unsigned      bit_first;
+      int unsigned      bit_second;
+
+      check_events(expected, "no reports before any planted error");
+      for (int unsigned round = 0; round < 8; round++) begin
+        value.packets = PACKET_COUNT_W'({$urandom(), $urandom()} >> 30);
+        value.bytes = BYTE_COUNT_W'({$urandom(), $urandom()} >> 20);
+        other.packets = PACKET_COUNT_W'($urandom_range(1000));
+        other.bytes = BYTE_COUNT_W'($urandom_range(100000));
+        bit_first = $urandom_range(COUNTER_W + CHECK_W - 1);
+        bit_second = (bit_first + 1 + $urandom_range(COUNTER_W + CHECK_W - 2)) % (COUNTER_W + CHECK_W);
+
+        // One corrected word in one bank
+        preload_flipped(round % 2, 200 + 4 * round, value, bit_first, 0, 1'b0);
+        preload((round + 1) % 2, 200 + 4 * round, other);
+        check_read(200 + 4 * round, 1'b0, saturated_sum(value, other), $sformatf("corrected word %0d", round));
+        expected = '{counter_event(1'b0, round % 2, 200 + 4 * round)};
+        check_events(expected, $sformatf("corrected word %0d", round));
+
+        // One uncorrectable word: that bank restarts from zero, and reads clean afterwards
+        preload_flipped(round % 2, 201 + 4 * round, value, bit_first, bit_second, 1'b1);
+        preload((round + 1) % 2, 201 + 4 * round, other);
+        check_read(201 + 4 * round, 1'b0, other, $sformatf("uncorrectable word %0d", round));
+        expected = '{counter_event(1'b1, round % 2, 201 + 4 * round)};
+        check_events(expected, $sformatf("uncorrectable word %0d", round));
+        check_read(201 + 4 * round, 1'b0, other, $sformatf("uncorrectable word %0d read again", round));
+        expected.delete();
+        check_events(expected, $sformatf("uncorrectable word %0d read again", round));
+
+        // Corrected words in both banks at one index: two reports
+        preload_flipped(0, 202 + 4 * round, value, bit_first, 0, 1'b0);
+        preload_flipped(1, 202 + 4 * round, other, bit_second, 0, 1'b0);
+        check_read(202 + 4 * round, 1'b0, saturated_sum(value, other), $sformatf("two corrected words %0d", round));
+        expected = '{counter_event(1'b0, 0, 202 + 4 * round), counter_event(1'b0, 1, 202 + 4 * round)};
+        check_events(expected, $sformatf("two corrected words %0d", round));
+      end
     end
 
     if (failures != 0) $fatal(1, "hit_counters: FAIL, %0d mismatches", failures);
