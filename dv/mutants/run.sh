@@ -109,10 +109,10 @@ build() {
 # Run a test from a built object folder under a wall-clock limit, and write
 # the result (passed, failed, timeout or crashed) and the seconds taken
 run() {
-  local test=$1 source=$2 obj=$3 out=$4 limit=$5 fields start status
+  local test=$1 source=$2 obj=$3 out=$4 limit=$5 extra=${6:-} fields start status
   mapfile -t fields < <(describe "$test")
   start=$(date +%s)
-  (cd "$source" && timeout "$limit" "$obj/V${fields[0]}" ${fields[3]} +verilator+seed+1 +verilator+rand+reset+2) \
+  (cd "$source" && timeout "$limit" "$obj/V${fields[0]}" ${fields[3]} $extra +verilator+seed+1 +verilator+rand+reset+2) \
     > "$out/run.log" 2>&1
   status=$?
   echo $(( $(date +%s) - start )) > "$out/seconds"
@@ -208,7 +208,7 @@ for test in "${baseline_tests[@]}"; do
   run "$test" "$work/base/${key_of[$test]}/source" "$work/base/${key_of[$test]}/obj" "$out" 3600 &
 done
 wait
-declare -A limit
+declare -A limit watchdog
 for test in "${baseline_tests[@]}"; do
   out=$work/base/${test//\//.}
   if [ "$(cat "$out/result")" != passed ]; then
@@ -218,7 +218,15 @@ for test in "${baseline_tests[@]}"; do
   # Allow a mutant five times the baseline run, and at least two minutes
   seconds=$(cat "$out/seconds")
   limit[$test]=$(( 5 * seconds > 120 ? 5 * seconds : 120 ))
-  echo "mutants: baseline $test passed in $seconds s, mutant limit ${limit[$test]} s"
+
+  # A top-level test keeps checking lookups while its commands hang, so its
+  # cycle watchdog is set to three times the cycles of the baseline run
+  watchdog[$test]=""
+  if [ "${test%%/*}" = top ]; then
+    cycles=$(grep -o '^\[[0-9]*\]' "$out/run.log" | tail -1 | tr -d '[]')
+    watchdog[$test]="+CZ_WATCHDOG=$(( 3 * ${cycles:-0} + 10000 ))"
+  fi
+  echo "mutants: baseline $test passed in $seconds s, mutant limit ${limit[$test]} s ${watchdog[$test]}"
 done
 
 # Apply each fault to a copy and run its test
@@ -260,7 +268,7 @@ for index in "${!ids[@]}"; do
   wait_for_slot
   echo "mutants: $id starting, ${units[$index]} line $at, $test"
   ( if build "$test" "$out" "$work/base/${key_of[$test]}/obj"; then
-      run "$test" "$out/source" "$out/obj" "$out" "${limit[$test]}"
+      run "$test" "$out/source" "$out/obj" "$out" "${limit[$test]}" "${watchdog[$test]}"
     else
       echo build-error > "$out/result"
     fi

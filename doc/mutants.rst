@@ -1,0 +1,156 @@
+Mutation testing
+================
+
+The tests are checked by planting faults in the RTL and running the test
+that should catch each one. A mutant is a deliberate test bug: one line of
+one RTL file is changed, for example ``&&`` to ``||``. It is applied to a copy
+of ``rtl/`` in the build folder, never to the repository, and never exists as
+a switch in the design. A mutant is killed when its test fails by the
+testbench's own checks, a concurrent assertion or the cycle watchdog.
+
+The mutants are kept in one table, ``dv/mutants/mutants.tsv``. The table was
+drawn once and committed before any mutant was run. A row leaves the table
+only when its copy does not build or its line is gone from the RTL, and later
+draws only add rows.
+
+Running the mutants
+-------------------
+
+``make mutants`` runs ``dv/mutants/run.sh`` on the table, ``JOBS`` rows at a
+time (4 by default). You can set ``ONLY`` to a row id or a unit name to run a
+subset, and ``KEEP=1`` to keep the object folders under
+``build/mutants``. The runner works in three steps:
+
+1. It verilates and compiles each testbench named in the table once on an
+   unchanged copy of the RTL, and runs every named test there. Each must
+   pass. A mutant's run may take five times the baseline run, and at least
+   two minutes, of wall time.
+2. For each row it copies ``rtl/``, checks that the old text is still on its
+   line, and writes the new text in its place. When the line has moved and
+   the old text occurs exactly once in the file, the fault is applied there
+   and the move is printed. When the old text is gone, the row is not run.
+3. It verilates the copy, reuses every baseline object whose generated
+   source and headers are byte for byte the same, compiles the rest, and
+   runs the test. A top-level run gets the testbench's cycle watchdog set to
+   three times the cycles of its baseline run plus 10,000, because a
+   top-level test that keeps checking lookups while its commands hang never
+   trips its stall watchdog.
+
+A row whose waiver field begins with ``equivalent:`` is not simulated. Its
+fault is proved equivalent by eqy with ``dv/mutants/equivalence/<id>.eqy``,
+gold on ``rtl/`` and gate on the faulty copy, and the row fails the target
+when the proof does not pass.
+
+Object reuse is what keeps the target short. A one-line change often alters
+one or two of the roughly 190 files that Verilator writes for the top-level
+testbench, so a top-level mutant compiles only those. An object is reused
+only when every input of its compile is identical: its source, every header
+in its dependency file, and the precompiled header that it includes. When a
+changed header leaves less than half of the objects reusable, the copy is
+verilated again into four large files, which compile faster.
+
+The runner prints one line per row and a summary. The target fails if any
+row survives without a waiver, if more than two rows carry a waiver, or if
+any row could not be run.
+
+================  ==========================================================
+result            meaning
+================  ==========================================================
+killed            the test failed by a check, an assertion or the watchdog
+survived          the test passed on the faulty copy
+waived            survived, with a reason in the table
+not run           the old text is gone, the copy does not build, the run
+                  exceeded its wall-clock limit, or the simulator stopped
+                  without a message from the testbench
+================  ==========================================================
+
+A build error, a wall-clock time-out or a simulator crash is never counted
+as a kill.
+
+The table
+---------
+
+Each row holds these fields, separated by tabs.
+
+=========  ===============================================================
+field      contents
+=========  ===============================================================
+id         ``m01``, ``m02`` and so on, in order of file and line
+unit       the module of the file
+file       the RTL file
+line       the line number at the draw
+kind       ``control`` or ``datapath``
+operator   the fault operator (see below)
+old text   the line as drawn, without its indentation
+new text   the faulty line
+test       the run that should catch the fault, as ``list/run``, where the
+           list is ``top`` (``dv/tests/cases/top.list``) or a unit
+           (``dv/unit/<unit>/runs.list``)
+waiver     the reason a surviving fault is accepted, or ``-``
+=========  ===============================================================
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py <table>`` lists every candidate line of the files in
+``rtl/cz_acl.f``, shuffles them with ``shuf
+--random-source=<(yes chenzhou)`` and takes the first 15 control and 15
+datapath lines, at most two from any one file, so that the draw spreads
+across the units. Run on an existing table, it keeps every row, leaves out
+the lines already drawn, and appends the new rows with the next free ids.
+
+A candidate line is a complete statement on one line: a continuous
+assignment, an assignment in a procedural block, or an ``if`` or ``else if``
+condition. These are left out:
+
+* comments, declarations, port lists, instance connections and ``for``
+  headers;
+* the reset branches (``if (!rst_n)``) and generate conditions;
+* the package, whose functions serve every unit, and the two RAM wrappers,
+  whose simulation branch stands in for the SRAM macros.
+
+A condition is control logic. An assignment is control logic when its target
+names control state, for example a valid, ready, enable, push, pop, full,
+empty, grant, busy, done, count, state, credit, request, commit, scrub or
+interrupt signal. Every other line is datapath.
+
+Each line takes the first operator of this list that applies to its
+expression (the right-hand side of an assignment, or the condition):
+
+======  ===========================  ==========================================
+order   operator                     change
+======  ===========================  ==========================================
+1       ``and_to_or``                ``&&`` to ``||``
+2       ``or_to_and``                ``||`` to ``&&``
+3       ``equal_to_unequal``         ``==`` to ``!=``
+4       ``unequal_to_equal``         ``!=`` to ``==``
+5       ``greater_equal_to_greater`` ``>=`` to ``>``
+6       ``less_equal_to_less``       ``<=`` to ``<``
+7       ``greater_to_greater_equal`` ``>`` to ``>=``
+8       ``less_to_less_equal``       ``<`` to ``<=``
+9       ``plus_to_minus``            binary ``+`` to ``-``
+10      ``minus_to_plus``            binary ``-`` to ``+``
+11      ``one_to_zero``              ``1'b1`` to ``1'b0``
+12      ``zero_to_one``              ``1'b0`` to ``1'b1``
+13      ``zeros_to_ones``            ``'0`` to ``'1``
+14      ``ones_to_zeros``            ``'1`` to ``'0``
+15      ``or_to_and_bitwise``        binary ``|`` to ``&``
+16      ``and_to_or_bitwise``        binary ``&`` to ``|``
+17      ``xor_to_or``                binary ``^`` to ``|``
+18      ``drop_not``                 ``!x`` to ``x``
+19      ``drop_invert``              ``~x`` to ``x``
+20      ``invert_condition``         ``if (c)`` to ``if (!(c))``
+21      ``index_plus_one``           ``a[i]`` to ``a[i + 1'b1]``
+======  ===========================  ==========================================
+
+Only the first match on the line is changed.
+
+The test of a row is the fastest run whose purpose covers the file. Files
+with a unit testbench of their own go to it: the bucket match files to
+``bucket_match_slots8_leaves64_second_seed``, the SECDED wrappers to
+``ecc_ram_first``, the hit counters to ``hit_counters_sum_saturation`` and the
+placement arbiter to ``placement_minimum_build``. Every other file goes to
+the top-level random mix on the minimum build (``random_mix_min_birch``).
+
+Results
+-------

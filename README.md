@@ -108,6 +108,7 @@ the rtl-flow machines, and g++ and make, which it installs when missing.
 | `format` | Verible formatting of the RTL |
 | `formal` | SymbiYosys proofs at small sizes, see [doc/formal.rst](doc/formal.rst) (not yet part of `make ci`) |
 | `formal-faults` | the planted faults of the formal proofs, each of which must make its proof fail |
+| `mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, see [doc/mutants.rst](doc/mutants.rst) (not yet part of `make ci`) |
 
 ## Layout
 
@@ -118,6 +119,7 @@ the rtl-flow machines, and g++ and make, which it installs when missing.
 | `dv/unit/` | unit testbenches: bucket match, placement, SECDED wrapper, reference model, register header |
 | `dv/checkers/` | bound checker modules with the concurrent assertions |
 | `dv/formal/` | SymbiYosys proof harnesses and files, and the list of planted faults |
+| `dv/mutants/` | the mutant table, the script that drew it, the runner and the equivalence proofs |
 | `dv/tests/cases/` | the top-level test list with named seeds |
 | `model/` | Murphi models of the epoch protocol and the update pipeline |
 | `syn/` | synthesis and place-and-route configuration, SDC, elaboration script |
@@ -177,7 +179,7 @@ Each line is an open item with its reason.
 
 - `.ci/run` took 851 s (about 14 minutes on 8 cores) against the ten-minute aim. The default build simulates at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes.
 - `make elab-max` (Yosys on the maximum build) had not finished after 50 minutes and is not part of `make elab`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys.
-- Coverage, formal (SymbiYosys) and mutant targets are not built yet.
+- Coverage and formal (SymbiYosys) targets are not built yet.
 - `make coverage` has not yet run to completion. On the shared machine of this landing the coverage builds of the top level did not finish in time, so there is no line, branch or cover point figure for the whole regression, and no test has yet been added for what it misses.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
