@@ -34,13 +34,22 @@ TOP_PARAMETERS_cz_bucket_match = LEAVES SLOTS
 TOP_PARAMETERS_cz_result_resolver = TREES
 TOP_PARAMETERS_cz_overflow_array = OVERFLOW
 TOP_PARAMETERS_cz_update_engine = TREES LEAVES SLOTS OVERFLOW
+TOP_PARAMETERS_cz_placement = TREES LEAVES SLOTS OVERFLOW
+TOP_PARAMETERS_cz_epoch_ctrl = TREES LEAVES SLOTS OVERFLOW
+TOP_PARAMETERS_cz_regs = TREES LEAVES SLOTS OVERFLOW
+TOP_PARAMETERS_cz_tree_index = TREES LEAVES
+TOP_PARAMETERS_cz_hit_counters =
+TOP_PARAMETERS_cz_ring_fetch =
+TOP_PARAMETERS_cz_key_intake =
 LAYOUT_TOPS = cz_acl_top $(PNR_UNITS)
+SYNTH_TOPS = $(LAYOUT_TOPS) cz_placement cz_epoch_ctrl cz_regs cz_tree_index \
+  cz_hit_counters cz_ring_fetch cz_key_intake
 
 # Name and value pairs for top $(1) at build $(2)
 top_params = $(foreach name,$(TOP_PARAMETERS_$(1)),$(name) \
   $(word $(PARAMETER_INDEX_$(name)),$(BUILD_$(2))))
 
-check_top = $(if $(filter $(1),$(LAYOUT_TOPS)),,$(error syn: FAIL, $(1) is not one of $(LAYOUT_TOPS))) \
+check_top = $(if $(filter $(1),$(3)),,$(error syn: FAIL, $(1) is not one of $(3))) \
   $(if $(BUILD_$(2)),,$(error syn: FAIL, build $(2) is not one of $(BUILDS)))
 
 # ORFS places results under <dir>/results/asap7/<top>/<build>
@@ -55,22 +64,24 @@ flow-home:
 
 # Synthesize one top and time it at the slow corner
 synth: flow-home
-	$(call check_top,$(SYNTH_TOP),$(SYNTH_BUILD))
+	$(call check_top,$(SYNTH_TOP),$(SYNTH_BUILD),$(SYNTH_TOPS))
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: $(SYNTH_TOP), build $(SYNTH_BUILD), $(call top_params,$(SYNTH_TOP),$(SYNTH_BUILD))"
-	$(call orfs,$(SYNTH_DIR),$(SYNTH_TOP),$(SYNTH_BUILD)) synth
+	TMPDIR=/tmp TERM=$${TERM:-dumb} /usr/bin/time -f "synth: $(SYNTH_TOP) $(SYNTH_BUILD), wall %e s, peak %M KiB" \
+	  $(call orfs,$(SYNTH_DIR),$(SYNTH_TOP),$(SYNTH_BUILD)) synth
 	@echo "synth: timing the netlist"
 	set -o pipefail; cd $(SYNTH_DIR) && CZ_TOP=$(SYNTH_TOP) \
 	  CZ_NETLIST=results/asap7/$(SYNTH_TOP)/$(SYNTH_BUILD)/1_2_yosys.v \
 	  CZ_SDC=$(SYN_ROOT)/syn/cz_acl.sdc CZ_LIBS="$$($(call orfs,$(SYNTH_DIR),$(SYNTH_TOP),$(SYNTH_BUILD)) \
 	  --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  sta -no_init -exit $(SYN_ROOT)/syn/synth_sta.tcl | tee $(SYNTH_TOP)_$(SYNTH_BUILD)_sta.log
-	@grep -A12 "Chip area\|Number of cells" \
-	  $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/$(SYNTH_BUILD)/synth_stat.txt | head -20
+	@echo "synth: cells, flops, macros and area"
+	@grep -E "[0-9] +[0-9.E+]+ +cells$$|DFF|fakeram|fakeregfile|Chip area" \
+	  $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/$(SYNTH_BUILD)/synth_stat.txt
 
 # Lay out one top to a routed, checked design
 pnr: flow-home
-	$(call check_top,$(PNR_TOP),$(PNR_BUILD))
+	$(call check_top,$(PNR_TOP),$(PNR_BUILD),$(LAYOUT_TOPS))
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr: $(PNR_TOP), build $(PNR_BUILD), $(call top_params,$(PNR_TOP),$(PNR_BUILD))"
 	$(call orfs,$(PNR_DIR),$(PNR_TOP),$(PNR_BUILD))
@@ -82,3 +93,57 @@ pnr-release: flow-home
 	  echo "pnr-release: $$unit"; \
 	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit PNR_BUILD=min; \
 	done
+
+# Gate-level checks of the minimum-build top (outside CI)
+#
+# make gate-reset starts the netlist from X in Icarus with the platform's
+# standard cell Verilog and checks that every control output is known after
+# reset. make gate-test runs a short random mix on the flattened netlist in
+# Verilator. Both take the RAM macros from syn/models.
+GATE_DIR ?= $(abspath $(BUILD))/gate
+GATE_NETLIST = $(GATE_DIR)/results/asap7/cz_acl_top/min/1_2_yosys.v
+GATE_FLAT = $(GATE_DIR)/cz_acl_top_flat.v
+GATE_MODELS = $(wildcard syn/models/*.sv)
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+GATE_COMMANDS ?= 200
+GATE_CYCLES ?= 200
+orfs_variable = $$($(call orfs,$(GATE_DIR),cz_acl_top,min) --no-print-directory print-$(1) | sed -n 's/^$(1): //p')
+
+.PHONY: gate-synth gate-reset gate-test
+
+gate-synth: $(GATE_NETLIST)
+
+$(GATE_NETLIST): $(RTL_FILES) syn/config.mk
+	@$(MAKE) --no-print-directory flow-home
+	$(MAKE) --no-print-directory synth SYNTH_TOP=cz_acl_top SYNTH_BUILD=min SYNTH_DIR=$(GATE_DIR)
+
+# Start from X in Icarus and check the control outputs after reset
+gate-reset: $(GATE_NETLIST)
+	@echo "gate: Icarus build of $(GATE_NETLIST)"
+	@test -n "$(GATE_CELLS)" || { echo "gate: FAIL, no standard cell Verilog under FLOW_HOME"; exit 1; }
+	iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s cz_gate_reset_tb \
+	  $(GATE_CELLS) $(GATE_MODELS) $(GATE_NETLIST) dv/gate/cz_gate_reset_tb.sv
+	@echo "gate: Icarus run, $(GATE_CYCLES) cycles after reset"
+	set -o pipefail; vvp -n $(GATE_DIR)/reset.vvp +CZ_GATE_CYCLES=$(GATE_CYCLES) | tee $(GATE_DIR)/reset.log
+	@grep -q "gate reset: PASS" $(GATE_DIR)/reset.log || { echo "gate: FAIL, see $(GATE_DIR)/reset.log"; exit 1; }
+
+# Read the cells as Liberty functions and flatten for Verilator
+$(GATE_FLAT): $(GATE_NETLIST) syn/gate_flatten.tcl
+	@echo "gate: flattening the netlist"
+	CZ_NETLIST=$(GATE_NETLIST) CZ_FLAT=$@ \
+	  CZ_CELL_LIBS="$(call orfs_variable,WC_NLDM_LIB_FILES)" \
+	  CZ_MACRO_LIBS="$(call orfs_variable,ADDITIONAL_LIBS)" \
+	  TMPDIR=/tmp yosys -q -l $(GATE_DIR)/flatten.log -c syn/gate_flatten.tcl
+
+# Run a short random mix on the netlist
+gate-test: $(GATE_FLAT)
+	@echo "gate: Verilator build of the top-level testbench on the netlist"
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -O1 --x-assign unique --x-initial unique -CFLAGS -O1 -j $(or $(JOBS),2) \
+	  +define+CZ_GATE --top-module cz_tb_top -f dv/gate/files.f $(GATE_FLAT) $(GATE_MODELS) \
+	  $(call build_params,min) --Mdir $(GATE_DIR)/verilator > $(GATE_DIR)/verilator.log 2>&1 || \
+	  { echo "gate: FAIL, Verilator build, see $(GATE_DIR)/verilator.log"; exit 1; }
+	@echo "gate: random mix, $(GATE_COMMANDS) commands"
+	set -o pipefail; $(GATE_DIR)/verilator/Vcz_tb_top +CZ_TEST=random_mix +CZ_SEED=2202 \
+	  +CZ_COMMANDS=$(GATE_COMMANDS) +verilator+seed+1 +verilator+rand+reset+2 | tee $(GATE_DIR)/random_mix.log
+	@grep -q "^PASS" $(GATE_DIR)/random_mix.log || { echo "gate: FAIL, see $(GATE_DIR)/random_mix.log"; exit 1; }

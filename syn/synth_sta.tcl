@@ -47,3 +47,9 @@ report_checks -path_delay min -digits 1
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1
+
+# Summarize the worst path of each group
+foreach group {clk inputs outputs feedthrough} {
+  puts "synth: worst path, group $group"
+  report_checks -path_delay max -path_group $group -group_path_count 1 -format summary -digits 1
+}

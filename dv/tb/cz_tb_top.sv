@@ -19,12 +19,17 @@ module cz_tb_top;
   cz_axil_if   axil_if (.clk(clk));
   cz_axi_if    axi_if (.clk(clk));
 
+  // The gate-level netlist is synthesized at one build and has no parameters
+`ifdef CZ_GATE
+  cz_acl_top u_dut (
+`else
   cz_acl_top #(
     .TREES   (TREES),
     .LEAVES  (LEAVES),
     .SLOTS   (SLOTS),
     .OVERFLOW(OVERFLOW)
   ) u_dut (
+`endif
     .clk               (clk),
     .rst_n             (tb_if.rst_n),
     .acl_parser_ready  (lookup_if.ready),
@@ -91,9 +96,14 @@ module cz_tb_top;
     .irq               (tb_if.irq)
   );
 
-  // Engine lane pushes, taken from the top-level nets between units
+  // Engine lane pushes, taken from the top-level nets between units. Synthesis
+  // renames those nets, so the gate-level run leaves the visibility figures out.
+`ifdef CZ_GATE
+  assign tb_if.engine_push = 1'b0;
+`else
   assign tb_if.engine_push = (|u_dut.engine_match_push) || u_dut.engine_resolver_push ||
                              u_dut.engine_overflow_write_valid;
+`endif
   assign tb_if.epoch = lookup_if.epoch;
 
   // Cycle watchdog: a test that runs past its budget fails
