@@ -19,9 +19,9 @@ foreach library $::env(CZ_MACRO_LIBS) {
   read_liberty -lib $library
 }
 read_verilog $::env(CZ_NETLIST)
-hierarchy -check -top cz_acl_top
+hierarchy -check -top [expr {[info exists ::env(CZ_TOP)] ? $::env(CZ_TOP) : "cz_acl_top"}]
 
-puts "gate: flattening [llength [get_cells -hierarchical *]] instances"
+puts "gate: flattening [lindex $::env(CZ_NETLIST) 0]"
 flatten
 opt_clean -purge
 write_verilog -noattr $::env(CZ_FLAT)
