@@ -67,9 +67,16 @@ top                     parameters taken                used by
 ======================  ==============================  ==========================
 ``cz_acl_top``          TREES, LEAVES, SLOTS, OVERFLOW  ``make synth`` (default)
 ``cz_bucket_match``     LEAVES, SLOTS                   release layout, synthesis
-``cz_result_resolver``  TREES                           release layout
+``cz_result_resolver``  TREES                           release layout, synthesis
 ``cz_overflow_array``   OVERFLOW                        release layout, synthesis
 ``cz_update_engine``    TREES, LEAVES, SLOTS, OVERFLOW  release layout, synthesis
+``cz_placement``        TREES, LEAVES, SLOTS, OVERFLOW  synthesis
+``cz_epoch_ctrl``       TREES, LEAVES, SLOTS, OVERFLOW  synthesis
+``cz_regs``             TREES, LEAVES, SLOTS, OVERFLOW  synthesis
+``cz_tree_index``       TREES, LEAVES                   synthesis
+``cz_hit_counters``     none                            synthesis
+``cz_ring_fetch``       none                            synthesis
+``cz_key_intake``       none                            synthesis
 ======================  ==============================  ==========================
 
 =======  =====  ======  =====  ========
@@ -89,7 +96,10 @@ For example::
 Results land in ``$(BUILD)/synth`` or ``$(BUILD)/pnr`` under
 ``results/asap7/<top>/<build>``, with the reports beside them under
 ``reports`` and ``logs``. ``make synth`` also writes
-``<top>_<build>_sta.log``.
+``<top>_<build>_sta.log``, and it prints the wall time and peak memory of the
+Yosys step, the worst path of each timing group, and the cell, flop and macro
+counts. Yosys runs with ``TMPDIR=/tmp``, because its ABC step can hang on a
+long temporary path.
 
 Layout units and sizes
 ----------------------
@@ -112,66 +122,77 @@ violation and no negative setup or hold slack at either corner.
 Synthesis and slow-corner timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Slack is at the slow corner with an ideal clock. Cells include the macros,
-and the area is the Yosys cell area, macros included.
+Every path between flops, and every path into or out of a macro, must meet
+the 3.0 ns clock at the slow corner with an ideal clock before placement.
+Slack in the tables is from ``make synth SYNTH_TOP=<top> SYNTH_BUILD=<build>``
+unless a row says otherwise. Cells include the macros, and the area is the
+Yosys cell area, macros included. Time and memory are the wall time and peak
+resident size of the Yosys step on the shared build machine, so the times
+vary with its load.
 
-==================  =======  ========  ===================================  ==========  =======  ==============  ==============
-top                 build    cells     macros                               area (um2)  flops    internal slack  port-path slack
-==================  =======  ========  ===================================  ==========  =======  ==============  ==============
-cz_bucket_match     min      169,366   32 ``fakeram7_64x256``               72,799      22,516   +1414.1 ps      -607.1 ps
-cz_bucket_match     default  313,915   128 ``fakeram7_256x256``,            397,546     33,282   -730.8 ps       -1838.1 ps
-                                       8 ``fakeram7_256x32``
-cz_overflow_array   default  426,139   none                                 60,289      59,634   +2113.8 ps      +936.3 ps
-cz_result_resolver  min      9,155     27 ``fakeram7_2048x39``              91,879      1,697    see layout      see layout
-==================  =======  ========  ===================================  ==========  =======  ==============  ==============
+==================  =======  ======  ==========================  ==========  =====  ========  ============  ===================
+top                 build    cells   macros                      area (um2)  flops  time (s)  memory (MiB)  internal slack (ps)
+==================  =======  ======  ==========================  ==========  =====  ========  ============  ===================
+cz_key_intake       default  1,185   none                        205         362    37        292           +2671.3
+cz_tree_index       default  24,067  none                        2,450       390    169       344           +2596.2
+cz_result_resolver  default  9,668   27 ``fakeram7_2048x39``     91,957      1,833  75        313           +1434.5
+cz_hit_counters     default  66,510  512 ``fakeregfile_128x64``  147,071     1,749  330       491           -7266.6
+cz_epoch_ctrl       default  14,810  9 ``fakeram7_2048x39``,     38,552      1,467  202       325           +1130.8
+                                     19 ``fakeram7_256x32``
+cz_regs             default  6,243   none                        822         865    78        306           +2273.5
+==================  =======  ======  ==========================  ==========  =====  ========  ============  ===================
 
-The runs were made as follows.
+Port paths are reported apart from internal ones, in the groups ``inputs``,
+``outputs`` and ``feedthrough``. They are timed against the block's port
+budgets and are pessimistic wherever the neighbour unit has a flop at the
+port.
 
-- ``cz_bucket_match`` at ``default`` and ``cz_overflow_array`` at ``default``
-  were synthesized by ``make synth SYNTH_TOP=<top> SYNTH_BUILD=default``.
-  The timing step of the overflow run looked for a netlist name that ORFS no
-  longer writes, which ``syn/syn.mk`` now corrects, so ``syn/synth_sta.tcl``
-  was run by hand on that netlist with the same libraries and SDC.
-- ``cz_bucket_match`` and ``cz_result_resolver`` at ``min`` were synthesized
-  by the synthesis stage of ``make pnr PNR_TOP=<top>``, and
-  ``syn/synth_sta.tcl`` was run by hand on the bucket match netlist.
+==================  =======  ============================  ==========
+top                 build    worst port path               slack (ps)
+==================  =======  ============================  ==========
+cz_key_intake       default  ``in_lookup_s1`` to           +1579.4
+                             ``out_lookup_s2``
+cz_tree_index       default  ``in_lookup_s2[352]`` to      +1174.1
+                             ``out_leaf_s3[7]``
+cz_result_resolver  default  ``inject[23]`` to             +215.7
+                             ``inject_taken``
+cz_hit_counters     default  ``hit_valid[1]`` to           -8257.0
+                             bank 1 ``operation_p1[17]``
+cz_epoch_ctrl       default  ``shadow_write[1]`` to        -225.8
+                             ``inject_taken``
+cz_regs             default  ``ecc_event[184]`` to         +1232.6
+                             ``ecc_pick_memory_q[10]``
+==================  =======  ============================  ==========
 
-Worst paths
-~~~~~~~~~~~
+Worst internal paths
+~~~~~~~~~~~~~~~~~~~~
 
-==================  =======  ===========  ==================================  ==================================================  ==========
-top                 build    group        startpoint                          endpoint                                            slack
-==================  =======  ===========  ==================================  ==================================================  ==========
-cz_bucket_match     min      feedthrough  ``in_valid_s3[0]``                  ``inject_taken``                                    -607.1 ps
-cz_bucket_match     min      inputs       ``in_valid_s3[0]``                  lane 0, bank 3 slot RAM macro, ``wd_in[120]``       +251.4 ps
-cz_bucket_match     min      clk          lane 1 ``init_done``                lane 1, bank 7 slot RAM macro, ``wd_in[120]``       +1414.1 ps
-cz_bucket_match     default  inputs       ``in_valid_s3[0]``                  lane 0 ``leaf_s4[0]``                               -1838.1 ps
-cz_bucket_match     default  feedthrough  ``in_valid_s3[1]``                  ``inject_taken``                                    -1307.7 ps
-cz_bucket_match     default  clk          lane 0 ``init_done``                lane 0 ``leaf_s4[0]``                               -730.8 ps
-cz_overflow_array   default  inputs       ``in_lookup_s3[352]``               lane 0 ``match_s4[14]``                             +936.3 ps
-cz_overflow_array   default  clk          entry 126 ``profile``               lane 0 ``match_s4[126]``                            +2113.8 ps
-cz_overflow_array   default  outputs      ``visibility[247]`` flop            ``visibility[247]``                                 +1630.2 ps
-==================  =======  ===========  ==================================  ==================================================  ==========
+==================  =======  ==================================  ==================================================  ==========
+top                 build    startpoint                          endpoint                                            slack (ps)
+==================  =======  ==================================  ==================================================  ==========
+cz_key_intake       default  ``window_run_q``                    ``window_phase_q[3]``                               +2671.3
+cz_tree_index       default  ``out_leaf_s3[36]``                 ``out_leaf_s3[36]``                                 +2596.2
+cz_result_resolver  default  ``context_valid_q[17]``             ``read_address_s1[0]``                              +1434.5
+cz_hit_counters     default  ``request_pending_q[0]``            bank 0 ``operation_p1[14]``                         -7266.6
+cz_epoch_ctrl       default  cleanup ``record_head_q[0]``        free list RAM macro, ``wd_in[20]``                  +1130.8
+cz_regs             default  ``idle_violation_sum_q[1]``         ``idle_violation_count_q[7]``                       +2273.5
+==================  =======  ==================================  ==================================================  ==========
 
-The bucket match paths at ``default`` all run through one net that synthesis
-leaves unbuffered: the slot RAM address of a lane, which drives 69 loads
-(340 fF) from one AO21 cell and takes 2.2 ns on its own. The rest of the
-path is about 0.85 ns, so the figure measures the missing buffer tree more
-than the logic depth. OpenROAD ``repair_design`` on
-the unplaced netlist only upsized that driver (internal slack +639.6 ps,
-input path -467.8 ps, feedthrough -298.4 ps). Whether the path closes once
-placement buffers the net was not measured, because the ``default`` bucket
-match was not placed.
+The hit counters fail on one net. Each bank's read address is the output of
+the hit, request and scrub multiplexer, and that net drives the address pins
+of 256 ``fakeregfile_128x64`` macros and the stage 1 operation flops (257
+loads, 1280 fF) from a single AO21 cell. Its slew is 18 ns and the cell alone
+takes 8.2 ns, against about 0.3 ns for the logic before it. Synthesis does not
+build buffer trees, and OpenROAD ``repair_design`` on the unplaced netlist
+only resized the driver (slack -3388.3 ps), so the path cannot close before
+placement as the RTL stands. The RTL fix is to drive each group of macros from
+its own registered copy of the read address (for example 16 copies of 16
+macros each), so that no flop or gate drives more than a few dozen pins, and
+to mark the copies so that synthesis keeps them apart.
 
-The feedthrough from ``in_valid_s3`` to ``inject_taken`` is combinational
-through the lane's RAM enable and the injection compare of every slot RAM. It
-fails at both sizes against the block's port budgets (1200 ps in, 1200 ps
-out). At the top level both ends are internal, so the real budget is set by
-the register block that takes ``inject_taken``, and that path was not timed
-here.
-
-The overflow array compares every entry with the key from its input port in
-stage 3 and meets timing with 936 ps to spare at 128 entries.
+The result resolver's and epoch controller's feedthrough from an input to
+``inject_taken`` is the same combinational injection path as in the bucket
+match. It misses the port budget in the epoch controller by 225.8 ps.
 
 Layout
 ~~~~~~
