@@ -194,6 +194,29 @@ The result resolver's and epoch controller's feedthrough from an input to
 ``inject_taken`` is the same combinational injection path as in the bucket
 match. It misses the port budget in the epoch controller by 225.8 ps.
 
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+The gate-level checks run on the netlist of the whole design at the ``min``
+build, outside the per-landing CI. ``make gate-synth`` synthesizes it with
+``make synth`` into ``$(BUILD)/gate``, and both checks below build it first
+when the RTL is newer. The RAM macros are simulated by the models in
+``syn/models``, because the platform's macro Verilog is a black box.
+
+- ``make gate-reset`` compiles the netlist with the platform's standard cell
+  Verilog in Icarus and runs ``dv/gate/cz_gate_reset_tb.sv``. Every flop
+  starts at X. The bench holds reset for 16 cycles with every input idle,
+  releases it, and then fails if any control output (``acl_parser_ready``,
+  both ``acl_action_valid`` bits, the valid and ready outputs of both AXI
+  ports, ``irq``) is X or Z on any of the next ``GATE_CYCLES`` cycles (200
+  by default).
+- ``make gate-test`` reads the standard cells as their Liberty functions in
+  Yosys, flattens the netlist (``syn/gate_flatten.tcl``) and runs the
+  top-level testbench on it in Verilator with ``CZ_GATE`` defined. The test is
+  ``random_mix`` with ``GATE_COMMANDS`` commands (200 by default). The bound
+  checkers are left out, because their targets are gone after flattening, and
+  so is the batch visibility figure, which reads nets between units.
+
 Layout
 ~~~~~~
 
