@@ -194,6 +194,22 @@ The result resolver's and epoch controller's feedthrough from an input to
 ``inject_taken`` is the same combinational injection path as in the bucket
 match. It misses the port budget in the epoch controller by 225.8 ps.
 
+Whole design at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` of ``cz_acl_top`` at the ``default`` build has not been
+started, because it cannot finish on the 24 GiB, 8-core build machine in two
+hours. The units it instantiates add up to about 1.84 million cells without
+the update engine and the ring fetch: four bucket matches of 313,915 cells
+each, the overflow array (426,139), the hit counters (66,510), two tree
+indexes (24,067 each), two result resolvers (9,668 each), the epoch
+controller (14,810), the register block (6,243) and two key intakes (1,185
+each). The update engine had reached 224,126 generic gates before ABC in an
+earlier run, so the whole top is past two million cells.
+
+The minimum-build top is the largest netlist synthesized so far
+(``make gate-synth``), and its figures set the scale. MINTOP_FIGURES
+
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
