@@ -114,7 +114,49 @@ holds the register bank, the event counters and the interrupt logic.
 
 ``cz_ring_fetch`` delivers parsed ``command_t`` values to
 ``cz_update_engine`` on a valid/ready handshake and takes ``completion_t``
-values back in order. The engine instantiates ``cz_placement`` and
+values back in order. It keeps its transfers in four ``cz_update_fifo``
+queues.
+
+=======================  =======  ==============================================
+queue                    entries  contents
+=======================  =======  ==============================================
+``u_read_bursts``        32       address of each read burst in flight, for
+                                  BUS_ERROR_ADDR
+``u_descriptor_buffer``  32       beats 0 to 5 of each descriptor and one flag
+                                  that ORs beats 6 and 7
+``u_record_buffer``      16       packed completion records waiting to be
+                                  written
+``u_write_bursts``       8        address and record count of each write burst
+                                  waiting for its response
+=======================  =======  ==============================================
+
+A read burst of up to four descriptors is issued when the descriptors it
+covers, those already requested and those in the buffer fit in 32 entries,
+so read data always has a place and RREADY stays high. At 300 cycles of read
+latency 32 entries keep the fetch ahead of the engine, so a batch's commit is
+already buffered when its last command finishes. With 16 entries the fetch
+fell behind the engine at that latency, and a late commit pushed the batch
+visibility past 64 cycles in the latency run of the update-rate test.
+
+Beats 6 and 7 of a descriptor are reserved in every layout, so only their OR
+is kept. The descriptor is parsed from the buffer head into a command
+register, which keeps the 32-to-1 buffer mux and the parse off the engine's
+input paths.
+After a stop the buffer is emptied one entry per cycle, and a restart waits
+until it is empty and every requested descriptor has returned.
+
+A write burst takes every buffered record up to eight, the ring end and the
+page, and is issued once the previous burst's W beats have gone. Once four
+bursts are outstanding, only a burst that cannot grow is issued. Without that
+rule, single-record bursts can take all eight slots at 300 cycles of latency,
+and the record buffer then fills within one latency and stalls the engine on
+its completions. While
+responses are slow the records pile up, so each burst grows and the record
+rate keeps up with the engine. A write
+error empties the record buffer outside a burst, and ``write_drain_q`` holds
+completions back until every burst has answered.
+
+The engine instantiates ``cz_placement`` and
 ``cz_rule_directory``, keeps the tree cut configuration in flops (output
 ``cut``), and starts a command at most every second cycle.
 
@@ -128,8 +170,9 @@ module                 work
                        their directory entries
 ``cz_update_issue``    status before placement, the leaf interlock, queue
                        credits, barriers, the commit handshake and the back
-                       pipeline registers (shadow read at entry, data at
-                       stage 2, placement decision at stages 3 and 4)
+                       pipeline registers (shadow and leaf counter reads at
+                       entry, data at stage 2, placement decision at stages
+                       3 and 4)
 ``cz_update_write``    stage 5: final status, shadow, directory, overflow and
                        lane writes, the batch log, the live-rule count and the
                        completion FIFO
@@ -163,13 +206,38 @@ time. They are still free, because only the engine takes from the list. A
 check that counts the free list after cleanup must allow for them
 (``ACTION_ENTRIES`` minus live rules minus the buffer's count).
 
-An uncorrectable error in the directory or in any RAM of the epoch controller
-stops the engine (``engine_fatal``). A command at stage 5 in the cycle the
-error is reported, or later, completes FATAL with no effect, and so does
-every command behind it. Its completion reports the batch count of the
+``cz_placement`` keeps the leaf counters, one ``cz_ecc_ram_1r1w`` per tree of
+``LEAVES`` words with a 6-bit count each, and the occupied-slot count of each
+tree in flops for tree-cut. A command reads the counter of every leaf it
+reads the shadow word of, in the same cycle, and writes the new count at
+stage 5 with its shadow word. A release from the cleanup reads its counter
+and writes it three cycles later. The port inputs never collide, because a
+release comes only while ``epoch_busy`` is set, the engine starts no
+state-changing command then, and the commit before it waited for an empty
+pipeline. Every count held between a read and its write
+takes any write to the same leaf made after the read, including a write in
+the read's own cycle, which the RAM does not return. The decision's second
+cycle also takes a write of its own cycle. A command therefore sees the
+count left by every earlier command and release, without relying on the
+leaf interlock. The counters are swept to the all-zero code word after reset
+and ``engine_init_done`` waits for that sweep.
+
+The directory's scrubber paces the counter scrub. Each directory scrub read
+(``scrub_step``) also reads the next counter word in every tree, unless a
+command or release reads a counter in that cycle. A corrected word is written
+back two cycles later unless a counter write reached that word in between or
+takes the write port in that cycle.
+
+An uncorrectable error in the directory, in a leaf counter or in any RAM of
+the epoch controller stops the engine (``engine_fatal``). A command that reads
+an uncorrectable counter carries the error to its stage 5 like a bad shadow
+word, and a counter read by a release or the scrubber raises the placement's
+registered ``fatal`` one cycle after the data. A command at stage 5 in the
+cycle the error is reported, or later, completes FATAL with no effect, and so
+does every command behind it. Its completion reports the batch count of the
 commands that took effect before it. The engine relies on ``epoch_fatal``
-rising no later than the cycle a command with a bad shadow word reaches
-stage 5, which is three cycles after the shadow read data.
+rising no later than the cycle a command with a bad shadow word reaches stage
+5, which is three cycles after the shadow read data.
 
 A commit is a barrier. When the engine pipeline is empty and every earlier
 command has pushed its writes, the engine raises ``commit_request`` and holds
@@ -238,7 +306,8 @@ Checkers
 --------
 
 Each bound checker in ``dv/checkers`` carries its own ``bind`` statement,
-except the epoch controller's, which the testbench binds in
+except the epoch controller's and those that carry the formal proofs'
+properties, which the testbench binds in
 ``dv/tb/cz_tb_binds.sv``.
 
 ==============================  ==============================================
@@ -256,13 +325,31 @@ checker                         what it asserts
                                 sweep
 ``cz_update_checker``           command and completion handshakes, no state
                                 change while the epoch controller is busy,
-                                leaf counters against their shadow words, a
+                                every leaf counter read and write against its
+                                shadow word, releases against a mirror, a
                                 ready tree pushed within ``TREES`` grants
 ``cz_epoch_checker``            commit only when idle, the drain before any
                                 cleanup write, the epoch stepping by one
 ``cz_axi_checker``              AXI4 manager handshakes, bursts inside one 4 KB
-                                page and inside the rings, outstanding limits
+                                page, inside the rings and short of CMD_TAIL,
+                                burst lengths and outstanding limits as the
+                                specification states them
 ``cz_axil_checker``             AXI4-Lite response handshakes and quiet reset
-``cz_ring_checker``             the command and completion handshakes and the
-                                CMD_HEAD count
+``cz_ring_checker``             the command and completion handshakes, the
+                                CMD_HEAD count, the record order on W and the
+                                push and pop of every ring fetch queue
+``cz_write_queue_checker``      queue order, nothing lost or duplicated, the
+                                full and empty flags
+``cz_update_fifo_checker``      FIFO order, nothing lost or duplicated, the
+                                count and flags
+``cz_priority_tree_checker``    the best candidate at exactly ``LATENCY``
+``cz_key_intake_checker``       one-cycle latency, key bits outside the
+                                profile cleared
+``cz_tree_index_checker``       one-cycle latency, the gathered leaf address
+``cz_bucket_drain_checker``     lane writes land within 64 cycles of the last
+                                push, a full queue frees within 32 cycles
+``cz_resolver_order_checker``   the best candidate wins, errors kept, miss and
+                                fail actions, one counter request per hit
+``cz_epoch_commit_checker``     a commit with its writes landed flips within 4
+                                cycles
 ==============================  ==============================================

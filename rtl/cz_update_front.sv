@@ -47,6 +47,7 @@ module cz_update_front
   input  logic                             scrub_enable,
   input  logic                             scrub_tick,
   input  logic                             scrub_allowed,          // engine and epoch controller idle
+  output logic                             scrub_step,             // directory scrub read this cycle
   input  ecc_inject_t                      inject,
   output logic                             inject_taken,
   output ecc_event_t                       ecc_event,
@@ -256,6 +257,7 @@ module cz_update_front
     .scrub_enable (scrub_enable),
     .scrub_tick   (scrub_tick),
     .scrub_allowed(scrub_allowed),
+    .scrub_step   (scrub_step),
     .fatal        (directory_fatal),
     .inject       (inject),
     .inject_taken (inject_taken),
