@@ -167,16 +167,19 @@ cz_regs             default  ``ecc_event[184]`` to         +1232.6
 Worst internal paths
 ~~~~~~~~~~~~~~~~~~~~
 
-==================  =======  ==================================  ==================================================  ==========
-top                 build    startpoint                          endpoint                                            slack (ps)
-==================  =======  ==================================  ==================================================  ==========
-cz_key_intake       default  ``window_run_q``                    ``window_phase_q[3]``                               +2671.3
-cz_tree_index       default  ``out_leaf_s3[36]``                 ``out_leaf_s3[36]``                                 +2596.2
-cz_result_resolver  default  ``context_valid_q[17]``             ``read_address_s1[0]``                              +1434.5
-cz_hit_counters     default  ``request_pending_q[0]``            bank 0 ``operation_p1[14]``                         -7266.6
-cz_epoch_ctrl       default  cleanup ``record_head_q[0]``        free list RAM macro, ``wd_in[20]``                  +1130.8
-cz_regs             default  ``idle_violation_sum_q[1]``         ``idle_violation_count_q[7]``                       +2273.5
-==================  =======  ==================================  ==================================================  ==========
+The build is ``default`` unless the target names another.
+
+===========================================  ============================  =============================  ==========
+make target                                  startpoint                    endpoint                       slack (ps)
+===========================================  ============================  =============================  ==========
+``make synth SYNTH_TOP=cz_key_intake``       ``window_run_q``              ``window_phase_q[3]``          +2671.3
+``make synth SYNTH_TOP=cz_tree_index``       ``out_leaf_s3[36]``           ``out_leaf_s3[36]``            +2596.2
+``make synth SYNTH_TOP=cz_result_resolver``  ``context_valid_q[17]``       ``read_address_s1[0]``         +1434.5
+``make synth SYNTH_TOP=cz_hit_counters``     ``request_pending_q[0]``      bank 0 ``operation_p1[14]``    -7266.6
+``make synth SYNTH_TOP=cz_epoch_ctrl``       cleanup ``record_head_q[0]``  free list RAM macro,           +1130.8
+                                                                           ``wd_in[20]``
+``make synth SYNTH_TOP=cz_regs``             ``idle_violation_sum_q[1]``   ``idle_violation_count_q[7]``  +2273.5
+===========================================  ============================  =============================  ==========
 
 The hit counters fail on one net. Each bank's read address is the output of
 the hit, request and scrub multiplexer, and that net drives the address pins
@@ -193,6 +196,31 @@ to mark the copies so that synthesis keeps them apart.
 The result resolver's and epoch controller's feedthrough from an input to
 ``inject_taken`` is the same combinational injection path as in the bucket
 match. It misses the port budget in the epoch controller by 225.8 ps.
+
+The bucket match and the overflow array below were synthesized on an earlier
+revision, before the SECDED encoders moved to the write source, and are not
+figures of the current RTL. The ``min`` bucket match was synthesized by the
+synthesis stage of ``make pnr PNR_TOP=cz_bucket_match`` and the others by
+``make synth``, and ``syn/synth_sta.tcl`` was run by hand on the bucket match
+at ``min`` and on the overflow array.
+
+=================  =======  =======  =========================  ==========  ======  ===================  ====================
+top                build    cells    macros                     area (um2)  flops   internal slack (ps)  port-path slack (ps)
+=================  =======  =======  =========================  ==========  ======  ===================  ====================
+cz_bucket_match    min      169,366  32 ``fakeram7_64x256``     72,799      22,516  +1414.1              -607.1
+cz_bucket_match    default  313,915  128 ``fakeram7_256x256``,  397,546     33,282  -730.8               -1838.1
+                                     8 ``fakeram7_256x32``
+cz_overflow_array  default  426,139  none                       60,289      59,634  +2113.8              +936.3
+=================  =======  =======  =========================  ==========  ======  ===================  ====================
+
+The bucket match paths at ``default`` all run through one unbuffered net,
+the slot RAM address of a lane, which drives 69 loads (340 fF) from one AO21
+cell and takes 2.2 ns on its own. The rest of the path is about 0.85 ns.
+OpenROAD ``repair_design`` on the unplaced netlist only upsized that driver
+(internal slack +639.6 ps). The worst port path at both sizes is the
+feedthrough from ``in_valid_s3`` to ``inject_taken``, combinational through
+the lane's RAM enable and the injection compare of every slot RAM. At the top
+level both ends are internal, and that path was not timed.
 
 Whole design at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~
