@@ -235,8 +235,12 @@ controller (14,810), the register block (6,243) and two key intakes (1,185
 each). The update engine had reached 224,126 generic gates before ABC in an
 earlier run, so the whole top is past two million cells.
 
-The minimum-build top is the largest netlist synthesized so far
-(``make gate-synth``), and its figures set the scale. MINTOP_FIGURES
+The minimum-build top (``make gate-synth``) sets the scale. Its Yosys step
+reached 2.4 GiB before technology mapping and handed ABC 504,582 gates after
+22 minutes, and ABC had not finished after 30 minutes on them (0.9 GiB).
+Memory would probably fit at four times that size, but ABC alone would run
+well past two hours even if its time grew only linearly. These runs shared the
+machine with other builds and a layout.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -260,6 +264,13 @@ when the RTL is newer. The RAM macros are simulated by the models in
   ``random_mix`` with ``GATE_COMMANDS`` commands (200 by default). The bound
   checkers are left out, because their targets are gone after flattening, and
   so is the batch visibility figure, which reads nets between units.
+
+Neither check has passed yet. The first ``make gate-synth`` had not come out
+of ABC after 30 minutes (see above), so ``make gate-reset`` and
+``make gate-test`` have not run on the design. The Icarus flow was tried only
+on single ASAP7 flops, which leave X until reset or a clock edge as expected.
+The flattening script was tried on the result resolver netlist, and
+Verilator linted the flat netlist with the macro models without error.
 
 Layout
 ~~~~~~
@@ -321,11 +332,14 @@ Not run or not finished
 - The layouts of ``cz_overflow_array`` and ``cz_update_engine`` at ``min``
   were not run for lack of time.
 - ``make synth`` of the whole design (``cz_acl_top`` at ``default``) was not
-  run with this flow.
+  started, for the reasons under "Whole design at full size".
 - ``cz_overflow_array`` at ``max`` (256 entries) and ``cz_update_engine`` at
-  ``default`` were started with ``make synth``. Neither had finished
-  technology mapping in ABC when this was written (the engine after 70
-  minutes on 224,126 generic gates, the overflow array after 50 minutes on
-  720,382), so neither has figures.
-- The gate-level test of the synthesized netlist in Icarus, started from X,
-  was not run.
+  ``default`` were started with ``make synth`` on an earlier revision, before
+  ``make synth`` set ``TMPDIR``. Neither had finished technology mapping in
+  ABC (the engine after 70 minutes on 224,126 generic gates, the overflow
+  array after 50 minutes on 720,382). Whether ABC was slow or hung on a long
+  temporary path was not established.
+- The bucket match, overflow array, placement and update engine have no
+  figures of the current RTL at either build, and ``cz_ring_fetch`` has none
+  at all. They were queued after the gate-level netlist and were not reached
+  for lack of time.
