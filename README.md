@@ -166,7 +166,7 @@ Each line is an open item with its reason.
 - `make synth` of the whole design at full size has not been run, because it does not fit the build machine (see doc/implementation.rst, "Whole design at full size"). Timing figures exist only for the units listed there, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
 - The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
 - The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
-- The gate-level run of a synthesized netlist from X in Icarus has not been done.
+- The gate-level checks (`make gate-reset` from X in Icarus, `make gate-test` with a short random mix in Verilator) have not run on the design, because the minimum-build top had not finished technology mapping in ABC after 30 minutes on 504,582 gates (`make gate-synth`).
 - The hit counters miss 3.0 ns by 7,267 ps between flops at the default build (`make synth SYNTH_TOP=cz_hit_counters`). Each bank's read address leaves the hit, request and scrub multiplexer as one unbuffered net to 256 macros (257 loads). Registered copies of the address per group of macros would fix it in the RTL. It has not been done.
 - The epoch controller's feedthrough from `shadow_write` to `inject_taken` misses the unit's port budget by 226 ps (`make synth SYNTH_TOP=cz_epoch_ctrl`). At the top level both ends are internal and the path was not timed.
 - Uncorrectable errors in the directory, shadow visibility, free list and batch log are not reached by any top-level test. The engine FATAL path is reached only through a leaf counter (`make test-top-leaf_count_fatal`).
