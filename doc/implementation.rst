@@ -237,7 +237,8 @@ earlier run, so the whole top is past two million cells.
 
 The minimum-build top (``make gate-synth``) sets the scale. Its Yosys step
 reached 2.4 GiB before technology mapping and handed ABC 504,582 gates after
-22 minutes, and ABC had not finished after 30 minutes on them (0.9 GiB).
+22 minutes. ABC had not finished after 38 minutes on them (0.9 GiB), and
+the run was stopped.
 Memory would probably fit at four times that size, but ABC alone would run
 well past two hours even if its time grew only linearly. These runs shared the
 machine with other builds and a layout.
@@ -266,7 +267,7 @@ when the RTL is newer. The RAM macros are simulated by the models in
   so is the batch visibility figure, which reads nets between units.
 
 Neither check has passed yet. The first ``make gate-synth`` had not come out
-of ABC after 30 minutes (see above), so ``make gate-reset`` and
+of ABC after 38 minutes (see above), so ``make gate-reset`` and
 ``make gate-test`` have not run on the design. The Icarus flow was tried only
 on single ASAP7 flops, which leave X until reset or a clock edge as expected.
 The flattening script was tried on the result resolver netlist, and

@@ -158,7 +158,7 @@ that did not finish, are in doc/implementation.rst.
 Each line is an open item with its reason.
 
 - `.ci/run` took 851 s (about 14 minutes on 8 cores) against the ten-minute aim. The default build simulates at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes.
-- `make elab-max` (Yosys on the maximum build) had not finished after 50 minutes and is not part of `make elab`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys.
+- `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
 - Coverage, formal (SymbiYosys) and mutant targets are not built yet.
 - `make coverage` has not yet run to completion. On the shared machine of this landing the coverage builds of the top level did not finish in time, so there is no line, branch or cover point figure for the whole regression, and no test has yet been added for what it misses.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
@@ -166,7 +166,7 @@ Each line is an open item with its reason.
 - `make synth` of the whole design at full size has not been run, because it does not fit the build machine (see doc/implementation.rst, "Whole design at full size"). Timing figures exist only for the units listed there, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
 - The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
 - The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
-- The gate-level checks (`make gate-reset` from X in Icarus, `make gate-test` with a short random mix in Verilator) have not run on the design, because the minimum-build top had not finished technology mapping in ABC after 30 minutes on 504,582 gates (`make gate-synth`).
+- The gate-level checks (`make gate-reset` from X in Icarus, `make gate-test` with a short random mix in Verilator) have not run on the design, because the minimum-build top had not finished technology mapping in ABC after 38 minutes on 504,582 gates and was stopped (`make gate-synth`).
 - The hit counters miss 3.0 ns by 7,267 ps between flops at the default build (`make synth SYNTH_TOP=cz_hit_counters`). Each bank's read address leaves the hit, request and scrub multiplexer as one unbuffered net to 256 macros (257 loads). Registered copies of the address per group of macros would fix it in the RTL. It has not been done.
 - The epoch controller's feedthrough from `shadow_write` to `inject_taken` misses the unit's port budget by 226 ps (`make synth SYNTH_TOP=cz_epoch_ctrl`). At the top level both ends are internal and the path was not timed.
 - Uncorrectable errors in the directory, shadow visibility, free list and batch log are not reached by any top-level test. The engine FATAL path is reached only through a leaf counter (`make test-top-leaf_count_fatal`).
