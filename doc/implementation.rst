@@ -344,3 +344,6 @@ Not run or not finished
   figures of the current RTL at either build, and ``cz_ring_fetch`` has none
   at all. They were queued after the gate-level netlist and were not reached
   for lack of time.
+- ``make elab-max`` (Yosys elaboration of the ``max`` build) was stopped
+  after 58 minutes of wall time with a peak of 5.9 GiB. It had finished
+  ``proc`` and was in the structural check.
