@@ -146,12 +146,30 @@ design review finding R6). Corrected-error interrupts from planted errors in
 consecutive hit counter words come exactly one scrub interval apart at 256
 (the reset value), 37 and 0 (one word per cycle) cycles
 (`make test-top-scrub_interval`). The Murphi models pass in 69 s and under 1 s
-(`make model`, see doc/epoch_model.rst).
+(`make model`, see doc/epoch_model.rst). The random mix at the minimum build
+fills past capacity: a live-rule peak of 857, 616 FULL rejects, 37 overflow
+placements of which 9 spilled from a full leaf, and 128 of 128 leaves full at
+some time. At the maximum build an insert-only fill followed by 600 mixed
+commands peaks at 4,161 live rules in 98,876 cycles, which took 398 CPU
+seconds (`make test-top-random_mix`).
 
 Place and route runs unit by unit at the minimum build (TREES 2, LEAVES 64,
 SLOTS 8, OVERFLOW 32) from one config and SDC, because the whole design is
-past 40,000 cells at every build. The figures measured so far, and the runs
-that did not finish, are in doc/implementation.rst.
+past 40,000 cells at every build. The overflow array is laid out as one group
+of eight entries (`cz_overflow_group`) and its reduction tree. `make
+pnr-release` lays out every top in turn and `make pnr-check` reads their ORFS
+reports. The target for every top is every net routed, no router DRC
+violation and no negative setup or hold slack at the WC and BC corners. No
+layout top has passed yet. The runs are listed in doc/implementation.rst with
+their figures.
+
+| top | build | result | make target |
+|---|---|---|---|
+| `cz_result_resolver` | min | fail: stopped in clock tree hold repair at -463 ps worst hold, not routed | `make pnr PNR_TOP=cz_result_resolver` |
+| `cz_overflow_group` | min | not finished: after the clock tree, setup +609.9 ps and hold +20.0 ps (both corners), routing not done | `make pnr PNR_TOP=cz_overflow_group` |
+| `cz_priority_tree`, `cz_key_intake`, `cz_tree_index`, `cz_result_resolver` rerun | min | not finished: queued | `make pnr PNR_TOP=<top>` |
+| `cz_ring_fetch`, `cz_regs`, `cz_epoch_ctrl`, `cz_update_engine` | min | not run | |
+| `cz_hit_counters`, `cz_bucket_match` | min | not run: past 50,000 cells | |
 
 ## Known issues
 
@@ -163,13 +181,12 @@ Each line is an open item with its reason.
 - `make coverage` has not yet run to completion. On the shared machine of this landing the coverage builds of the top level did not finish in time, so there is no line, branch or cover point figure for the whole regression, and no test has yet been added for what it misses.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
-- `make synth` of the whole design at full size has not been run, because it does not fit the build machine (see doc/implementation.rst, "Whole design at full size"). Timing figures exist only for the units listed there, and no layout passes: the whole top is past 40,000 cells at every build because the rule-count memories do not shrink with the build parameters, the bucket match at the minimum build (169,366 cells) does not fit this machine's memory, and the result resolver layout fails hold (1,775 endpoints, worst -1,208 ps) with long unbuffered clock wires to its macros (`make pnr PNR_TOP=cz_result_resolver`).
-- The bucket match at the default build misses 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`). The path runs through a lane's slot RAM address, one unbuffered net with 69 loads. Registering the address per group of banks would fix it in the RTL. It has not been done or measured again.
-- The bucket match's lookup valid reaches `inject_taken` combinationally through every slot RAM's enable, which fails the unit's port budget (-607 ps at the minimum build). At the top level both ends are internal and the path was not timed.
+- The bucket match at the default build missed 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`) through a lane's slot RAM address, one unbuffered net with 69 loads. The address and the other bank controls are now registered per bank, but the unit has not been synthesized again, so the figures in doc/implementation.rst are those of the earlier RTL.
+- `make synth` of the whole design at full size has not been run, because it would not finish on the build machine (see doc/implementation.rst, "Whole design at full size"). Timing figures exist only for the units listed there.
+- No layout top passes `make pnr-check` yet. The result resolver's clock tree stage stalls in hold repair at -463 ps on an action RAM enable, with the macro clock pins about 470 ps later than the flops (`make pnr PNR_TOP=cz_result_resolver`). Macro clustering of one, which would buffer every macro clock pin on its own, crashes OpenROAD 26Q2. The bucket match (169,366 cells at the minimum build) and the hit counters (65,956) are past the 50,000-cell limit of this machine, and the update engine, epoch controller, ring fetch and registers have not been laid out. The other tops had not finished when this was written.
 - The gate-level checks (`make gate-reset` from X in Icarus, `make gate-test` with a short random mix in Verilator) have not run on the design, because the minimum-build top had not finished technology mapping in ABC after 38 minutes on 504,582 gates and was stopped (`make gate-synth`).
 - The hit counters miss 3.0 ns by 7,267 ps between flops at the default build (`make synth SYNTH_TOP=cz_hit_counters`). Each bank's read address leaves the hit, request and scrub multiplexer as one unbuffered net to 256 macros (257 loads). Registered copies of the address per group of macros would fix it in the RTL. It has not been done.
 - The epoch controller's feedthrough from `shadow_write` to `inject_taken` misses the unit's port budget by 226 ps (`make synth SYNTH_TOP=cz_epoch_ctrl`). At the top level both ends are internal and the path was not timed.
-- Uncorrectable errors in the directory, shadow visibility, free list and batch log are not reached by any top-level test. The engine FATAL path is reached only through a leaf counter (`make test-top-leaf_count_fatal`).
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
@@ -182,7 +199,11 @@ Each line is an open item with its reason.
 - Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis may merge the bucket match's key copies for fan-out unless they are kept.
+- `fatal_free_list` reaches the poisoned free-list word by cycling about 16,400 modifies (290,000 cycles at the minimum build), because the specification does not give the order in which free action entries are handed out. The test assumes every entry is handed out within one pass of ACTION_ENTRIES pops, which holds for a queue or a stack.
+- The specification does not say whether a commit whose cleanup reads an uncorrectable batch-log record completes OK or FATAL. `fatal_batch_log` accepts either as the first FATAL completion. The design completes the commit OK, flips the epoch and stops at the next command.
+- Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - The reset tests' closing summary counts statuses since the start of the test but executed commands only since the last reset, so its totals disagree (for example 318 commands against 396 OK). Only the printed summary is affected, not any check.
+- At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The maximum build has not been synthesized.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
 - `make formal` proves neither exclusive ownership (one rule per slot or overflow entry, a leaf counter equal to its valid slots), nor the ring fetch's outstanding transfers, nor the free list holding each action index once, nor the drain before cleanup on the epoch controller, whose proof did not close (Formal proofs, Not proved). Those properties rest on simulation only.
 - Of the bound checkers that carry the formal properties, only `cz_write_queue_checker` and `cz_resolver_order_checker` have been shown to fire on a planted fault in simulation.
