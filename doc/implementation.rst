@@ -298,6 +298,7 @@ unless a row says otherwise. Cells include the macros, and the area is the
 Yosys cell area, macros included. Time and memory are the wall time and peak
 resident size of the Yosys step on the shared build machine, so the times
 vary with its load.
+These runs and the minimum-build top below were made on commit ``b2e7318``.
 
 ==================  =======  ======  ==========================  ==========  =====  ========  ============  ===================
 top                 build    cells   macros                      area (um2)  flops  time (s)  memory (MiB)  internal slack (ps)
