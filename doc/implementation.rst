@@ -126,7 +126,10 @@ For example::
 Results land in ``$(BUILD)/synth`` or ``$(BUILD)/pnr`` under
 ``results/asap7/<top>/<build>``, with the reports beside them under
 ``reports`` and ``logs``. ``make synth`` also writes
-``<top>_<build>_sta.log``.
+``<top>_<build>_sta.log``, and it prints the wall time and peak memory of the
+Yosys step, the worst path of each timing group, and the cell, flop and macro
+counts. Yosys runs with ``TMPDIR=/tmp``, because its ABC step can hang on a
+long temporary path.
 
 ``make pnr-check`` reads the ORFS reports of every layout top and prints,
 per top, whether every net is routed, the router DRC count and the worst
@@ -285,6 +288,136 @@ here.
 The overflow array compares every entry with the key from its input port in
 stage 3 and meets timing with 936 ps to spare at 128 entries.
 
+Default build
+~~~~~~~~~~~~~
+
+Every path between flops, and every path into or out of a macro, must meet
+the 3.0 ns clock at the slow corner with an ideal clock before placement.
+Slack in the tables is from ``make synth SYNTH_TOP=<top> SYNTH_BUILD=<build>``
+unless a row says otherwise. Cells include the macros, and the area is the
+Yosys cell area, macros included. Time and memory are the wall time and peak
+resident size of the Yosys step on the shared build machine, so the times
+vary with its load.
+These runs and the minimum-build top below were made on commit ``b2e7318``.
+
+==================  =======  ======  ==========================  ==========  =====  ========  ============  ===================
+top                 build    cells   macros                      area (um2)  flops  time (s)  memory (MiB)  internal slack (ps)
+==================  =======  ======  ==========================  ==========  =====  ========  ============  ===================
+cz_key_intake       default  1,185   none                        205         362    37        292           +2671.3
+cz_tree_index       default  24,067  none                        2,450       390    169       344           +2596.2
+cz_result_resolver  default  9,668   27 ``fakeram7_2048x39``     91,957      1,833  75        313           +1434.5
+cz_hit_counters     default  66,510  512 ``fakeregfile_128x64``  147,071     1,749  330       491           -7266.6
+cz_epoch_ctrl       default  14,810  9 ``fakeram7_2048x39``,     38,552      1,467  202       325           +1130.8
+                                     19 ``fakeram7_256x32``
+cz_regs             default  6,243   none                        822         865    78        306           +2273.5
+==================  =======  ======  ==========================  ==========  =====  ========  ============  ===================
+
+Port paths are reported apart from internal ones, in the groups ``inputs``,
+``outputs`` and ``feedthrough``. They are timed against the block's port
+budgets and are pessimistic wherever the neighbour unit has a flop at the
+port.
+
+==================  =======  ============================  ==========
+top                 build    worst port path               slack (ps)
+==================  =======  ============================  ==========
+cz_key_intake       default  ``in_lookup_s1`` to           +1579.4
+                             ``out_lookup_s2``
+cz_tree_index       default  ``in_lookup_s2[352]`` to      +1174.1
+                             ``out_leaf_s3[7]``
+cz_result_resolver  default  ``inject[23]`` to             +215.7
+                             ``inject_taken``
+cz_hit_counters     default  ``hit_valid[1]`` to           -8257.0
+                             bank 1 ``operation_p1[17]``
+cz_epoch_ctrl       default  ``shadow_write[1]`` to        -225.8
+                             ``inject_taken``
+cz_regs             default  ``ecc_event[184]`` to         +1232.6
+                             ``ecc_pick_memory_q[10]``
+==================  =======  ============================  ==========
+
+Worst internal paths
+~~~~~~~~~~~~~~~~~~~~
+
+The build is ``default`` unless the target names another.
+
+===========================================  ============================  =============================  ==========
+make target                                  startpoint                    endpoint                       slack (ps)
+===========================================  ============================  =============================  ==========
+``make synth SYNTH_TOP=cz_key_intake``       ``window_run_q``              ``window_phase_q[3]``          +2671.3
+``make synth SYNTH_TOP=cz_tree_index``       ``out_leaf_s3[36]``           ``out_leaf_s3[36]``            +2596.2
+``make synth SYNTH_TOP=cz_result_resolver``  ``context_valid_q[17]``       ``read_address_s1[0]``         +1434.5
+``make synth SYNTH_TOP=cz_hit_counters``     ``request_pending_q[0]``      bank 0 ``operation_p1[14]``    -7266.6
+``make synth SYNTH_TOP=cz_epoch_ctrl``       cleanup ``record_head_q[0]``  free list RAM macro,           +1130.8
+                                                                           ``wd_in[20]``
+``make synth SYNTH_TOP=cz_regs``             ``idle_violation_sum_q[1]``   ``idle_violation_count_q[7]``  +2273.5
+===========================================  ============================  =============================  ==========
+
+The hit counters fail on one net. Each bank's read address is the output of
+the hit, request and scrub multiplexer, and that net drives the address pins
+of 256 ``fakeregfile_128x64`` macros and the stage 1 operation flops (257
+loads, 1280 fF) from a single AO21 cell. Its slew is 18 ns and the cell alone
+takes 8.2 ns, against about 0.3 ns for the logic before it. Synthesis does not
+build buffer trees, and OpenROAD ``repair_design`` on the unplaced netlist
+only resized the driver (slack -3388.3 ps), so the path cannot close before
+placement as the RTL stands. The RTL fix is to drive each group of macros from
+its own registered copy of the read address (for example 16 copies of 16
+macros each), so that no flop or gate drives more than a few dozen pins, and
+to mark the copies so that synthesis keeps them apart.
+
+The result resolver's and epoch controller's feedthrough from an input to
+``inject_taken`` is the same combinational injection path as in the bucket
+match. It misses the port budget in the epoch controller by 225.8 ps.
+
+Whole design at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` of ``cz_acl_top`` at the ``default`` build has not been
+started, because it cannot finish on the 24 GiB, 8-core build machine in two
+hours. The units it instantiates add up to about 1.84 million cells without
+the update engine and the ring fetch: four bucket matches of 313,915 cells
+each, the overflow array (426,139), the hit counters (66,510), two tree
+indexes (24,067 each), two result resolvers (9,668 each), the epoch
+controller (14,810), the register block (6,243) and two key intakes (1,185
+each). The update engine had reached 224,126 generic gates before ABC in an
+earlier run, so the whole top is past two million cells.
+
+The minimum-build top (``make gate-synth``) sets the scale. Its Yosys step
+reached 2.4 GiB before technology mapping and handed ABC 504,582 gates after
+22 minutes. ABC had not finished after 38 minutes on them (0.9 GiB), and
+the run was stopped.
+Memory would probably fit at four times that size, but ABC alone would run
+well past two hours even if its time grew only linearly. These runs shared the
+machine with other builds and a layout.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+The gate-level checks run on the netlist of the whole design at the ``min``
+build, outside the per-landing CI. ``make gate-synth`` synthesizes it with
+``make synth`` into ``$(BUILD)/gate``, and both checks below build it first
+when the RTL is newer. The RAM macros are simulated by the models in
+``syn/models``, because the platform's macro Verilog is a black box.
+
+- ``make gate-reset`` compiles the netlist with the platform's standard cell
+  Verilog in Icarus and runs ``dv/gate/cz_gate_reset_tb.sv``. Every flop
+  starts at X. The bench holds reset for 16 cycles with every input idle,
+  releases it, and then fails if any control output (``acl_parser_ready``,
+  both ``acl_action_valid`` bits, the valid and ready outputs of both AXI
+  ports, ``irq``) is X or Z on any of the next ``GATE_CYCLES`` cycles (200
+  by default).
+- ``make gate-test`` reads the standard cells as their Liberty functions in
+  Yosys, flattens the netlist (``syn/gate_flatten.tcl``) and runs the
+  top-level testbench on it in Verilator with ``CZ_GATE`` defined. The test is
+  ``random_mix`` with ``GATE_COMMANDS`` commands (200 by default). The bound
+  checkers are left out, because their targets are gone after flattening, and
+  so is the batch visibility figure, which reads nets between units.
+
+Neither check has passed yet. The first ``make gate-synth`` had not come out
+of ABC after 38 minutes (see above), so ``make gate-reset`` and
+``make gate-test`` have not run on the design. The Icarus flow was tried only
+on single ASAP7 flops, which leave X until reset or a clock edge as expected.
+The flattening script was tried on the result resolver netlist, and
+Verilator linted the flat netlist with the macro models without error.
+
 Layout
 ~~~~~~
 
@@ -364,11 +497,17 @@ Not run or not finished
 - ``cz_hit_counters`` and ``cz_bucket_match`` were not laid out, for the
   size reasons given under "Layout tops".
 - ``make synth`` of the whole design (``cz_acl_top`` at ``default``) was not
-  run with this flow.
+  started, for the reasons under "Whole design at full size".
 - ``cz_overflow_array`` at ``max`` (256 entries) and ``cz_update_engine`` at
-  ``default`` were started with ``make synth`` before this flow's changes.
-  Neither had finished technology mapping in ABC when this was written (the
-  engine after 70 minutes on 224,126 generic gates, the overflow array after
-  50 minutes on 720,382), so neither has figures.
-- The gate-level test of the synthesized netlist in Icarus, started from X,
-  was not run.
+  ``default`` were started with ``make synth`` on an earlier revision, before
+  ``make synth`` set ``TMPDIR``. Neither had finished technology mapping in
+  ABC (the engine after 70 minutes on 224,126 generic gates, the overflow
+  array after 50 minutes on 720,382). Whether ABC was slow or hung on a long
+  temporary path was not established.
+- The bucket match, overflow array, placement and update engine have no
+  figures of the current RTL at either build, and ``cz_ring_fetch`` has none
+  at all. They were queued after the gate-level netlist and were not reached
+  for lack of time.
+- ``make elab-max`` (Yosys elaboration of the ``max`` build) was stopped
+  after 58 minutes of wall time with a peak of 5.9 GiB. It had finished
+  ``proc`` and was in the structural check.

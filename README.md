@@ -178,15 +178,17 @@ their figures.
 Each line is an open item with its reason.
 
 - `.ci/run` took 851 s (about 14 minutes on 8 cores) against the ten-minute aim. The default build simulates at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes.
-- `make elab-max` (Yosys on the maximum build) had not finished after 50 minutes and is not part of `make elab`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys.
+- `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
 - Coverage and formal (SymbiYosys) targets are not built yet.
 - `make coverage` has not yet run to completion. On the shared machine of this landing the coverage builds of the top level did not finish in time, so there is no line, branch or cover point figure for the whole regression, and no test has yet been added for what it misses.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
 - The bucket match at the default build missed 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`) through a lane's slot RAM address, one unbuffered net with 69 loads. The address and the other bank controls are now registered per bank, but the unit has not been synthesized again, so the figures in doc/implementation.rst are those of the earlier RTL.
-- `make synth` of the whole design at full size has not been run. Timing figures exist only for the units listed in doc/implementation.rst.
+- `make synth` of the whole design at full size has not been run, because it would not finish on the build machine (see doc/implementation.rst, "Whole design at full size"). Timing figures exist only for the units listed there.
 - No layout top passes `make pnr-check` yet. The result resolver's clock tree stage stalls in hold repair at -463 ps on an action RAM enable, with the macro clock pins about 470 ps later than the flops (`make pnr PNR_TOP=cz_result_resolver`). Macro clustering of one, which would buffer every macro clock pin on its own, crashes OpenROAD 26Q2. The bucket match (169,366 cells at the minimum build) and the hit counters (65,956) are past the 50,000-cell limit of this machine, and the update engine, epoch controller, ring fetch and registers have not been laid out. The other tops had not finished when this was written.
-- The gate-level run of a synthesized netlist from X in Icarus has not been done.
+- The gate-level checks (`make gate-reset` from X in Icarus, `make gate-test` with a short random mix in Verilator) have not run on the design, because the minimum-build top had not finished technology mapping in ABC after 38 minutes on 504,582 gates and was stopped (`make gate-synth`).
+- The hit counters miss 3.0 ns by 7,267 ps between flops at the default build (`make synth SYNTH_TOP=cz_hit_counters`). Each bank's read address leaves the hit, request and scrub multiplexer as one unbuffered net to 256 macros (257 loads). Registered copies of the address per group of macros would fix it in the RTL. It has not been done.
+- The epoch controller's feedthrough from `shadow_write` to `inject_taken` misses the unit's port budget by 226 ps (`make synth SYNTH_TOP=cz_epoch_ctrl`). At the top level both ends are internal and the path was not timed.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
