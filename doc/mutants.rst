@@ -112,7 +112,9 @@ condition. These are left out:
 A condition is control logic. An assignment is control logic when its target
 names control state, for example a valid, ready, enable, push, pop, full,
 empty, grant, busy, done, count, state, credit, request, commit, scrub or
-interrupt signal. Every other line is datapath.
+interrupt signal. Every other line is datapath. The rule goes by names only, so it can put a
+line that holds control state among the datapath rows (m01 and m09 of the
+first draw are such lines).
 
 Each line takes the first operator of this list that applies to its
 expression (the right-hand side of an assignment, or the condition):
@@ -154,3 +156,32 @@ the top-level random mix on the minimum build (``random_mix_min_birch``).
 
 Results
 -------
+
+The first run of the table, before any new test, killed 24 of the 30 faults
+in their tests. One (m10) hung the update engine and ran into the wall-clock
+limit, because the top-level test kept checking lookups and its cycle
+watchdog was then three million cycles. The runner now sets that watchdog
+from the baseline run, and the fault is caught by it. Five faults survived
+and were handled as follows.
+
+=====  ======================  ===================================================
+id     unit                    outcome
+=====  ======================  ===================================================
+m05    ``cz_bucket_lane``      killed by the new run ``bucket_match_scrub_race``,
+                               which writes a leaf in the cycle after its scrub
+                               read, with a corrected error in that lane's
+                               visibility word
+m12    ``cz_epoch_ctrl``       waived, see the table for the reason
+m13    ``cz_hit_counters``     killed by the new run ``hit_counters_ecc_events``,
+                               which plants corrected and uncorrectable words in
+                               the counter banks and checks every ECC report and
+                               the values read
+m19    ``cz_regs``             killed by the new top-level test
+                               ``register_readback_min_lantern``, which writes
+                               the read-write registers in random order and reads
+                               them all back
+m20    ``cz_regs``             proved equivalent by
+                               ``dv/mutants/equivalence/m20.eqy``
+=====  ======================  ===================================================
+
+The three new runs pass on the unchanged RTL. m12 is the only waiver.

@@ -180,6 +180,9 @@ Each line is an open item with its reason.
 - `.ci/run` took 851 s (about 14 minutes on 8 cores) against the ten-minute aim. The default build simulates at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes.
 - `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
 - Coverage and formal (SymbiYosys) targets are not built yet.
+- `make mutants` is not yet part of `make ci`.
+- Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back.
+- The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
 - `make coverage` has not yet run to completion. On the shared machine of this landing the coverage builds of the top level did not finish in time, so there is no line, branch or cover point figure for the whole regression, and no test has yet been added for what it misses.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
