@@ -68,7 +68,10 @@ module cz_resolver_order_checker
   logic [ACTION_W-1:0] fail_action_q;
   logic                actions_settled;
 
-  assign actions_settled = actions_stable_q > STABLE_W'(LOOKUP_LATENCY);
+  // The simulator evaluates these assertions after the clock edge's updates,
+  // so a register write in this very cycle also marks the actions unsettled
+  assign actions_settled = actions_stable_q > STABLE_W'(LOOKUP_LATENCY) &&
+                           miss_action == miss_action_q && fail_action == fail_action_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
