@@ -27,6 +27,7 @@ ci:
 	$(MAKE) -j4 lint
 	$(MAKE) -j4 elab formal
 	$(MAKE) -j3 coverage
+	$(MAKE) mutants JOBS=4
 
 clean:
 	rm -rf $(BUILD)

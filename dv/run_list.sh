@@ -43,9 +43,11 @@ while IFS=';' read -r run params plusargs expect; do
 done < "$runs"
 [ ${#run_names[@]} -gt 0 ] || { echo "$name: FAIL, no runs in $runs"; exit 1; }
 
-# Keep coverage builds apart from plain ones
+# Keep coverage builds apart from plain ones. The run-once code (constructors,
+# coverage point tables) is compiled without optimization, because at -O1 its
+# largest unit took over twenty minutes at the default build with coverage.
 build_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  -O2 --x-assign unique --x-initial unique -CFLAGS -O1)
+  -O2 --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
 coverage_flags=(--coverage-line --coverage-user dv/coverage.vlt)
 [ "$coverage" = 1 ] && mkdir -p "$coverage_dir"
 
