@@ -91,10 +91,13 @@ The test command is
 make ci
 ```
 
-which runs `lint`, `elab` and `test` in that order, each with its
-independent parts in parallel. `.ci/run` checks the tools and calls it. It
-needs Verilator 5.052, slang and Yosys with `read_slang`, all on the PATH of
-the rtl-flow machines, and g++ and make, which it installs when missing.
+which runs `lint`, then `elab` and `formal` together, then `coverage`
+(the whole `test` regression built with coverage, and its report), then
+`mutants`, each with its independent parts in parallel. `.ci/run` checks the
+tools and calls it. It needs Verilator 5.052 with `verilator_coverage`,
+slang, Yosys with `read_slang`, SymbiYosys with Yosys-SMT and eqy, all on the
+PATH of the rtl-flow machines, and g++, make, perl and python3, which it
+installs when missing.
 
 | target | what it runs |
 |---|---|
@@ -106,9 +109,9 @@ the rtl-flow machines, and g++ and make, which it installs when missing.
 | `model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `synth`, `pnr` | synthesis and place and route through OpenROAD-flow-scripts on ASAP7 (outside CI), see [doc/implementation.rst](doc/implementation.rst) |
 | `format` | Verible formatting of the RTL |
-| `formal` | SymbiYosys proofs at small sizes, see [doc/formal.rst](doc/formal.rst) (not yet part of `make ci`) |
+| `formal` | SymbiYosys proofs at small sizes, see [doc/formal.rst](doc/formal.rst) |
 | `formal-faults` | the planted faults of the formal proofs, each of which must make its proof fail |
-| `mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, see [doc/mutants.rst](doc/mutants.rst) (not yet part of `make ci`) |
+| `mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, see [doc/mutants.rst](doc/mutants.rst) |
 
 ## Layout
 
@@ -179,8 +182,6 @@ Each line is an open item with its reason.
 
 - `.ci/run` took 851 s (about 14 minutes on 8 cores) against the ten-minute aim. The default build simulates at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes.
 - `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
-- Coverage and formal (SymbiYosys) targets are not built yet.
-- `make mutants` is not yet part of `make ci`.
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
 - `make coverage` has not yet run to completion. On the shared machine of this landing the coverage builds of the top level did not finish in time, so there is no line, branch or cover point figure for the whole regression, and no test has yet been added for what it misses.
