@@ -473,7 +473,9 @@ lane 1 group winner register. Hold repair then inserted 4,534 buffers
 detailed placement legalized them. At the end of the clock tree stage the
 worst setup slack was +609.9 ps, the worst hold slack +20.0 ps (worst of
 both corners, placement parasitics) and the clock skew 88 ps, with 34,406
-instances. Routing had started and had not finished when this was written.
+instances. The flow process was then killed in global routing
+(``5_1_grt``), for a reason that was not found, so the group has no routed
+or sign-off figures.
 
 The worst hold endpoint after the tree differed between the flow and a
 separate run of the same clock tree on the same placement with placement
@@ -489,7 +491,7 @@ Not run or not finished
 - The layouts of ``cz_priority_tree``, ``cz_key_intake``, ``cz_tree_index``
   and a second ``cz_result_resolver`` run on the merged RTL (the action
   table written with whole code words) were queued behind
-  ``cz_overflow_group`` and had not finished when this was written.
+  ``cz_overflow_group`` and did not run after it was killed.
 - ``cz_ring_fetch``, ``cz_regs``, ``cz_epoch_ctrl`` and ``cz_update_engine``
   were not laid out for lack of time. ``cz_regs`` and ``cz_epoch_ctrl`` were
   not synthesized either, and ``make synth SYNTH_TOP=cz_update_engine

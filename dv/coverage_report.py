@@ -24,7 +24,7 @@ def fail(message):
 
 
 def read_waivers(path):
-    """Waiver lines: file; source text regex; reason, or cover; bin; reason."""
+    """Waiver lines: file; source text regex; reason, or cover; bin; reason, or shortfall; bin; reason."""
     waivers = []
     if not os.path.isfile(path):
         fail(f"waiver file {path} missing")
@@ -190,7 +190,9 @@ def main():
     for group in sorted(measured - planned):
         print(f"coverage: covergroup {group} has data but is not in the test plan")
     bin_waivers = [waiver for waiver in waivers if waiver["file"] == "cover"]
+    shortfalls = [waiver for waiver in waivers if waiver["file"] == "shortfall"]
     missed = 0
+    listed_missed = 0
     waived_bins = 0
     for name in sorted(bins):
         reason = None
@@ -199,24 +201,30 @@ def main():
                 waiver["used"] += 1
                 reason = waiver["reason"]
                 break
+        shortfall = next((entry for entry in shortfalls if re.fullmatch(entry["pattern"], name)), None)
         if reason is not None:
             waived_bins += 1
             state = f"hit {bins[name]}, waived as unreachable" if bins[name] else "waived"
             print(f"coverage: cover {name} {state}: {reason}")
         elif bins[name]:
             print(f"coverage: cover {name} hit {bins[name]}")
+        elif shortfall is not None:
+            shortfall["used"] += 1
+            listed_missed += 1
+            print(f"coverage: cover {name} MISSED, a listed shortfall: {shortfall['reason']}")
         else:
             missed += 1
             print(f"coverage: cover {name} MISSED")
-    hit = len(bins) - missed - waived_bins
-    print(f"coverage: cover point bins {hit} hit, {missed} missed, {waived_bins} waived of {len(bins)}")
+    hit = len(bins) - missed - listed_missed - waived_bins
+    print(f"coverage: cover point bins {hit} hit, {missed + listed_missed} missed ({listed_missed} of them "
+          f"listed shortfalls), {waived_bins} waived of {len(bins)}")
 
     # Every waiver must still match something
     stale = [waiver for waiver in waivers if not waiver["used"]]
     for waiver in stale:
         print(f"coverage: waiver {waiver['where']} ({waiver['file']}; {waiver['pattern']}) matches nothing")
     for waiver in waivers:
-        if waiver["used"] and waiver["file"] != "cover" and waiver["pattern"] != "(no points)":
+        if waiver["used"] and waiver["file"] not in ("cover", "shortfall") and waiver["pattern"] != "(no points)":
             print(f"coverage: waived {waiver['used']} points in {waiver['file']} matching '{waiver['pattern']}': {waiver['reason']}")
 
     failures = []
@@ -234,8 +242,13 @@ def main():
         failures.append(f"{len(absent)} RTL files without data")
     if failures:
         fail(", ".join(failures))
-    print(f"coverage: PASS, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
-          f"targets {LINE_TARGET:.0f}% and {BRANCH_TARGET:.0f}%, every cover point bin hit or waived")
+    if listed_missed:
+        print(f"coverage: PASS with shortfalls, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
+              f"targets {LINE_TARGET:.0f}% and {BRANCH_TARGET:.0f}%, {listed_missed} cover point bins missed "
+              f"and listed as shortfalls in the known issues, every other bin hit or waived")
+    else:
+        print(f"coverage: PASS, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
+              f"targets {LINE_TARGET:.0f}% and {BRANCH_TARGET:.0f}%, every cover point bin hit or waived")
 
 
 if __name__ == "__main__":

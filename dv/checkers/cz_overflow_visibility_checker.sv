@@ -25,9 +25,9 @@ module cz_overflow_visibility_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visibility_q <= '0;
-    end else if (write_valid && write.entry < ENTRY_W'(OVERFLOW)) begin
+    end else if (write_valid && 32'(write.entry) < OVERFLOW) begin
       visibility_q[write.entry] <= write.visibility_low;
-      if (write.pair && write.entry + 1 < OVERFLOW) visibility_q[write.entry+1] <= write.visibility_high;
+      if (write.pair && 32'(write.entry) + 1 < OVERFLOW) visibility_q[write.entry+1] <= write.visibility_high;
     end
   end
 

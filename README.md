@@ -180,19 +180,21 @@ their figures.
 
 Each line is an open item with its reason.
 
-- `.ci/run` took 851 s (about 14 minutes on 8 cores) against the ten-minute aim. The default build simulates at about 1,100 cycles per second and the maximum build compiles for about 15 CPU minutes.
+- The whole `.ci/run` was not timed end to end on the final tree. A clean-clone rehearsal reached the end of the coverage regression in 18 minutes on 8 cores (lint, then elab with formal, then every unit and top-level run built with coverage), and `make mutants` took 11.5 minutes on its own under heavy load, so the run is about half an hour against the aim of ten minutes for lint, test and elab.
 - `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
-- `make coverage` has not yet run to completion. On the shared machine of this landing the coverage builds of the top level did not finish in time, so there is no line, branch or cover point figure for the whole regression, and no test has yet been added for what it misses.
+- `make coverage` misses 9 of its 176 cover point bins, all in the ECC class against kind cross: action table (class, corrected, uncorrectable), corrected slot, directory, free list and batch log words, and uncorrectable visibility and counter words. No top-level test injects those errors yet. They are listed as shortfalls in `dv/coverage_waivers.txt` and printed as MISSED on every run. Lines (97.7%) and branches (97.3%) meet the 90% targets (measured by `make coverage` on the landing before the last merges).
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
 - The bucket match at the default build missed 3.0 ns by 731 ps between flops (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`) through a lane's slot RAM address, one unbuffered net with 69 loads. The address and the other bank controls are now registered per bank, but the unit has not been synthesized again, so the figures in doc/implementation.rst are those of the earlier RTL.
 - `make synth` of the whole design at full size has not been run, because it would not finish on the build machine (see doc/implementation.rst, "Whole design at full size"). Timing figures exist only for the units listed there.
-- No layout top passes `make pnr-check` yet. The result resolver's clock tree stage stalls in hold repair at -463 ps on an action RAM enable, with the macro clock pins about 470 ps later than the flops (`make pnr PNR_TOP=cz_result_resolver`). Macro clustering of one, which would buffer every macro clock pin on its own, crashes OpenROAD 26Q2. The bucket match (169,366 cells at the minimum build) and the hit counters (65,956) are past the 50,000-cell limit of this machine, and the update engine, epoch controller, ring fetch and registers have not been laid out. The other tops had not finished when this was written.
+- No layout top passes `make pnr-check` yet. The result resolver's clock tree stage stalls in hold repair at -463 ps on an action RAM enable, with the macro clock pins about 470 ps later than the flops (`make pnr PNR_TOP=cz_result_resolver`). Macro clustering of one, which would buffer every macro clock pin on its own, crashes OpenROAD 26Q2. The bucket match (169,366 cells at the minimum build) and the hit counters (65,956) are past the 50,000-cell limit of this machine, and the update engine, epoch controller, ring fetch and registers have not been laid out. The overflow group (`make pnr PNR_TOP=cz_overflow_group`, 27,763 cells) passed its clock tree stage with setup +609.9 ps and hold +20.0 ps, and its flow process was then killed in global routing, for a reason that was not found, so it has no routed figures. `cz_priority_tree`, `cz_key_intake` and `cz_tree_index` were queued behind it and did not run.
 - The gate-level checks (`make gate-reset` from X in Icarus, `make gate-test` with a short random mix in Verilator) have not run on the design, because the minimum-build top had not finished technology mapping in ABC after 38 minutes on 504,582 gates and was stopped (`make gate-synth`).
 - The hit counters miss 3.0 ns by 7,267 ps between flops at the default build (`make synth SYNTH_TOP=cz_hit_counters`). Each bank's read address leaves the hit, request and scrub multiplexer as one unbuffered net to 256 macros (257 loads). Registered copies of the address per group of macros would fix it in the RTL. It has not been done.
 - The epoch controller's feedthrough from `shadow_write` to `inject_taken` misses the unit's port budget by 226 ps (`make synth SYNTH_TOP=cz_epoch_ctrl`). At the top level both ends are internal and the path was not timed.
+- `r3_barriers_default_harbor` fails in the coverage build that CI runs: three more tree-cuts than in the plain build return TREE_NOT_EMPTY, and the second insert for the last overflow entry completes OK instead of FULL. The plain build passes the same seed (`+verilator+seed+1`), so the outcome depends on the build's random initial state, which points at state that the test or the design leaves to initial values. The cause was not found. The test is listed as a known failure, so a plain `make test` reports it as a listed failure that passed.
+- Every top-level test run with a `+verilator+seed` other than 1 stops at the first clock edge on the AXI checker's `assert_quiet_in_reset`: flops that start high from the random initial state are sampled before the reset driven at time zero has cleared them. The regression runs seed 1 only, so "from random initial state" is covered by one draw.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
