@@ -312,6 +312,25 @@ cz_epoch_ctrl       default  14,810  9 ``fakeram7_2048x39``,     38,552      1,4
 cz_regs             default  6,243   none                        822         865    78        306           +2273.5
 ==================  =======  ======  ==========================  ==========  =====  ========  ============  ===================
 
+The bucket bank group (two slot banks with their port registers, RAMs,
+SECDED decode and slot compare) was synthesized on its own after the port
+schedule change, with the group added to the top list on the command line
+(``make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=<build>
+LAYOUT_TOPS=cz_bucket_bank_group TOP_PARAMETERS_cz_bucket_bank_group=LEAVES``),
+because ``syn/syn.mk`` does not list it yet.
+
+=====================  =======  ======  ==========================  ===================  ===================
+top                    build    cells   macros                      internal slack (ps)  input paths (ps)
+=====================  =======  ======  ==========================  ===================  ===================
+cz_bucket_bank_group   min      18,837  4 ``fakeram7_64x256``       +1657.8              +1041.6
+cz_bucket_bank_group   default  20,566  8 ``fakeram7_256x256``      +1727.1              +1177.5
+=====================  =======  ======  ==========================  ===================  ===================
+
+The lane spine and the whole bucket match were not synthesized again, so the
+earlier bucket match figures above are those of the RTL before the change,
+and the minimum-build bucket match cell count after the move of SECDED
+encoding to the write source (169,366 cells before it) was not measured.
+
 Port paths are reported apart from internal ones, in the groups ``inputs``,
 ``outputs`` and ``feedthrough``. They are timed against the block's port
 budgets and are pessimistic wherever the neighbour unit has a flop at the
