@@ -180,7 +180,7 @@ their figures.
 
 Each line is an open item with its reason.
 
-- The whole `.ci/run` was not timed end to end on the final tree. A clean-clone rehearsal reached the end of the coverage regression in 18 minutes on 8 cores (lint, then elab with formal, then every unit and top-level run built with coverage), and `make mutants` took 11.5 minutes on its own under heavy load, so the run is about half an hour against the aim of ten minutes for lint, test and elab.
+- `.ci/run` took 1,799 s (30 minutes) on a clean clone with an empty HOME on 8 cores: lint, then elab with formal, then the whole regression built with coverage and its report, then the 30 mutants. That meets the half-hour aim of the six targets but not the ten-minute aim of lint, test and elab, which now run inside it.
 - `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
