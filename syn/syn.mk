@@ -132,6 +132,7 @@ GATE_UDPS = $(wildcard syn/models/udp/*.v)
 GATE_FLOPS = $(wildcard syn/models/cz_gate_*.sv)
 GATE_COMMANDS ?= 200
 GATE_CYCLES ?= 200
+GATE_MEMORY ?= 12
 orfs_variable = $$($(call orfs,$(GATE_DIR),cz_acl_top,min) --no-print-directory print-$(1) | sed -n 's/^$(1): //p')
 
 .PHONY: gate-synth gate-reset gate-test
@@ -175,17 +176,23 @@ gate-reset: $(GATE_FLAT)
 	  vvp -n $(GATE_DIR)/reset.vvp +CZ_GATE_CYCLES=$(GATE_CYCLES) | tee $(GATE_DIR)/reset.log
 	@grep -q "gate reset: PASS" $(GATE_DIR)/reset.log || { echo "gate: FAIL, see $(GATE_DIR)/reset.log"; exit 1; }
 
-# Run a short random mix on the netlist
+# Run a short random mix on the netlist. Verilator stays at -O1, but gcc
+# compiles the generated code at -O0, because at -O1 it took about eight
+# times as long on the ring fetch alone. Every process of the build is held
+# under GATE_MEMORY GiB of address space, so that a shared machine's layout
+# runs keep their memory, and the build fails instead of growing past it.
 gate-test: $(GATE_FLAT)
-	@echo "gate: Verilator build of the top-level testbench on the netlist"
+	@echo "gate: Verilator build of the top-level testbench on the netlist, at most $(GATE_MEMORY) GiB a process"
 	/usr/bin/time -f "gate: Verilator build wall %e s, peak %M KiB" \
+	  prlimit --as=$$(($(GATE_MEMORY) << 30)) \
 	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -O1 --x-assign unique --x-initial unique -CFLAGS -O1 -j $(or $(JOBS),2) \
+	  -O1 --x-assign unique --x-initial unique -CFLAGS -O0 -j $(or $(JOBS),2) \
+	  --output-split 20000 --output-split-cfuncs 2000 \
 	  +define+CZ_GATE --top-module cz_tb_top -f dv/gate/files.f $(GATE_FLAT) \
 	  $(GATE_RAM_MODELS) $(GATE_FLOPS) \
 	  $(call build_params,min) --Mdir $(GATE_DIR)/verilator > $(GATE_DIR)/verilator.log 2>&1 || \
 	  { tail -5 $(GATE_DIR)/verilator.log; echo "gate: FAIL, Verilator build, see $(GATE_DIR)/verilator.log"; exit 1; }
-	@tail -1 $(GATE_DIR)/verilator.log
+	@grep "Verilator: Walltime" $(GATE_DIR)/verilator.log
 	@echo "gate: random mix, $(GATE_COMMANDS) commands"
 	set -o pipefail; /usr/bin/time -f "gate: random mix wall %e s, peak %M KiB" \
 	  $(GATE_DIR)/verilator/Vcz_tb_top +CZ_TEST=random_mix +CZ_SEED=2202 \
