@@ -178,21 +178,28 @@ gate-reset: $(GATE_FLAT)
 
 # Run a short random mix on the netlist. Verilator stays at -O1, but gcc
 # compiles the generated code at -O0, because at -O1 it took about eight
-# times as long on the ring fetch alone. Every process of the build is held
-# under GATE_MEMORY GiB of address space, so that a shared machine's layout
-# runs keep their memory, and the build fails instead of growing past it.
+# times as long on the ring fetch alone. The C++ is built in a step of its
+# own, so that Verilator has returned its memory before gcc starts. Every
+# process is held under GATE_MEMORY GiB of address space, so that a shared
+# machine's layout runs keep their memory and the build fails instead.
+GATE_LIMIT = prlimit --as=$$(($(GATE_MEMORY) << 30))
+
 gate-test: $(GATE_FLAT)
-	@echo "gate: Verilator build of the top-level testbench on the netlist, at most $(GATE_MEMORY) GiB a process"
-	/usr/bin/time -f "gate: Verilator build wall %e s, peak %M KiB" \
-	  prlimit --as=$$(($(GATE_MEMORY) << 30)) \
-	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	@echo "gate: verilating the top-level testbench on the netlist, at most $(GATE_MEMORY) GiB a process"
+	/usr/bin/time -f "gate: verilation wall %e s, peak %M KiB" \
+	  $(GATE_LIMIT) verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -O1 --x-assign unique --x-initial unique -CFLAGS -O0 -j $(or $(JOBS),2) \
 	  --output-split 20000 --output-split-cfuncs 2000 \
 	  +define+CZ_GATE --top-module cz_tb_top -f dv/gate/files.f $(GATE_FLAT) \
 	  $(GATE_RAM_MODELS) $(GATE_FLOPS) \
 	  $(call build_params,min) --Mdir $(GATE_DIR)/verilator > $(GATE_DIR)/verilator.log 2>&1 || \
-	  { tail -5 $(GATE_DIR)/verilator.log; echo "gate: FAIL, Verilator build, see $(GATE_DIR)/verilator.log"; exit 1; }
+	  { tail -5 $(GATE_DIR)/verilator.log; echo "gate: FAIL, verilation, see $(GATE_DIR)/verilator.log"; exit 1; }
 	@grep "Verilator: Walltime" $(GATE_DIR)/verilator.log
+	@echo "gate: compiling the generated C++, $(or $(JOBS),2) jobs"
+	/usr/bin/time -f "gate: C++ build wall %e s, peak %M KiB" \
+	  $(GATE_LIMIT) make -C $(GATE_DIR)/verilator -f Vcz_tb_top.mk -j $(or $(JOBS),2) \
+	  > $(GATE_DIR)/compile.log 2>&1 || \
+	  { tail -5 $(GATE_DIR)/compile.log; echo "gate: FAIL, C++ build, see $(GATE_DIR)/compile.log"; exit 1; }
 	@echo "gate: random mix, $(GATE_COMMANDS) commands"
 	set -o pipefail; /usr/bin/time -f "gate: random mix wall %e s, peak %M KiB" \
 	  $(GATE_DIR)/verilator/Vcz_tb_top +CZ_TEST=random_mix +CZ_SEED=2202 \
