@@ -354,7 +354,7 @@ hours. The units it instantiates add up to well past two million cells:
 four bucket matches of 338,073 cells each, the overflow array (430,753),
 the hit counters (80,720), two tree indexes, two result resolvers, the
 update engine, the epoch controller, the ring fetch and the register block.
-The whole top at ``min`` took about an hour and a half in ``make gate-synth`` with
+The whole top at ``min`` took about 77 minutes in ``make gate-synth`` with
 hierarchical synthesis (below).
 
 Gate-level checks
@@ -393,36 +393,52 @@ simulation models of the same cells over 200,000 random input steps.
   out, because their targets are gone, and so is the batch visibility
   figure, which reads nets between units.
 
-The table gives each step on commit ``f26bedb``. The cell expansion is the
-first step of both checks. Memory is the peak resident size reported by
-``/usr/bin/time``.
+Verilator runs at ``-O1`` for ``make gate-test``, but gcc compiles the
+generated C++ at ``-O0``, with files split at 20,000 statements and
+functions at 2,000. The C++ is built in a step after verilation, so that
+Verilator has released its memory before gcc starts. Every process of the
+build runs under an address-space limit of ``GATE_MEMORY`` GiB (12 by
+default, set with ``prlimit``), so that a build that outgrows the machine
+fails instead of taking memory from the layout runs beside it.
 
-=========================  ========  ==========  ===========================================
-step                       wall      memory      result
-=========================  ========  ==========  ===========================================
-``make gate-synth``        5,444 s   2.7 GiB     842,927 cells, 122,205 of them flip-flops
-cell expansion             492 s     0.5 GiB     284 modules, 140 MB of Verilog
-``make gate-reset`` build  173 s     6.2 GiB     Icarus build of the expanded netlist
-``make gate-reset`` run    79 s      1.7 GiB     pass: every control output known on each
-                                                 of the 200 cycles after reset
-``make gate-test``                               not run, see below
-=========================  ========  ==========  ===========================================
+These flags were chosen on a hierarchical synthesis of ``cz_ring_fetch``
+alone (61,121 cells, 10,458 flip-flops), expanded by the same script and
+built by hand with the ``make gate-test`` flags. Verilation took 138 s and
+allocated 748 MB, about 12 KiB a cell, so the whole netlist needs about
+10 GiB in Verilator. gcc built the C++ in 60 s on two jobs at ``-O0``. At
+``-O1`` it had compiled 6 of the 44 files after 9 minutes and was stopped.
+Hierarchical verilation (``--hierarchical`` with the five largest modules
+marked as blocks) was stopped after 16 minutes, before its C++ step,
+because each block parses every source file again (46 to 59 s and 465 to
+635 MB a block), so it saves little memory at a large cost in time.
 
-``make gate-reset`` passed on this netlist, started from X. The design has
-changed since ``f26bedb`` (the ring fetch and the update engine were split
-into layout tops, and the engine's fatal and injection flags and the leaf
-counter read were retimed), and the netlist was not synthesized again, so
-the pass covers that commit. ``make gate-test`` has not been run. Its
-Verilator build is started only with 14 GiB free, to leave room for the
-layouts that share the build machine, and that much was never free. On a
-hierarchical synthesis of ``cz_ring_fetch`` alone (60,509 cells, 10,457
-flip-flops), run through the same script by hand, the Icarus build took
-403 MiB, about 6.7 KiB a cell, so the whole netlist should need about
-5.6 GiB. The Verilator build of the same unit allocated 734 MiB and took
-855 s on one job, most of it compiling C++, so the whole netlist should
-need about 10 GiB and several hours. Before the flip-flop primitives, the
-Icarus build of the whole netlist had not finished after 23 minutes at
-6.7 GiB.
+The table gives each step on the netlist of commit ``751a87e``. The cell
+expansion is the first step of both checks. Memory is the peak resident
+size of the largest process, as ``/usr/bin/time`` reports it.
+
+==============================  ========  ==========  ===========================================
+step                            wall      memory      result
+==============================  ========  ==========  ===========================================
+``make gate-synth``             4,604 s   2.7 GiB     845,997 cells, 122,229 of them flip-flops
+                                                      and 687 macros
+cell expansion                  585 s     0.5 GiB     286 modules, 141 MB of Verilog
+``make gate-reset`` primitives                        pass: UDPs equal the Yosys cell models
+                                                      over 200,000 steps
+``make gate-reset`` build                             not finished, see below
+``make gate-test``                                    not run, see below
+==============================  ========  ==========  ===========================================
+
+The Icarus build of ``make gate-reset`` was started when 8 GiB were free
+and was stopped after 76 s at 4.6 GiB, when a layout run in detailed
+routing (13 GB) had taken the machine down to 2 GiB free. It was not
+started again, because that much memory was not free before this was
+written. ``make gate-test`` was not started either, because it waits for
+11 GiB free. ``make gate-reset`` last passed on the netlist of commit
+``f26bedb`` (842,927 cells, Icarus build 173 s at 6.2 GiB, run 79 s, every
+control output known on each of the 200 cycles after reset from X), which
+came before the ring fetch and update engine were split into layout tops
+and the engine's fatal and injection flags and the leaf counter read were
+retimed.
 
 Layout results
 --------------
