@@ -371,6 +371,40 @@ for every rule at leaf 0.
 A modify is placed by the same rules while its old copy still occupies its
 location.
 
+Action entries
+~~~~~~~~~~~~~~
+
+Each copy of a rule, including the old copy of a modified rule until the
+commit, holds one entry of the action table, which contains its action and
+counter index. The table has 16,640
+entries (16,384 rules and one batch of 256), numbered from 0, and
+ECC_LAST_ADDRESS reports this number for an action table error.
+
+Free entries are handed out in queue order:
+
+* After reset the queue holds entries 0 to 16,639 in increasing order.
+* Every insert or modify that completes with OK takes the entry at the head
+  of the queue. No other command takes one.
+* The cleanup after a commit appends the entries freed by that batch, in the
+  ring order of its deletes and modifies that completed with OK. A delete
+  frees the entry of the rule it removes, and a modify the entry of the old
+  copy. An entry freed in a batch is therefore never handed out again before
+  that batch's commit.
+
+Counting from 0 after reset, the n-th insert or modify to complete with OK
+takes entry n when n < 16,640, and the entry freed k-th (counting from 0)
+when n = 16,640 + k.
+
+The queue is kept in the action free list, one word per list position from
+0 to 16,639, and ECC_LAST_ADDRESS reports the position for a free-list error.
+After the initialization sweep, position p holds entry p. The k-th entry
+freed since reset is written at position k mod 16,640, and the n-th entry
+handed out is read from position n mod 16,640. The block reads the list
+ahead of use and holds up to eight entries that it has read but not yet
+handed out, so the word for hand-out n is read after hand-out n - 8 and
+before hand-out n. An entry read with an uncorrectable error is never
+handed out, and the update engine stops (see Memory protection).
+
 Rings
 -----
 
