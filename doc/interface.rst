@@ -556,8 +556,9 @@ RO/WC registers clear on any write. Every RW register except SCRUB_INTERVAL
 resets to 0, and so do the counts and indices.
 
 STATUS.engine_idle is set when the update engine has no command in flight,
-epoch_idle when no drain or cleanup is in progress, and batch_open when a
-counted command has executed since the last commit.
+epoch_idle when the initialization sweep is done, no drain or cleanup is in
+progress and no table write is waiting for an idle lookup cycle, and
+batch_open when a counted command has executed since the last commit.
 
 Interrupts
 ~~~~~~~~~~
@@ -631,8 +632,8 @@ counter bank, and the control memories) starts one scrub read per
 SCRUB_INTERVAL cycles. A read that finds its memory busy waits for the next
 free cycle, and a scrubber holds at most one waiting read, so a busy memory is
 scrubbed more slowly and never catches up in a burst. With SCRUB_INTERVAL at 0 or 1 a
-scrubber reads in every free cycle. The leaf counter memories are scrubbed
-with the rule directory, one word of each per directory scrub read. A new value applies from the second cycle
+scrubber reads in every free cycle, except that the control memory scrubbers
+(below) have one word in hand at a time. A new value applies from the second cycle
 after its write. While a hit counter bank sees no hits and no counter
 requests, its scrub reads are exactly SCRUB_INTERVAL cycles apart (one cycle
 at 0), one word each, in increasing address order.
@@ -642,6 +643,54 @@ writes and scrub reads share those idle cycles, and at 256 a scrubber takes at
 most one of the sixteen idle cycles in each 256, leaving the others to table
 writes. A full pass of a 16,384-word hit counter bank then takes 4.2 million
 cycles, 12.6 ms at 333 MHz.
+
+The control memories have two scrubbers of their own, which read only while
+STATUS.engine_idle and STATUS.epoch_idle are both set. The epoch
+controller's scrubber reads at most one word every three cycles (four when it
+writes one back), and the rule directory's one word every four cycles. Each
+reads every word in turn, whether or not it holds live data, in this order:
+
+================  ===========================================================  =========================
+scrubber          words, in order, then from the first again                   reads per pass
+================  ===========================================================  =========================
+rule directory    rule IDs 0 to 32,767, and with each read one leaf counter    32,768
+                  word of every tree, leaves 0 to LEAVES - 1 in turn
+epoch controller  shadow visibility leaves 0 to LEAVES - 1 of tree 0, then     TREES x LEAVES + 16,896
+                  of trees 1 to TREES - 1, free-list positions 0 to 16,639,
+                  then batch-log records 0 to 255
+================  ===========================================================  =========================
+
+Both scrubbers start at the first word after reset and keep their place
+while scrubbing is held off. The descriptor buffer is not scrubbed (see
+below).
+
+A scrub read that finds a single-bit error writes the corrected word back
+with fresh check bits, and the scrubber then moves to the next word. The
+write-back never lands over newer data. When it is dropped, the word keeps
+its error until the next pass or until a write replaces it.
+
+==========================  =====================================================
+memory                      the scrub write-back is dropped when
+==========================  =====================================================
+rule directory              never, because the scrub holds the directory from
+                            its read to its write-back and a command's
+                            directory read waits for it (at most four cycles)
+leaf counter                the counter of that leaf is written after the scrub
+                            read, or a counter of that tree is written in the
+                            write-back cycle
+shadow visibility,          that memory is written after the scrub read, it is
+free list, batch log        read or written in the write-back cycle, or
+                            scrubbing is held off by then
+==========================  =====================================================
+
+A read of the word between the scrub read and the write-back gets the
+corrected word and reports the error again, so one error can add 2 to
+ECC_CORRECTED. A scrub read that finds an uncorrectable error writes nothing
+back and stops the update engine (below), even when the word holds no live
+data, such as a free-list position whose entry has been handed out, a
+batch-log record beyond the open batch or the entry of an absent rule ID.
+A scrub write-back is a write to its memory, so an armed ECC_INJECT for that
+memory is applied to it.
 
 The effect of an uncorrectable error depends on the memory:
 
