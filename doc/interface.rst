@@ -621,11 +621,19 @@ the descriptor buffer.
 
 The ring fetch keeps fetched descriptors in a 32-entry descriptor buffer until
 the update engine takes them. The buffer is not scrubbed, because an entry
-lives only that long. A descriptor with a single-bit error is corrected and
-executes normally. One with an uncorrectable error completes with BAD_COMMAND,
-so the host can write it to the ring again. Its completion record and its
-count toward the batch follow the fields as they were read back, which may
-be corrupt.
+lives only that long. Descriptors take the buffer entries in ring order,
+starting at entry 0 each time fetching starts, which is when ring_enable is
+set after reset or after being cleared. The descriptor at ring index i
+therefore takes entry (i - h) mod 32, where h is CMD_HEAD when fetching
+started, and entry i mod 32 if ring_enable has not been cleared since it was
+first set. ECC_LAST_ADDRESS reports this entry. An entry is read, and an
+error in it reported, before the engine takes the descriptor, so a
+descriptor dropped by a ring stop can still report an error.
+
+A descriptor with a single-bit error is corrected and executes normally.
+One with an uncorrectable error completes with BAD_COMMAND, so the host can
+write it to the ring again. Its completion record and its count toward the
+batch follow the fields as they were read back, which may be corrupt.
 
 Each scrubber (the banks of every tree, each lane's action table and hit
 counter bank, and the control memories) starts one scrub read per
