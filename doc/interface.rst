@@ -739,6 +739,16 @@ when the error was read, and it is never later than the command that read
 it. Every command completes either normally with its effect or with FATAL and
 no effect, and every FATAL completion follows every normal one.
 
+A commit completes with OK when the epoch flips, before its cleanup reads
+the batch log. An uncorrectable batch-log record, shadow visibility word or
+leaf counter read by that cleanup therefore leaves the commit complete with
+OK, and lookups use the whole committed batch until reset. An insert, delete
+or modify after the commit that would take effect waits for the cleanup, so
+it completes with FATAL and no effect. A command after the commit that would
+change no table (one that would complete with DUPLICATE_ID, NOT_FOUND or
+BAD_COMMAND) can still complete with that status if it completes before the
+engine stops.
+
 To test the error paths, write ECC_INJECT_BITS, then ECC_INJECT with the
 memory ID and armed set. The next write to that memory flips the first bit,
 and the second bit too when double is set, and clears armed.
