@@ -805,6 +805,10 @@ a scrub of a word next to a write to it        the write wins; the scrubber neve
                                                back stale data
 a scrub of a hit counter next to hits or a     no hit and no clear is lost
 clear
+a scrub of a control memory word next to a     the scrub waits or drops its write-back,
+read or write of that memory                   see Memory protection
+entries freed by a cleanup and entries taken   queue order, see Action entries
+by inserts and modifies
 a write of MISS_ACTION or FAIL_ACTION next to  order free within 24 cycles of the write
 lookups
 an error event in the cycle that clears its    the cause bit stays set
