@@ -200,9 +200,9 @@ Each line is an open item with its reason.
 - `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
 - The batch visibility target is missed at 300 cycles of host memory latency: in `update_rate_mix_latency_default_fathom` one batch of 29 became visible 151 cycles after its last lane write (mean 29.4 cycles, update rate 18.0 cycles per command, which meets its target), so the run is listed as a known failure. It passed (worst 40 cycles) before every testbench thread seeded its own random stream, which changed the command mix. The cause has not been traced. By reading the design, a likely one is a commit that waits for the cleanup of the previous batch, whose length grows with that batch's size, which the 64-cycle bound does not cover (doc/formal.rst, Not proved). This has not been shown in a run.
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back. `free_list_scrub` did not kill it either (applied to a copy with `dv/mutants/run.sh`, the run printed the same reports as on the unchanged RTL). Its planted errors land in the word a cleanup pushes, which is read again only after a full pass of pops (about 16,600 at the minimum build), and the control memories are scrubbed only while the engine and the epoch controller are idle (design review R10). By that reasoning, not shown in a run, the only pops that can meet a scrub read are those that refill the engine's prefetch buffer as a cleanup ends, and one of them would have to read the planted word.
-- The specification does not give the free-list position that a push writes, nor when and in which order the control memories are scrubbed, so `free_list_scrub` does not take its figures from the reference model. It checks that every report of one planted error names one list position, that the error is reported at least once and at most twice, and that a later idle pass reports nothing. It runs at the minimum build only, where one run took 698 s of wall time (165 s of CPU) on the shared build machine.
+- `free_list_scrub` does not take its figures from the reference model. doc/interface.rst now gives the free-list position that a push writes ("Action entries") and the order and write-back rules of the control memory scrubbers ("Memory protection"), and the test is being changed to use them. Until then it checks that every report of one planted error names one list position, that the error is reported at least once and at most twice, and that a later idle pass reports nothing. It runs at the minimum build only, where one run took 698 s of wall time (165 s of CPU) on the shared build machine.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
-- ECC_LAST_ADDRESS is checked against the specified word address for the slot, visibility, hit counter, rule directory, batch log and leaf counter memories only. The specification does not say which action entry a rule takes, which list position a freed action entry goes to or which buffer entry a descriptor takes, so `action_ecc` checks only that the second lookup and the scrubber report the first lookup's entry and that a modify's entry differs, `control_corrected` prints the free-list position, and `descriptor_ecc` checks the range 0 to 31 and prints the entry beside the ring index. The `fatal_*` tests print the address without checking it.
+- ECC_LAST_ADDRESS is checked against the specified word address for the slot, visibility, hit counter, rule directory, batch log and leaf counter memories only. Which action entry a rule takes, which list position a freed action entry goes to and which buffer entry a descriptor takes are now specified (doc/interface.rst, "Action entries" and "Memory protection"), and the tests are being changed to check them. Until then `action_ecc` checks only that the second lookup and the scrubber report the first lookup's entry and that a modify's entry differs, `control_corrected` prints the free-list position, and `descriptor_ecc` checks the range 0 to 31 and prints the entry beside the ring index. The `fatal_*` tests print the address without checking it.
 - The specification does not say what a completion reports for a descriptor whose opcode or rule ID bits are uncorrectable. `descriptor_ecc` therefore flips code-word bits 128 to 383 only, and expects the record the reference model gives for the same command with a reserved bit set, which counts an insert toward the batch.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
@@ -221,7 +221,7 @@ Each line is an open item with its reason.
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
 - The update checker's assertion that a ready tree is pushed within TREES grants did not fire against a deliberately planted fixed-priority arbiter, applied to a copy, in `random_mix_min_birch`, `random_mix_default_amber` or `update_rate_mix_default_delta`, and `lane_fairness` has not been run against that fault. `lane_fairness` keeps several trees ready at once, but at the default build at most 3 of the 4 trees were ready together and the longest wait was 2 cycles, one short of the bound of 3 (`make test-top-lane_fairness`). At the minimum build both trees were ready together and the wait reached the bound of 1.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
-- Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
+- Up to eight free action entries are held outside the free list, four read ahead by the epoch controller and four in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to eight.
 - Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
 - The ring fetch is split into two layout tops, `cz_completion_writer` (12,751 cells) and `cz_descriptor_reader` (44,578 cells, 13 of them macros), neither of which has been laid out. The reader's worst port path meets its budget by only 44.8 ps at synthesis (`make synth SYNTH_TOP=cz_descriptor_reader`): it runs from RVALID through the descriptor buffer's RAM write enable to `inject_taken`, which the buffer raises in the cycle of the write. Registering that flag as the other units do would move `inject_taken` one cycle later at the ring fetch's port, so it has not been done.
 - The update engine is laid out as three parts, each under the 50,000 cells of a layout top at the minimum build: `cz_update_front` (44,636 cells, 32 of them directory macros), `cz_placement` (24,633) and `cz_update_back` (26,606) (`make synth SYNTH_TOP=<top> SYNTH_BUILD=min`). Some paths that were inside the engine now cross a part's ports and miss the port budgets of a layout top: in `cz_update_back` from `placement_fatal` to `decide_visibility` (-85.9 ps) and from `directory_fatal` to `shadow_read` (-85.5 ps), and in `cz_update_front` from `busy_rule_id` to `command_ready` (-3.4 ps). At the default build the worst are -230.1 ps from `tree_empty` to `shadow_read` in the back end and -546.8 ps from `directory_write` to the directory's combinational `inject_taken` in the front end. Each starts at a flop of the neighbouring part, where the SDC's input delay assumes an arrival 1.2 ns into the cycle, so at the top level they have about 1.1 ns more than the budget, but a layout of one part is timed against the budget. They were not timed at the top level.
@@ -230,8 +230,8 @@ Each line is an open item with its reason.
 - Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis merges the bucket match's key copies. In `make synth SYNTH_TOP=cz_bucket_control SYNTH_BUILD=default` the two copies of each lane's key halves come out as one set of 160 flops per half, so each key bit drives the compare of every slot of the lane. A `keep` attribute on the copy registers did not stop Yosys from merging them in a small trial.
-- `fatal_free_list` reaches the poisoned free-list word by cycling about 16,400 modifies (290,000 cycles at the minimum build), because the specification does not give the order in which free action entries are handed out. The test assumes every entry is handed out within one pass of ACTION_ENTRIES pops, which holds for a queue or a stack.
-- The specification does not say whether a commit whose cleanup reads an uncorrectable batch-log record completes OK or FATAL. `fatal_batch_log` accepts either as the first FATAL completion. The design completes the commit OK, flips the epoch and stops at the next command.
+- `fatal_free_list` reaches the poisoned free-list word by cycling about 16,400 modifies (290,000 cycles at the minimum build), because an entry freed by a cleanup goes to the back of the hand-out queue (doc/interface.rst, "Action entries"). The test still assumes only that every entry is handed out within one pass of ACTION_ENTRIES pops, and is being changed to take the first FATAL completion from the reference model.
+- `fatal_batch_log` accepts either the commit or the insert after it as the first FATAL completion. doc/interface.rst ("Memory protection") now specifies that a commit whose cleanup reads an uncorrectable batch-log record completes OK and flips the epoch, and that an insert, delete or modify after it that would take effect completes with FATAL, and the test is being changed to expect that.
 - Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The bank group meets 3.0 ns there at synthesis (`make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max`, +913.3 ps between flops), but it has not been placed.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
