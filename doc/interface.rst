@@ -376,9 +376,9 @@ Action entries
 
 Each copy of a rule, including the old copy of a modified rule until the
 commit, holds one entry of the action table, which contains its action and
-counter index. The table has 16,640
-entries (16,384 rules and one batch of 256), numbered from 0, and
-ECC_LAST_ADDRESS reports this number for an action table error.
+counter index. The table has 16,640 entries (16,384 rules and one batch of
+256), numbered from 0, and ECC_LAST_ADDRESS reports this number for an
+action table error.
 
 Free entries are handed out in queue order:
 
@@ -654,8 +654,9 @@ cycles, 12.6 ms at 333 MHz.
 
 The control memories have two scrubbers of their own, which read only while
 STATUS.engine_idle and STATUS.epoch_idle are both set. The epoch
-controller's scrubber reads at most one word every three cycles (four when it
-writes one back), and the rule directory's one word every four cycles. Each
+controller's scrubber reads at most one word every three cycles (four after
+a word with a single-bit error), and the rule directory's one word every four
+cycles. Each
 reads every word in turn, whether or not it holds live data, in this order:
 
 ================  ===========================================================  =========================
@@ -669,7 +670,7 @@ epoch controller  shadow visibility leaves 0 to LEAVES - 1 of tree 0, then     T
 ================  ===========================================================  =========================
 
 Both scrubbers start at the first word after reset and keep their place
-while scrubbing is held off. The descriptor buffer is not scrubbed (see
+while they wait for scrub_enable or the two idle bits. The descriptor buffer is not scrubbed (see
 below).
 
 A scrub read that finds a single-bit error writes the corrected word back
@@ -687,8 +688,8 @@ leaf counter                the counter of that leaf is written after the scrub
                             read, or a counter of that tree is written in the
                             write-back cycle
 shadow visibility,          that memory is written after the scrub read, it is
-free list, batch log        read or written in the write-back cycle, or
-                            scrubbing is held off by then
+free list, batch log        read or written in the write-back cycle, or by then
+                            scrub_enable or either idle bit is clear
 ==========================  =====================================================
 
 A read of the word between the scrub read and the write-back gets the
