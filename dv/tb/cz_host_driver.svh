@@ -39,6 +39,10 @@ class cz_host_driver;
   bit              fatal_open;
   int              first_fatal = -1;
 
+  // Ring index of the descriptor that took buffer entry 0 when fetching last
+  // started
+  int unsigned     fetch_origin;
+
   // Statistics over the whole test, kept across resets
   int unsigned     checked_total;
   int unsigned     status_count[8];
@@ -66,6 +70,12 @@ class cz_host_driver;
     fatal_from = 32'hFFFF_FFFF;
     fatal_open = 0;
     first_fatal = -1;
+    fetch_origin = 0;
+  endfunction
+
+  // Descriptor buffer entry of a ring index
+  function int unsigned buffer_entry(int unsigned index);
+    return (index - fetch_origin) % 32;
   endfunction
 
   function int unsigned command_entries();
@@ -88,6 +98,9 @@ class cz_host_driver;
     registers.write_checked(REG_CPL_BASE_LO, completion_base[31:0]);
     registers.write_checked(REG_CPL_BASE_HI, completion_base[63:32]);
     registers.write_checked(REG_CPL_SIZE, completion_size);
+
+    // Fetching starts at CMD_HEAD, the next command to complete while none is in flight
+    fetch_origin = executed;
     registers.write_checked(REG_CONTROL, (32'(scrub) << CONTROL_SCRUB_ENABLE) | (1 << CONTROL_RING_ENABLE));
   endtask
 

@@ -12,11 +12,13 @@ class cz_ref_version;
   int unsigned     end_epoch;
   longint unsigned serial;
   longint unsigned bucket;
+  int unsigned     action_entry;
 
   function new(rule_t rule, location_t location, int unsigned first_epoch,
                longint unsigned serial, longint unsigned bucket);
     this.rule = rule;
     this.location = location;
+    this.action_entry = 0;
     this.first_epoch = first_epoch;
     this.end_epoch = '1;
     this.serial = serial;
@@ -63,6 +65,13 @@ class cz_ref_model;
 
   // Rules of the epoch being built, by rule ID
   protected cz_ref_version current[int unsigned];
+
+  // Action entries: the free queue, the entries the open batch frees at its
+  // commit, and the hand-outs and frees counted since reset
+  protected int unsigned   action_queue[$];
+  protected int unsigned   batch_freed[$];
+  protected int unsigned   handed_out;
+  protected int unsigned   freed;
 
   // Visibility planes of every slot and overflow entry
   protected bit            slot_active[];
@@ -118,6 +127,11 @@ class cz_ref_model;
     batch_commands = 0;
     batch_touched.delete();
     current.delete();
+    action_queue.delete();
+    for (int unsigned entry = 0; entry < ACTION_ENTRIES; entry++) action_queue.push_back(entry);
+    batch_freed.delete();
+    handed_out = 0;
+    freed = 0;
     slot_active = new[trees * leaves * slots];
     slot_building = new[trees * leaves * slots];
     entry_active = new[overflow];
@@ -183,6 +197,26 @@ class cz_ref_model;
 
   function cut_config_t cut(int unsigned tree, logic profile);
     return cuts[tree][profile];
+  endfunction
+
+  // Action entry of the copy of a rule in the epoch being built
+  function int unsigned action_entry(int unsigned rule_id);
+    if (!current.exists(rule_id)) $fatal(1, "cz_ref_model: no action entry for absent rule %0d", rule_id);
+    return current[rule_id].action_entry;
+  endfunction
+
+  function int unsigned entries_handed_out();
+    return handed_out;
+  endfunction
+
+  function int unsigned entries_freed();
+    return freed;
+  endfunction
+
+  // Free-list position of the k-th entry freed, which hand-out
+  // ACTION_ENTRIES + k reads again
+  static function int unsigned free_list_position(int unsigned count);
+    return count % ACTION_ENTRIES;
   endfunction
 
   function bit engine_fatal();
@@ -672,6 +706,22 @@ class cz_ref_model;
     return 1'b0;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Action entries
+
+  protected function int unsigned take_entry();
+    if (action_queue.size() == 0) $fatal(1, "cz_ref_model: action free queue empty after %0d hand-outs", handed_out);
+    handed_out++;
+    return action_queue.pop_front();
+  endfunction
+
+  // Entries freed in the open batch go back at its commit, in ring order
+  protected function void release_entries();
+    foreach (batch_freed[index]) action_queue.push_back(batch_freed[index]);
+    freed += batch_freed.size();
+    batch_freed.delete();
+  endfunction
+
   protected function status_e insert(rule_t rule, inout completion_t completion);
     location_t location;
     cz_ref_version version;
@@ -679,6 +729,7 @@ class cz_ref_model;
     if (current.size() >= RULES) return STATUS_FULL;
     if (!place(rule, location)) return STATUS_FULL;
     version = add_version(rule, location);
+    version.action_entry = take_entry();
     current[rule.rule_id] = version;
     if (current.size() > live_peak) live_peak = current.size();
     set_building(location, 1'b1);
@@ -690,6 +741,7 @@ class cz_ref_model;
 
   protected function void remove(cz_ref_version version);
     set_building(version.location, 1'b0);
+    batch_freed.push_back(version.action_entry);
     batch_touched.push_back(version.location);
     version.end_epoch = active_serial + 1;
     retired.push_back(version);
@@ -711,6 +763,7 @@ class cz_ref_model;
     if (!current.exists(rule.rule_id)) return STATUS_NOT_FOUND;
     if (!place(rule, location)) return STATUS_FULL;
     version = add_version(rule, location);
+    version.action_entry = take_entry();
     set_building(location, 1'b1);
     batch_touched.push_back(location);
     remove(current[rule.rule_id]);
@@ -723,6 +776,7 @@ class cz_ref_model;
   protected function void commit();
     foreach (batch_touched[index]) settle(batch_touched[index]);
     batch_touched.delete();
+    release_entries();
     batch_commands = 0;
     active_serial++;
     purge_retired();

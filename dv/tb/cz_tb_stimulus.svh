@@ -321,4 +321,38 @@ class cz_tb_stimulus extends cz_key_source;
     if (command.reserved_nonzero) descriptor[DESCRIPTOR_W-1] = 1'b1;
     return descriptor;
   endfunction
+
+  // Command fields of descriptor bytes as the block reads them. Any bit that
+  // the opcode does not use marks the command reserved_nonzero.
+  static function command_t decode(logic [DESCRIPTOR_W-1:0] descriptor);
+    command_t command;
+    command = '0;
+    command.opcode = descriptor[7:0];
+    case (command.opcode)
+      OPCODE_INSERT, OPCODE_MODIFY: begin
+        command.rule.profile = descriptor[8];
+        command.rule.priority_level = descriptor[31:16];
+        command.rule.rule_id = descriptor[32+:RULE_ID_W];
+        command.rule.counter_index = descriptor[48+:COUNTER_INDEX_W];
+        command.rule.action = descriptor[64+:ACTION_W];
+        command.rule.value = descriptor[128+:KEY_W];
+        command.rule.mask = descriptor[448+:KEY_W];
+      end
+      OPCODE_DELETE: begin
+        command.rule.rule_id = descriptor[32+:RULE_ID_W];
+      end
+      OPCODE_TREE_CUT: begin
+        command.cut_tree = descriptor[32+:TREE_W];
+        command.cut_profile = descriptor[40];
+        command.cut_count = descriptor[48+:CUT_COUNT_W];
+        for (int index = 0; index < CUT_BITS_MAX; index++) begin
+          command.cut_position[index] = descriptor[128+16*index+:CUT_POSITION_W];
+        end
+      end
+      default: begin
+      end
+    endcase
+    command.reserved_nonzero = encode(command) != descriptor;
+    return command;
+  endfunction
 endclass

@@ -1480,6 +1480,7 @@ endclass
 class cz_test_control_fatal extends cz_test;
   memory_class_e          memory_class;
   logic [MEMORY_ID_W-1:0] poisoned;
+  logic [15:0]            poisoned_address;
   int unsigned            base_rules = 48;
   logic [31:0]            epoch_stopped;
   longint unsigned        checked_stopped;
@@ -1566,7 +1567,11 @@ class cz_test_control_fatal extends cz_test;
       cz_tb_log::error($sformatf("ECC_LAST_MEMORY 0x%0h, expected memory 0x%0h with bit 16", value, poisoned));
     end
     read_register(REG_ECC_LAST_ADDRESS, value);
-    cz_tb_log::info($sformatf("ECC_LAST_ADDRESS reads 0x%0h", value));
+    if (value != 32'(poisoned_address)) begin
+      cz_tb_log::error($sformatf("ECC_LAST_ADDRESS %0d, expected the poisoned word %0d", value, poisoned_address));
+    end else begin
+      cz_tb_log::info($sformatf("ECC_LAST_ADDRESS reads %0d, the poisoned word", value));
+    end
     read_register(REG_EPOCH, epoch_stopped);
     if (epoch_stopped[15:0] != env.model.epoch()) begin
       cz_tb_log::error($sformatf("EPOCH %0d after the stop, model %0d", epoch_stopped[15:0], env.model.epoch()));
@@ -1672,6 +1677,7 @@ class cz_test_fatal_directory extends cz_test_control_fatal;
     target = 1000;
     prepare();
     arm_double(0, DIRECTORY_ENTRY_W);
+    poisoned_address = 16'(target);
     commands.push_back(env.insert(env.stimulus.random_rule(target)));
     commands.push_back(cz_tb_stimulus::commit_command());
     env.run(commands, "insert with the poisoned directory write");
@@ -1714,6 +1720,7 @@ class cz_test_fatal_shadow extends cz_test_control_fatal;
     tree = $urandom % (env.trees < 4 ? env.trees : 4);
     leaf = $urandom % (1 << env.model.cut(tree, PROFILE_IPV4).count);
     arm_double(tree, 2 * env.slots);
+    poisoned_address = 16'(leaf);
     writer = env.host.tail;
     commands.push_back(env.insert(tree_only_rule(tree, 1000, leaf, 16'hF000)));
     env.run(commands, "insert with the poisoned shadow write");
@@ -1741,7 +1748,8 @@ class cz_test_fatal_shadow extends cz_test_control_fatal;
   endtask
 endclass
 
-// Batch log: the record an insert pushed is read by the cleanup of its commit
+// Batch log: the record an insert pushed is read by the cleanup of its
+// commit, after the commit has completed
 class cz_test_fatal_batch_log extends cz_test_control_fatal;
   function new(cz_tb_env env, string name);
     super.new(env, name, MEMORY_BATCH_LOG);
@@ -1751,7 +1759,9 @@ class cz_test_fatal_batch_log extends cz_test_control_fatal;
     command_t    commands[$];
     int unsigned commit_index;
     prepare();
+    if (env.model.batch_count() != 0) cz_tb_log::fatal("the batch is not empty before the poisoned record");
     arm_double(0, BATCH_RECORD_W);
+    poisoned_address = 0;
     commands.push_back(env.insert(env.stimulus.random_rule(1000)));
     commands.push_back(env.insert(env.stimulus.random_rule(1001)));
     env.run(commands, "inserts with the poisoned batch record");
@@ -1759,17 +1769,17 @@ class cz_test_fatal_batch_log extends cz_test_control_fatal;
     wait_quiet();
     check_running("before the poisoned record is read");
 
-    // The record can be read before or after the flip, so either the commit
-    // or the command after it is the first to complete FATAL
+    // The commit must complete OK and flip, and the insert after it, which
+    // waits for the cleanup, must be the first FATAL. The host checks both
+    // records against the model.
     commit_index = env.host.tail;
-    env.host.fatal_from = commit_index;
-    env.host.fatal_open = 1;
+    env.host.fatal_from = commit_index + 1;
     env.commit();
     commands.delete();
     commands.push_back(cz_tb_stimulus::insert_command(env.stimulus.random_rule(1002)));
     env.run(commands, "insert after the commit");
-    if (env.host.first_fatal < 0) cz_tb_log::fatal("neither the commit nor the insert after it completed FATAL");
-    cz_tb_log::info($sformatf("first FATAL at the %s", env.host.first_fatal == commit_index ? "commit" : "insert after the commit"));
+    cz_tb_log::info($sformatf("commit %0d completed OK in epoch %0d, the insert after it FATAL", commit_index,
+                              env.model.epoch()));
     check_stopped();
     check_later_commands();
     check_lookups_after_stop();
@@ -1778,8 +1788,9 @@ class cz_test_fatal_batch_log extends cz_test_control_fatal;
   endtask
 endclass
 
-// Action free list: an entry returned by a cleanup is popped again once the
-// entries ahead of it are used, so modifies cycle the list until it stops
+// Action free list: the entry a cleanup returns is written at the next push
+// position, and hand-out ACTION_ENTRIES + k reads it again (k-th push since
+// reset), so modifies take entries until the model's count reaches it
 class cz_test_fatal_free_list extends cz_test_control_fatal;
   function new(cz_tb_env env, string name);
     super.new(env, name, MEMORY_FREE_LIST);
@@ -1788,9 +1799,11 @@ class cz_test_fatal_free_list extends cz_test_control_fatal;
   virtual task run();
     command_t    commands[$];
     int unsigned start;
+    int unsigned push;
+    int unsigned reader;
+    int unsigned needed;
     int unsigned modifies;
-    int unsigned taken;
-    int unsigned limit;
+    int unsigned handed;
     base_rules = plusarg("CZ_BASE_RULES", 192);
     env.host.command_size = 10;
     env.host.completion_size = 10;
@@ -1798,42 +1811,59 @@ class cz_test_fatal_free_list extends cz_test_control_fatal;
     env.memory.latency_min = 1;
     env.memory.latency_max = 6;
     prepare();
+
+    // Poison the push of rule 0's entry by the cleanup of its delete
+    push = env.model.entries_freed();
     arm_double(0, ACTION_INDEX_W);
+    poisoned_address = 16'(cz_ref_model::free_list_position(push));
     env.stimulus.forget(0);
     commands.push_back(cz_tb_stimulus::delete_command(0));
     commands.push_back(cz_tb_stimulus::commit_command());
     env.run(commands, "delete whose cleanup returns the poisoned entry");
     wait_quiet();
     check_injection_taken();
+    if (env.model.entries_freed() != push + 1) cz_tb_log::fatal("the delete's cleanup did not free exactly one entry");
 
-    // Every entry of the list is popped within ACTION_ENTRIES modifies
+    // The poisoned word is read ahead of hand-out ACTION_ENTRIES + push, so
+    // every modify up to that hand-out is submitted. A few spare batches
+    // cover modifies that complete FULL.
+    reader = ACTION_ENTRIES + push;
+    needed = reader + 1 - env.model.entries_handed_out();
+    cz_tb_log::info($sformatf("poisoned free-list position %0d, read for hand-out %0d, %0d hand-outs from here",
+                              poisoned_address, reader, needed));
     start = env.host.tail;
     env.host.fatal_from = start;
     env.host.fatal_open = 1;
-    limit = ACTION_ENTRIES + 2 * BATCH_MAX;
     modifies = 0;
 
     // Leave the lanes more idle cycles so the lane writes keep up
     env.lookups.load_percent = 25;
-    while (env.host.first_fatal < 0 && modifies < limit) begin
+    while (env.host.first_fatal < 0 && modifies < needed + BATCH_MAX) begin
       commands.delete();
       for (int unsigned id = 1; id < base_rules; id++) commands.push_back(env.modify(env.stimulus.random_rule(id)));
       commands.push_back(cz_tb_stimulus::commit_command());
       env.host.submit(commands);
       modifies += base_rules - 1;
       if (modifies % 2048 < base_rules - 1) begin
-        cz_tb_log::info($sformatf("%0d modifies submitted, %0d commands complete", modifies, env.host.executed - start));
+        cz_tb_log::info($sformatf("%0d modifies submitted, %0d commands complete, %0d entries handed out", modifies,
+                                  env.host.executed - start, env.model.entries_handed_out()));
       end
     end
     env.host.wait_complete(2000000, "modifies");
-    if (env.host.first_fatal < 0) cz_tb_log::fatal($sformatf("no FATAL after %0d modifies", modifies));
-    taken = 0;
-    for (int unsigned index = start; index < env.host.first_fatal; index++) begin
-      if (env.host.sent[index].opcode == OPCODE_MODIFY && env.host.received[index].status == STATUS_OK) taken++;
+    if (env.host.first_fatal < 0) begin
+      cz_tb_log::fatal($sformatf("no FATAL after %0d modifies, %0d entries handed out", modifies,
+                                 env.model.entries_handed_out()));
     end
-    cz_tb_log::info($sformatf("first FATAL at command %0d after %0d modifies took a free action entry, limit %0d",
-                              env.host.first_fatal - start, taken, ACTION_ENTRIES + 4));
-    if (taken > ACTION_ENTRIES + 4) cz_tb_log::error("the poisoned entry was not read within one pass of the free list");
+
+    // Hand-outs up to reader - 8 come before the read, and the poisoned
+    // entry itself is never handed out
+    handed = env.model.entries_handed_out();
+    cz_tb_log::info($sformatf("first FATAL at command %0d after %0d hand-outs, expected %0d to %0d",
+                              env.host.first_fatal - start, handed, reader - 7, reader));
+    if (handed < reader - 7 || handed > reader) begin
+      cz_tb_log::error($sformatf("the engine stopped after hand-out count %0d, outside %0d to %0d", handed,
+                                 reader - 7, reader));
+    end
     check_stopped();
     check_later_commands();
     check_lookups_after_stop();
@@ -2192,6 +2222,10 @@ class cz_test_action_ecc extends cz_test_memory_error;
     super.new(env, name);
   endfunction
 
+  function void expect_entry(logic [15:0] address, logic [15:0] entry, string when);
+    if (address != entry) cz_tb_log::error($sformatf("%s: ECC_LAST_ADDRESS %0d, the rule's action entry is %0d", when, address, entry));
+  endfunction
+
   virtual task run();
     command_t    commands[$];
     rule_t       rule;
@@ -2200,7 +2234,7 @@ class cz_test_action_ecc extends cz_test_memory_error;
     int unsigned first;
     int unsigned second;
     logic [15:0] address;
-    logic [15:0] scrub_address;
+    logic [15:0] entry;
     logic [31:0] value;
     logic [31:0] corrected;
     prepare();
@@ -2215,6 +2249,7 @@ class cz_test_action_ecc extends cz_test_memory_error;
     rule = env.stimulus.overflow_rule(1, 16'h9000);
     insert_first(rule, 1'b1, "insert over the armed action write");
     check_taken("action table");
+    entry = 16'(env.model.action_entry(rule.rule_id));
     expect_counts(0, 0, "before any lookup");
 
     // Check that only the lane with the error counts it, once per lookup
@@ -2223,22 +2258,22 @@ class cz_test_action_ecc extends cz_test_memory_error;
     present(lane_single, 1);
     expect_counts(1, 0, "after 1 lookup on the lane with the error");
     expect_last(memory_id(MEMORY_ACTION, lane_single, 0, 0), 1'b0, "corrected action entry", address);
-    if (address >= ACTION_ENTRIES) cz_tb_log::error($sformatf("action entry address %0d out of range", address));
+    expect_entry(address, entry, "corrected action entry");
     expect_causes(1 << IRQ_ECC_CORRECTED, "corrected action entry");
 
     // A lookup does not write the word back, so the next one corrects it again
     present(lane_single, 1);
     expect_counts(2, 0, "after a second lookup on the lane with the error");
-    expect_last(memory_id(MEMORY_ACTION, lane_single, 0, 0), 1'b0, "corrected action entry again", scrub_address);
-    if (scrub_address != address) cz_tb_log::error($sformatf("second lookup word %0d, first lookup word %0d", scrub_address, address));
+    expect_last(memory_id(MEMORY_ACTION, lane_single, 0, 0), 1'b0, "corrected action entry again", address);
+    expect_entry(address, entry, "corrected action entry again");
     expect_causes(1 << IRQ_ECC_CORRECTED, "corrected action entry again");
 
     // The scrubber must find the word once and write it back
     clear_counts();
     scrub_until(REG_ECC_CORRECTED, 1, 2 * ACTION_ENTRIES + 4096, corrected);
     if (corrected != 1) cz_tb_log::error($sformatf("the scrubber counted %0d corrected errors, expected 1", corrected));
-    expect_last(memory_id(MEMORY_ACTION, lane_single, 0, 0), 1'b0, "scrubbed action entry", scrub_address);
-    if (scrub_address != address) cz_tb_log::error($sformatf("scrubber found word %0d, lookup word %0d", scrub_address, address));
+    expect_last(memory_id(MEMORY_ACTION, lane_single, 0, 0), 1'b0, "scrubbed action entry", address);
+    expect_entry(address, entry, "scrubbed action entry");
     expect_causes(1 << IRQ_ECC_CORRECTED, "scrubbed action entry");
     present(lane_single, 4);
     expect_counts(1, 0, "after 4 lookups on the scrubbed entry");
@@ -2255,6 +2290,7 @@ class cz_test_action_ecc extends cz_test_memory_error;
     env.run(commands, "modify over the armed action write");
     check_taken("action table");
     wait_quiet();
+    entry = 16'(env.model.action_entry(rule.rule_id));
     expect_counts(0, 0, "before the poisoned entry is read");
     policy.lane = lane_double;
     policy.any_rule = 0;
@@ -2264,11 +2300,8 @@ class cz_test_action_ecc extends cz_test_memory_error;
     expect_counts(0, 0, "after 4 lookups on the clean lane");
     present(lane_double, 1);
     expect_counts(0, 1, "after 1 lookup on the poisoned entry");
-    expect_last(memory_id(MEMORY_ACTION, lane_double, 0, 0), 1'b1, "uncorrectable action entry", scrub_address);
-    if (scrub_address >= ACTION_ENTRIES || scrub_address == address) begin
-      cz_tb_log::error($sformatf("uncorrectable action entry address %0d, expected a fresh entry other than %0d",
-                                 scrub_address, address));
-    end
+    expect_last(memory_id(MEMORY_ACTION, lane_double, 0, 0), 1'b1, "uncorrectable action entry", address);
+    expect_entry(address, entry, "uncorrectable action entry");
     expect_causes(1 << IRQ_ECC_UNCORRECTABLE, "uncorrectable action entry");
     check_running("after an uncorrectable action entry");
     present(lane_double, 6);
@@ -2521,9 +2554,8 @@ class cz_test_control_corrected extends cz_test_memory_error;
   endfunction
 
   // Corrected count before and after one step, which must add exactly one,
-  // and the event's word address when the specification fixes it (expected
-  // below 0 when it does not)
-  task expect_one_more(logic [31:0] previous, memory_class_e memory_class, int expected_address, string when);
+  // and the event's word address
+  task expect_one_more(logic [31:0] previous, memory_class_e memory_class, int unsigned expected_address, string when);
     logic [31:0] value;
     logic [15:0] address;
     read_register(REG_ECC_CORRECTED, value);
@@ -2533,7 +2565,7 @@ class cz_test_control_corrected extends cz_test_memory_error;
     read_register(REG_ECC_UNCORRECTABLE, value);
     if (value != 0) cz_tb_log::error($sformatf("%s: ECC_UNCORRECTABLE %0d after single-bit errors", when, value));
     expect_last(memory_id(memory_class, 0, 0, 0), 1'b0, when, address);
-    if (expected_address >= 0 && address != expected_address) begin
+    if (address != expected_address) begin
       cz_tb_log::error($sformatf("%s: ECC_LAST_ADDRESS %0d, expected %0d", when, address, expected_address));
     end
     expect_causes(1 << IRQ_ECC_CORRECTED, when);
@@ -2544,6 +2576,7 @@ class cz_test_control_corrected extends cz_test_memory_error;
     command_t    commands[$];
     logic [31:0] previous;
     int unsigned first;
+    int unsigned push;
     prepare();
     for (int unsigned id = 0; id < 8; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
     commands.push_back(cz_tb_stimulus::commit_command());
@@ -2596,6 +2629,7 @@ class cz_test_control_corrected extends cz_test_memory_error;
     wait_quiet();
 
     // Free list: the delete's cleanup pushes the action entry, the scrubber reads it
+    push = env.model.entries_freed();
     read_register(REG_ECC_CORRECTED, previous);
     first = $urandom % ACTION_INDEX_W;
     cz_tb_log::info($sformatf("arming a single-bit error in the action free list, code-word bit %0d", first));
@@ -2611,9 +2645,7 @@ class cz_test_control_corrected extends cz_test_memory_error;
       logic [31:0] value;
       scrub_until(REG_ECC_CORRECTED, previous + 1, SCRUB_WAIT_MAX, value);
     end
-    // The list position of the pushed entry depends on the hand-out order,
-    // which the specification leaves open, so it is only printed
-    expect_one_more(previous, MEMORY_FREE_LIST, -1, "corrected free-list word");
+    expect_one_more(previous, MEMORY_FREE_LIST, cz_ref_model::free_list_position(push), "corrected free-list word");
 
     // Modifies take fresh entries and keep their own actions
     commands.delete();
@@ -2630,29 +2662,69 @@ class cz_test_control_corrected extends cz_test_memory_error;
 endclass
 
 // Descriptor buffer: a fetched descriptor with a single-bit error runs as
-// written, one with a double-bit error completes BAD_COMMAND and runs when
-// the host writes it again
+// written, one with a double-bit error completes BAD_COMMAND with the fields
+// as read and runs when the host writes it again. Code-word bit i is taken as
+// descriptor bit i.
 class cz_test_descriptor_ecc extends cz_test_memory_error;
+  // Descriptor words 0 to 23 hold the fields of every opcode, and words 24
+  // to 31 are reserved for all of them
+  localparam int unsigned FIELD_BITS = 24 * 32;
+
   function new(cz_tb_env env, string name);
     super.new(env, name);
   endfunction
 
-  // Flip bits in the middle of the code word, away from the opcode, rule ID
-  // and ring index, so that the completion record of a refused command is
-  // still the one the model gives for a command with a reserved bit set.
-  function void middle_bits(output int unsigned first, output int unsigned second);
-    first = 128 + $urandom % 256;
-    second = 128 + (first - 128 + 1 + $urandom % 255) % 256;
+  // Two distinct bits, each from its own range [low, high)
+  function void pick_pair(int unsigned first_low, int unsigned first_high, int unsigned second_low,
+                          int unsigned second_high, output int unsigned first, output int unsigned second);
+    first = first_low + $urandom % (first_high - first_low);
+    do second = second_low + $urandom % (second_high - second_low); while (second == first);
   endfunction
 
-  // Submit one command on its own, with the status the model must predict
-  task run_one(command_t command, bit refused, string what);
-    command_t    commands[$];
+  // Refuse an insert through a descriptor with two flipped bits, and check
+  // that the refused rule is absent after the commit, on both lanes
+  task refuse(rule_t refused, int unsigned first, int unsigned second);
     int unsigned index;
+    clear_counts();
+    cz_tb_log::info($sformatf("arming a double-bit error in the descriptor buffer, code-word bits %0d and %0d",
+                              first, second));
+    arm_injection(MEMORY_DESCRIPTOR, 0, 0, 0, 1'b1, first, second);
+    index = env.host.tail;
+    run_one(env.insert(refused), 1'b1, first, second, "insert through an uncorrectable descriptor");
+    check_taken("descriptor buffer");
+    expect_status(index, STATUS_BAD_COMMAND, "insert through an uncorrectable descriptor");
+    expect_counts(0, 1, "after the uncorrectable descriptor");
+    expect_entry(1'b1, index, "uncorrectable descriptor");
+    expect_causes(1 << IRQ_ECC_UNCORRECTABLE, "uncorrectable descriptor");
+    check_running("after the uncorrectable descriptor");
+    env.commit();
+    wait_quiet();
+    env.check_live_rules();
+    present(0, 12);
+    present(1, 12);
+  endtask
+
+  // Submit one command on its own. A refused command is executed in the
+  // model as it is read back, with both bits flipped and a reserved bit set,
+  // which gives BAD_COMMAND after the same earlier checks.
+  task run_one(command_t command, bit refused, int unsigned first, int unsigned second, string what);
+    command_t                commands[$];
+    command_t                read_back;
+    logic [DESCRIPTOR_W-1:0] descriptor;
+    int unsigned             index;
     index = env.host.tail;
     commands.push_back(command);
     env.host.submit(commands);
-    if (refused) env.host.sent[index].reserved_nonzero = 1'b1;
+    if (refused) begin
+      descriptor = cz_tb_stimulus::encode(env.host.sent[index]);
+      descriptor[first] = ~descriptor[first];
+      descriptor[second] = ~descriptor[second];
+      read_back = cz_tb_stimulus::decode(descriptor);
+      read_back.ring_index = env.host.sent[index].ring_index;
+      read_back.reserved_nonzero = 1'b1;
+      cz_tb_log::info($sformatf("%s: read back as opcode %0d rule %0d", what, read_back.opcode, read_back.rule.rule_id));
+      env.host.sent[index] = read_back;
+    end
     env.host.wait_complete(400000, what);
     wait_quiet();
   endtask
@@ -2664,13 +2736,13 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
     end
   endtask
 
-  // The specification gives the entry's range but not which entry a
-  // descriptor takes, so print it beside the descriptor's ring index
   task expect_entry(bit uncorrectable, int unsigned index, string what);
     logic [15:0] address;
     expect_last(memory_id(MEMORY_DESCRIPTOR, 0, 0, 0), uncorrectable, what, address);
-    if (address > 31) cz_tb_log::error($sformatf("%s: ECC_LAST_ADDRESS %0d is not a buffer entry", what, address));
-    cz_tb_log::info($sformatf("%s: buffer entry %0d held ring index %0d", what, address, index));
+    if (address != env.host.buffer_entry(index)) begin
+      cz_tb_log::error($sformatf("%s: ECC_LAST_ADDRESS %0d, ring index %0d takes buffer entry %0d", what, address, index,
+                                 env.host.buffer_entry(index)));
+    end
   endtask
 
   virtual task run();
@@ -2684,11 +2756,11 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
     refused = env.stimulus.overflow_rule(2, 16'hA000);
 
     // Run an insert through a descriptor with one flipped bit
-    middle_bits(first, second);
+    pick_bits(FIELD_BITS, first, second);
     cz_tb_log::info($sformatf("arming a single-bit error in the descriptor buffer, code-word bit %0d", first));
     arm_injection(MEMORY_DESCRIPTOR, 0, 0, 0, 1'b0, first, 0);
     index = env.host.tail;
-    run_one(env.insert(kept), 1'b0, "insert through the corrected descriptor");
+    run_one(env.insert(kept), 1'b0, first, second, "insert through the corrected descriptor");
     check_taken("descriptor buffer");
     expect_status(index, STATUS_OK, "insert through the corrected descriptor");
     expect_counts(1, 0, "after the corrected descriptor");
@@ -2700,31 +2772,24 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
     present(0, 8);
     present(1, 8);
 
-    // Refuse an insert through a descriptor with two flipped bits
-    clear_counts();
-    middle_bits(first, second);
-    cz_tb_log::info($sformatf("arming a double-bit error in the descriptor buffer, code-word bits %0d and %0d",
-                              first, second));
-    arm_injection(MEMORY_DESCRIPTOR, 0, 0, 0, 1'b1, first, second);
-    index = env.host.tail;
-    run_one(env.insert(refused), 1'b1, "insert through the uncorrectable descriptor");
-    check_taken("descriptor buffer");
-    expect_status(index, STATUS_BAD_COMMAND, "insert through the uncorrectable descriptor");
-    expect_counts(0, 1, "after the uncorrectable descriptor");
-    expect_entry(1'b1, index, "uncorrectable descriptor");
-    expect_causes(1 << IRQ_ECC_UNCORRECTABLE, "uncorrectable descriptor");
-    check_running("after the uncorrectable descriptor");
+    // Refuse inserts whose double-bit errors have the first bit in the
+    // opcode, in the rule ID and anywhere in the field words
+    pick_pair(0, 8, 0, FIELD_BITS, first, second);
+    refuse(refused, first, second);
+    pick_pair(32, 32 + RULE_ID_W, 0, FIELD_BITS, first, second);
+    refuse(refused, first, second);
+    pick_pair(0, FIELD_BITS, 0, FIELD_BITS, first, second);
+    refuse(refused, first, second);
 
-    // Check that the refused rule is absent after the commit, on both lanes
-    env.commit();
-    wait_quiet();
-    env.check_live_rules();
-    present(0, 12);
-    present(1, 12);
+    // Refuse one more with both bits in the reserved words, when asked
+    if ($test$plusargs("CZ_RESERVED_WORDS")) begin
+      pick_pair(FIELD_BITS, DESCRIPTOR_W, FIELD_BITS, DESCRIPTOR_W, first, second);
+      refuse(refused, first, second);
+    end
 
     // Write the same insert again, and the rule takes effect
     index = env.host.tail;
-    run_one(env.insert(refused), 1'b0, "insert written again");
+    run_one(env.insert(refused), 1'b0, first, second, "insert written again");
     expect_status(index, STATUS_OK, "insert written again");
     env.commit();
     wait_quiet();
@@ -2820,24 +2885,27 @@ class cz_test_leaf_count_corrected extends cz_test_memory_error;
 endclass
 
 // Action free list: a single-bit error planted in a pushed word while
-// modifies pop and push entries and the scrubber runs in the idle gaps. One
-// error is reported by at most one pop and one scrub read, because the
-// scrubber writes a corrected word back unless a write to it comes first.
+// modifies take and free entries and the scrubber runs in the idle gaps. No
+// hand-out reads the word again within the test, so only scrub reads report
+// it: once, or twice when a write to the list drops the first write-back.
 class cz_test_free_list_scrub extends cz_test_memory_error;
   // Cycles of scrubbing with the engine idle that cover a pass of the list
   localparam int unsigned SCRUB_PASS = SCRUB_WAIT_MAX;
 
+  // Shortest pass of the epoch controller's scrubber, at one read every
+  // three cycles
+  int unsigned pass_cycles;
+
   int unsigned base_rules = 64;
   int unsigned reports;
-  int          report_address;
   int unsigned seen_corrected;
+  int unsigned push;
 
   function new(cz_tb_env env, string name);
     super.new(env, name);
   endfunction
 
-  // Log a new report: the free list, correctable, at the same list position
-  // as the round's first report
+  // Log a new report: the free list, correctable, at the poisoned position
   task poll_reports(string when);
     logic [31:0] value;
     logic [15:0] address;
@@ -2849,11 +2917,9 @@ class cz_test_free_list_scrub extends cz_test_memory_error;
     reports += value - seen_corrected;
     seen_corrected = value;
     expect_last(memory_id(MEMORY_FREE_LIST, 0, 0, 0), 1'b0, when, address);
-    if (address >= ACTION_ENTRIES) cz_tb_log::error($sformatf("%s: free-list position %0d out of range", when, address));
-    if (report_address < 0) begin
-      report_address = address;
-    end else if (address != report_address) begin
-      cz_tb_log::error($sformatf("%s: free-list position %0d, the first report named %0d", when, address, report_address));
+    if (address != cz_ref_model::free_list_position(push)) begin
+      cz_tb_log::error($sformatf("%s: free-list position %0d, the poisoned push wrote position %0d", when, address,
+                                 cz_ref_model::free_list_position(push)));
     end
   endtask
 
@@ -2883,12 +2949,16 @@ class cz_test_free_list_scrub extends cz_test_memory_error;
   endtask
 
   virtual task run();
-    command_t    commands[$];
-    int unsigned rounds;
-    int unsigned first;
-    int unsigned busy_reports;
-    int unsigned total;
+    command_t        commands[$];
+    int unsigned     rounds;
+    int unsigned     first;
+    int unsigned     busy_reports;
+    int unsigned     total;
+    longint unsigned busy_start;
+    longint unsigned busy_cycles;
     rounds = plusarg("CZ_ROUNDS", 4);
+    pass_cycles = 3 * (env.trees * env.leaves + ACTION_ENTRIES + BATCH_MAX);
+    if (SCRUB_PASS < 4 * pass_cycles / 3) cz_tb_log::fatal("the idle scrub is shorter than a pass of the control memories");
     env.host.poll_interval = 2;
     env.memory.latency_min = 1;
     env.memory.latency_max = 6;
@@ -2908,17 +2978,32 @@ class cz_test_free_list_scrub extends cz_test_memory_error;
       clear_counts();
       seen_corrected = 0;
       reports = 0;
-      report_address = -1;
+      push = env.model.entries_freed();
       first = $urandom % ACTION_INDEX_W;
-      cz_tb_log::info($sformatf("round %0d: arming a single-bit error in the action free list, code-word bit %0d",
-                                round, first));
+      cz_tb_log::info($sformatf("round %0d: arming a single-bit error in the action free list, code-word bit %0d, next push to position %0d",
+                                round, first, cz_ref_model::free_list_position(push)));
       arm_injection(MEMORY_FREE_LIST, 0, 0, 0, 1'b0, first, 0);
+      busy_start = env.cycle;
       busy_phase(48);
       check_taken("action free list");
       busy_reports = reports;
+      busy_cycles = env.cycle - busy_start;
+
+      // One scrub pass is longer than the busy phase, so the scrubber meets
+      // the word at most once while the list is written, and no hand-out
+      // reads it ahead before the test ends
+      if (busy_cycles >= pass_cycles) begin
+        cz_tb_log::fatal($sformatf("round %0d: busy phase of %0d cycles, not shorter than a scrub pass of %0d", round,
+                                   busy_cycles, pass_cycles));
+      end
+      if (env.model.entries_handed_out() + 8 > ACTION_ENTRIES + push) begin
+        cz_tb_log::fatal($sformatf("round %0d: %0d entries handed out, the list is read ahead up to the poisoned word",
+                                   round, env.model.entries_handed_out()));
+      end
       quiet_phase($sformatf("round %0d idle scrub", round));
-      cz_tb_log::info($sformatf("round %0d: %0d reports while busy, %0d in the idle pass, list position %0d", round,
-                                busy_reports, reports - busy_reports, report_address));
+      cz_tb_log::info($sformatf("round %0d: %0d reports while busy (%0d cycles), %0d in the idle pass, list position %0d",
+                                round, busy_reports, busy_cycles, reports - busy_reports,
+                                cz_ref_model::free_list_position(push)));
       if (reports == 0) cz_tb_log::error($sformatf("round %0d: the planted error was never reported", round));
       if (reports > 2) begin
         cz_tb_log::error($sformatf("round %0d: the planted error was reported %0d times, at most once by a pop and once by the scrubber",
@@ -2931,7 +3016,6 @@ class cz_test_free_list_scrub extends cz_test_memory_error;
     clear_counts();
     seen_corrected = 0;
     reports = 0;
-    report_address = -1;
     quiet_phase("second idle scrub");
     if (reports != 0) cz_tb_log::error($sformatf("%0d reports in a pass after every error was scrubbed", reports));
     cz_tb_log::info($sformatf("%0d planted errors reported %0d times in all", rounds, total));
