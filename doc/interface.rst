@@ -305,7 +305,9 @@ EPOCH register show the new number, and the commit's completion reports it.
 * A modify replaces the whole rule (profile, priority, value, mask, action
   and counter index) under the same rule ID from the next commit. It always
   takes a fresh slot and a fresh action entry.
-* Insert, delete and modify count toward the batch whatever their status.
+* Insert, delete and modify count toward the batch whatever their status,
+  except one read from the descriptor buffer with an uncorrectable error
+  (see Memory protection).
   The 257th and later complete with BATCH_FULL and have no effect. Tree-cut,
   commit and unknown opcodes do not count. Word 3 of a completion is the
   count including this command, and for a commit it is the batch's count.
@@ -631,9 +633,11 @@ error in it reported, before the engine takes the descriptor, so a
 descriptor dropped by a ring stop can still report an error.
 
 A descriptor with a single-bit error is corrected and executes normally.
-One with an uncorrectable error completes with BAD_COMMAND, so the host can
-write it to the ring again. Its completion record and its count toward the
-batch follow the fields as they were read back, which may be corrupt.
+One with an uncorrectable error completes with BAD_COMMAND and no effect,
+whatever its opcode reads as, so the host can write it to the ring again. It
+never counts toward the batch, even when the batch is full, so its record
+reports rule ID 0 and the batch count as it stood before it. The opcode field
+of its record is as read back and may be corrupt.
 
 Each scrubber (the banks of every tree, each lane's action table and hit
 counter bank, and the control memories) starts one scrub read per

@@ -395,6 +395,7 @@ package cz_acl_pkg;
     logic [CUT_COUNT_W-1:0]                      cut_count;
     logic [CUT_BITS_MAX-1:0][CUT_POSITION_W-1:0] cut_position;
     logic                                        reserved_nonzero;
+    logic                                        uncorrectable;
   } command_t;
 
   // Decoded command inside the update engine, with its directory entry from

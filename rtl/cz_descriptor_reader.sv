@@ -85,7 +85,7 @@ module cz_descriptor_reader
 
   // Parse a descriptor; reserved bits depend on the layout of the opcode
   function automatic command_t parse_descriptor(input kept_words_t words, input logic tail_reserved,
-                                                input logic [15:0] ring_index);
+                                                input logic uncorrectable, input logic [15:0] ring_index);
     command_t parsed;
     logic     tree_cut;
     logic     reserved;
@@ -126,6 +126,7 @@ module cz_descriptor_reader
       reserved |= |words[WORD_RULE][31:16+COUNTER_INDEX_W];
     end
     parsed.reserved_nonzero = reserved;
+    parsed.uncorrectable = uncorrectable;
     return parsed;
   endfunction
 
@@ -428,12 +429,11 @@ module cz_descriptor_reader
     end
   end
 
-  // A descriptor read back with an uncorrectable error is passed on as one
-  // with a reserved bit set, so it completes with BAD_COMMAND and no effect
+  // Load the buffer head
   always_ff @(posedge clk) begin
     if (descriptor_load) begin
-      command_q <= parse_descriptor(kept_words_t'(buffer_head.beats),
-                                    buffer_head.tail_reserved || buffer_head_uncorrectable, load_index_q);
+      command_q <= parse_descriptor(kept_words_t'(buffer_head.beats), buffer_head.tail_reserved,
+                                    buffer_head_uncorrectable, load_index_q);
     end
   end
 

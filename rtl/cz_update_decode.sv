@@ -31,7 +31,9 @@ module cz_update_decode
   assign modify = command.opcode == OPCODE_MODIFY;
   assign commit = command.opcode == OPCODE_COMMIT;
   assign tree_cut = command.opcode == OPCODE_TREE_CUT;
-  assign counted = insert || remove || modify;
+  // A descriptor read with an uncorrectable error never counts, whatever its
+  // opcode reads as, so the batch count does not depend on which bits failed
+  assign counted = (insert || remove || modify) && !command.uncorrectable;
 
   // Keep value bits only where the mask compares them; ports keep both bounds
   always_comb begin
@@ -80,7 +82,7 @@ module cz_update_decode
     end
   end
 
-  assign bad = command.reserved_nonzero ||
+  assign bad = command.reserved_nonzero || command.uncorrectable ||
                ((insert || modify) && rule_bad) ||
                (tree_cut && cut_bad) ||
                !(counted || commit || tree_cut);

@@ -141,9 +141,9 @@ module cz_ring_order_checker
       end
 
       // The descriptor taken carries what memory returned for its slot. One
-      // read back from the buffer with an uncorrectable error is passed on
-      // with a reserved bit set and any data, so it is not compared.
-      if (command_taken && !command.reserved_nonzero) begin
+      // read back from the buffer with an uncorrectable error is marked so and
+      // carries any data, so it is not compared.
+      if (command_taken && !command.reserved_nonzero && !command.uncorrectable) begin
         assert_descriptor_read: assert (slot_opcode.exists(taken_slot) && slot_late.exists(taken_slot))
           else $error("command for ring index %0d taken before its slot was read", command.ring_index);
         if (slot_opcode.exists(taken_slot)) begin

@@ -707,7 +707,8 @@ module cz_ring_fetch_formal
 `ifdef RING_READ_DATA
       // A command carries the data the memory held for its slot, unless the
       // descriptor buffer marked it uncorrectable
-      if (command_taken && (command.ring_index & command_mask) == 16'(tracked_slot) && !command.reserved_nonzero) begin
+      if (command_taken && (command.ring_index & command_mask) == 16'(tracked_slot) &&
+          !command.reserved_nonzero && !command.uncorrectable) begin
         assert (command.opcode == slot_value_q[7:0]);
         assert (command.rule.mask[FOLLOW_MASK_BIT+:8] == slot_value_q[15:8]);
       end

@@ -744,7 +744,7 @@ class cz_ref_model;
     completion = '0;
     completion.ring_index = command.ring_index;
     completion.opcode = command.opcode;
-    counted = command.opcode inside {OPCODE_INSERT, OPCODE_DELETE, OPCODE_MODIFY};
+    counted = command.opcode inside {OPCODE_INSERT, OPCODE_DELETE, OPCODE_MODIFY} && !command.uncorrectable;
     if (counted) completion.rule_id = command.rule.rule_id;
 
     // A stopped engine changes nothing
@@ -761,7 +761,7 @@ class cz_ref_model;
 
     if (counted && batch_commands > BATCH_MAX) begin
       completion.status = STATUS_BATCH_FULL;
-    end else if (command.reserved_nonzero) begin
+    end else if (command.reserved_nonzero || command.uncorrectable) begin
       completion.status = STATUS_BAD_COMMAND;
     end else begin
       case (command.opcode)

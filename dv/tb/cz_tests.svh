@@ -2638,8 +2638,7 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
   endfunction
 
   // Flip bits in the middle of the code word, away from the opcode, rule ID
-  // and ring index, so that the completion record of a refused command is
-  // still the one the model gives for a command with a reserved bit set.
+  // and ring index, so that the opcode as read is the one submitted
   function void middle_bits(output int unsigned first, output int unsigned second);
     first = 128 + $urandom % 256;
     second = 128 + (first - 128 + 1 + $urandom % 255) % 256;
@@ -2652,7 +2651,7 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
     index = env.host.tail;
     commands.push_back(command);
     env.host.submit(commands);
-    if (refused) env.host.sent[index].reserved_nonzero = 1'b1;
+    if (refused) env.host.sent[index].uncorrectable = 1'b1;
     env.host.wait_complete(400000, what);
     wait_quiet();
   endtask

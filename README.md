@@ -203,7 +203,7 @@ Each line is an open item with its reason.
 - `free_list_scrub` does not take its figures from the reference model. doc/interface.rst now gives the free-list position that a push writes ("Action entries") and the order and write-back rules of the control memory scrubbers ("Memory protection"), and the test is being changed to use them. Until then it checks that every report of one planted error names one list position, that the error is reported at least once and at most twice, and that a later idle pass reports nothing. It runs at the minimum build only, where one run took 698 s of wall time (165 s of CPU) on the shared build machine.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
 - ECC_LAST_ADDRESS is checked against the specified word address for the slot, visibility, hit counter, rule directory, batch log and leaf counter memories only. Which action entry a rule takes, which list position a freed action entry goes to and which buffer entry a descriptor takes are now specified (doc/interface.rst, "Action entries" and "Memory protection"), and the tests are being changed to check them. Until then `action_ecc` checks only that the second lookup and the scrubber report the first lookup's entry and that a modify's entry differs, `control_corrected` prints the free-list position, and `descriptor_ecc` checks the range 0 to 31 and prints the entry beside the ring index. The `fatal_*` tests print the address without checking it.
-- The specification does not say what a completion reports for a descriptor whose opcode or rule ID bits are uncorrectable. `descriptor_ecc` therefore flips code-word bits 128 to 383 only, and expects the record the reference model gives for the same command with a reserved bit set, which counts an insert toward the batch.
+- `descriptor_ecc` flips code-word bits 128 to 383 only, so no run has an uncorrectable descriptor whose opcode or rule ID bits read back wrong, although doc/interface.rst ("Memory protection") specifies that case: BAD_COMMAND with no effect, rule ID 0 and no count toward the batch, whatever the opcode reads as.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
 - The bucket match at the default build meets 3.0 ns before placement (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`, +546.7 ps between flops, +1163.1 ps on port paths), but the per-bank copies of the RAM port registers do not survive flat synthesis. Yosys merges them (18 address flops for the 288 address bits of both lanes), so the worst path is one write-enable flop that drives 68 macro pins through one unbuffered inverter (2,184 ps). The copies stay apart only where each bank group is synthesized or laid out as its own top.
