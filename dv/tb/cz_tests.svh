@@ -2705,8 +2705,8 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
   endtask
 
   // Submit one command on its own. A refused command is executed in the
-  // model as it is read back, with both bits flipped and a reserved bit set,
-  // which gives BAD_COMMAND after the same earlier checks.
+  // model as it is read back, with both bits flipped and marked
+  // uncorrectable.
   task run_one(command_t command, bit refused, int unsigned first, int unsigned second, string what);
     command_t                commands[$];
     command_t                read_back;
@@ -2721,7 +2721,7 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
       descriptor[second] = ~descriptor[second];
       read_back = cz_tb_stimulus::decode(descriptor);
       read_back.ring_index = env.host.sent[index].ring_index;
-      read_back.reserved_nonzero = 1'b1;
+      read_back.uncorrectable = 1'b1;
       cz_tb_log::info($sformatf("%s: read back as opcode %0d rule %0d", what, read_back.opcode, read_back.rule.rule_id));
       env.host.sent[index] = read_back;
     end
