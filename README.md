@@ -200,7 +200,7 @@ Each line is an open item with its reason.
 - `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
 - The batch visibility target is missed at 300 cycles of host memory latency: in `update_rate_mix_latency_default_fathom` one batch of 29 became visible 151 cycles after its last lane write (mean 29.4 cycles, update rate 18.0 cycles per command, which meets its target), so the run is listed as a known failure. It passed (worst 40 cycles) before every testbench thread seeded its own random stream, which changed the command mix. The cause has not been traced. By reading the design, a likely one is a commit that waits for the cleanup of the previous batch, whose length grows with that batch's size, which the 64-cycle bound does not cover (doc/formal.rst, Not proved). This has not been shown in a run.
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back. `free_list_scrub` did not kill it either (applied to a copy with `dv/mutants/run.sh`, the run printed the same reports as on the unchanged RTL). Its planted errors land in the word a cleanup pushes, which is read again only after a full pass of pops (about 16,600 at the minimum build), and the control memories are scrubbed only while the engine and the epoch controller are idle (design review R10). By that reasoning, not shown in a run, the only pops that can meet a scrub read are those that refill the engine's prefetch buffer as a cleanup ends, and one of them would have to read the planted word.
-- `free_list_scrub` checks the list position of every report against the reference model but accepts one or two reports of each planted error. The interface specification (Memory protection) gives the order and the fastest pace of the control memory scrubbers, not the cycle at which one reaches a word, so the model cannot tell whether a cleanup write drops the first write-back. The test checks that its busy phase is shorter than one scrub pass, so that at most one write-back can be dropped. In its run at the minimum build each of the four errors was reported once, in 388 s of wall time (161 s of CPU) on the shared build machine.
+- `free_list_scrub` checks the list position of every report against the reference model but accepts one or two reports of each planted error. The interface specification (Memory protection) gives the order and the fastest pace of the control memory scrubbers, not the cycle at which one reaches a word, so the model cannot tell whether a cleanup write drops the first write-back. The test checks that its busy phase is shorter than one scrub pass, so that at most one write-back can be dropped. In its run at the minimum build through `dv/run_list.sh` each of the four errors was reported once. Two runs took 388 s and 716 s of wall time (161 s and 186 s of CPU) on the shared build machine.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
 - `descriptor_ecc_reserved_min_nettle` is listed as a known failure. The specification does not give the code-word layout of the descriptor buffer, and `descriptor_ecc` takes code-word bit i to be descriptor bit i. Flips in descriptor words 0 to 23, which hold the fields of every opcode, behave as the reference model predicts, including refused inserts whose opcode or rule ID was read back corrupt. With +CZ_RESERVED_WORDS the test also flips two bits of words 24 to 31, which every opcode leaves reserved. Bits 870 and 1013 (seed 4848, ring index 8) raised no error at all, and the insert ran, where the test expects BAD_COMMAND and an uncorrectable error. Bits 838 and 735 (seed 4242, in an earlier draw) gave one corrected error. The layout needs to be specified, or the design changed to cover the whole descriptor.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
@@ -229,7 +229,7 @@ Each line is an open item with its reason.
 - Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis merges the bucket match's key copies. In `make synth SYNTH_TOP=cz_bucket_control SYNTH_BUILD=default` the two copies of each lane's key halves come out as one set of 160 flops per half, so each key bit drives the compare of every slot of the lane. A `keep` attribute on the copy registers did not stop Yosys from merging them in a small trial.
-- `fatal_free_list` needs about 16,450 modifies (230,000 cycles, 136 s of wall time at the minimum build) to reach the poisoned free-list word, because an entry freed by a cleanup goes to the back of the hand-out queue and its word is read again only for hand-out 16,640 after the push (interface specification, Action entries). The reference model gives that hand-out, and the test checks that the engine stops within the eight hand-outs before it that the read-ahead allows.
+- `fatal_free_list` needs about 16,450 modifies (230,000 cycles at the minimum build, 136 s and 254 s of wall time in two runs through `dv/run_list.sh` on the shared build machine) to reach the poisoned free-list word, because an entry freed by a cleanup goes to the back of the hand-out queue and its word is read again only for hand-out 16,640 after the push (interface specification, Action entries). The reference model gives that hand-out, and the test checks that the engine stops within the eight hand-outs before it that the read-ahead allows.
 - Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The bank group meets 3.0 ns there at synthesis (`make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max`, +913.3 ps between flops), but it has not been placed.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
