@@ -762,7 +762,11 @@ A memory ID is class in bits 12:9, lane in bit 8, tree in bits 7:5 and bank
 in bits 4:0. Control memories use lane 0 and bank 0, and tree 0 except the
 shadow visibility and leaf counter memories, which use their tree. Code-word
 bits [payload width - 1:0] are the payload in the package's struct layout,
-least significant bit first, and the check bits follow.
+least significant bit first, and the check bits follow. The descriptor
+buffer's payload is 769 bits: descriptor bits 767:0 (words 0 to 23), then
+one bit that is set when any bit of words 24 to 31 is set, so its check bits
+are code-word bits 779:769. A bit number at or beyond the code-word width
+flips nothing, and the write still clears armed.
 
 =====  =========================  ======================================
 class  memory                     lane, tree, bank

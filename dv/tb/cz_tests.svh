@@ -2666,9 +2666,12 @@ endclass
 // as read and runs when the host writes it again. Code-word bit i is taken as
 // descriptor bit i.
 class cz_test_descriptor_ecc extends cz_test_memory_error;
-  // Descriptor words 0 to 23 hold the fields of every opcode, and words 24
-  // to 31 are reserved for all of them
+  // The buffer's code word holds descriptor words 0 to 23, which carry the
+  // fields of every opcode, then one flag for words 24 to 31, which are
+  // reserved for all of them, then the check bits
   localparam int unsigned FIELD_BITS = 24 * 32;
+  localparam int unsigned RESERVED_FLAG = FIELD_BITS;
+  localparam int unsigned CODE_BITS = FIELD_BITS + 1 + secded_check_bits(FIELD_BITS + 1);
 
   function new(cz_tb_env env, string name);
     super.new(env, name);
@@ -2717,8 +2720,9 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
     env.host.submit(commands);
     if (refused) begin
       descriptor = cz_tb_stimulus::encode(env.host.sent[index]);
-      descriptor[first] = ~descriptor[first];
-      descriptor[second] = ~descriptor[second];
+      if (first < FIELD_BITS) descriptor[first] = ~descriptor[first];
+      if (second < FIELD_BITS) descriptor[second] = ~descriptor[second];
+      if (first == RESERVED_FLAG || second == RESERVED_FLAG) descriptor[DESCRIPTOR_W-1] = ~descriptor[DESCRIPTOR_W-1];
       read_back = cz_tb_stimulus::decode(descriptor);
       read_back.ring_index = env.host.sent[index].ring_index;
       read_back.uncorrectable = 1'b1;
@@ -2783,7 +2787,7 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
 
     // Refuse one more with both bits in the reserved words, when asked
     if ($test$plusargs("CZ_RESERVED_WORDS")) begin
-      pick_pair(FIELD_BITS, DESCRIPTOR_W, FIELD_BITS, DESCRIPTOR_W, first, second);
+      pick_pair(RESERVED_FLAG, RESERVED_FLAG + 1, 0, CODE_BITS, first, second);
       refuse(refused, first, second);
     end
 

@@ -202,7 +202,6 @@ Each line is an open item with its reason.
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back. `free_list_scrub` did not kill it either (applied to a copy with `dv/mutants/run.sh`, the run printed the same reports as on the unchanged RTL). Its planted errors land in the word a cleanup pushes, which is read again only after a full pass of pops (about 16,600 at the minimum build), and the control memories are scrubbed only while the engine and the epoch controller are idle (design review R10). By that reasoning, not shown in a run, the only pops that can meet a scrub read are those that refill the engine's prefetch buffer as a cleanup ends, and one of them would have to read the planted word.
 - `free_list_scrub` checks the list position of every report against the reference model but accepts one or two reports of each planted error. The interface specification (Memory protection) gives the order and the fastest pace of the control memory scrubbers, not the cycle at which one reaches a word, so the model cannot tell whether a cleanup write drops the first write-back. The test checks that its busy phase is shorter than one scrub pass, so that at most one write-back can be dropped. In its run at the minimum build through `dv/run_list.sh` each of the four errors was reported once. Two runs took 388 s and 716 s of wall time (161 s and 186 s of CPU) on the shared build machine.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
-- `descriptor_ecc_reserved_min_nettle` is listed as a known failure. The specification does not give the code-word layout of the descriptor buffer, and `descriptor_ecc` takes code-word bit i to be descriptor bit i. Flips in descriptor words 0 to 23, which hold the fields of every opcode, behave as the reference model predicts, including refused inserts whose opcode or rule ID was read back corrupt. With +CZ_RESERVED_WORDS the test also flips two bits of words 24 to 31, which every opcode leaves reserved. Bits 870 and 1013 (seed 4848, ring index 8) raised no error at all, and the insert ran, where the test expects BAD_COMMAND and an uncorrectable error. Bits 838 and 735 (seed 4242, in an earlier draw) gave one corrected error. The layout needs to be specified, or the design changed to cover the whole descriptor.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
 - The bucket match at the default build meets 3.0 ns before placement (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`, +546.7 ps between flops, +1163.1 ps on port paths), but the per-bank copies of the RAM port registers do not survive flat synthesis. Yosys merges them (18 address flops for the 288 address bits of both lanes), so the worst path is one write-enable flop that drives 68 macro pins through one unbuffered inverter (2,184 ps). The copies stay apart only where each bank group is synthesized or laid out as its own top.
