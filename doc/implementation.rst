@@ -424,21 +424,23 @@ step                            wall      memory      result
 cell expansion                  585 s     0.5 GiB     286 modules, 141 MB of Verilog
 ``make gate-reset`` primitives                        pass: UDPs equal the Yosys cell models
                                                       over 200,000 steps
-``make gate-reset`` build                             not finished, see below
+``make gate-reset`` build       152 s     6.2 GiB     Icarus build of the expanded netlist
+``make gate-reset`` run         67 s      1.7 GiB     pass: every control output known on each
+                                                      of the 200 cycles after reset
 ``make gate-test``                                    not run, see below
 ==============================  ========  ==========  ===========================================
 
-The Icarus build of ``make gate-reset`` was started when 8 GiB were free
-and was stopped after 76 s at 4.6 GiB, when a layout run in detailed
-routing (13 GB) had taken the machine down to 2 GiB free. It was not
-started again, because that much memory was not free before this was
-written. ``make gate-test`` was not started either, because it waits for
-11 GiB free. ``make gate-reset`` last passed on the netlist of commit
-``f26bedb`` (842,927 cells, Icarus build 173 s at 6.2 GiB, run 79 s, every
-control output known on each of the 200 cycles after reset from X), which
-came before the ring fetch and update engine were split into layout tops
-and the engine's fatal and injection flags and the leaf counter read were
-retimed.
+``make gate-reset`` passed on this netlist, started from X. The descriptor
+reader and the update decode have changed since ``751a87e``, so the pass
+covers that commit. The Icarus build needs about 8 GiB free, and two
+earlier attempts were stopped, at 4.6 and 6.2 GiB, when a layout run in
+detailed routing (14 GB) had left the shared build machine with 2 GiB
+free. ``make gate-test`` was not started. It was to be started with 11 GiB
+free (about 10 GiB for Verilator, by the ring fetch figures above), and
+that much was never free beside the layout run. The same
+random mix on the RTL (seed 2202, 200 commands, ``min`` build, run by hand
+through ``dv/run_list.sh``) passes and ends at cycle 37,976, which gives
+the length that a gate-level run has to reach.
 
 Layout results
 --------------
