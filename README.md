@@ -212,7 +212,7 @@ Each line is an open item with its reason.
 - `cz_result_resolver` has no routed layout after three runs (`make pnr PNR_TOP=cz_result_resolver`). Its best figures, from the third run after global routing with no overflow, are setup +165.4 ps and hold +20.1 ps with 521 hold buffers. The first run stopped in clock tree hold repair at -463.1 ps with the RAMs placed by the macro placer, the second lost its detailed routing to the kernel's memory limit, and the third was stopped by hand at 10% of its first detailed routing pass after 17 minutes at 8.7 GB, a rate at which it would not have finished in the machine time left.
 - `cz_hit_counter_bank` (first run, 256 register files in four bands of the macro array) and `cz_update_back` (first run) ended when the shells that started them ended, in global placement and in clock tree setup repair. The back end's run had worst setup -118.5 ps on the `shadow_leaf[7]` output with 1,654 failing endpoints, in line with the port budget misses of its synthesis (below).
 - The clock tree options do not buffer macro clock pins like flop clusters. `-macro_clustering_size 1` stops OpenROAD 26Q2 clock tree synthesis with a segmentation fault, and a size of two or a diameter limit gave a larger macro to flop skew than the defaults (doc/implementation.rst, "Constraints"). The flow keeps the default options, and the macro to flop skew of the tops with many RAMs is set by the macro array placement instead.
-- The gate-level random mix has not been run. `make gate-reset` passed on the netlist of commit `751a87e` (845,997 cells, `make gate-synth` 4,604 s at 2.7 GiB; Icarus build 152 s at 6.2 GiB, run 67 s, every control output known for 200 cycles after reset from X). `make gate-test` now compiles the generated C++ at -O0 under a 12 GiB limit a process, and Verilator needs about 10 GiB for the whole netlist by a build of the ring fetch alone, but it was not started, because 11 GiB were never free beside the layout runs on the shared build machine. The descriptor reader and the update decode have changed since `751a87e`, so the reset pass covers that commit (doc/implementation.rst, "Gate-level checks").
+- The gate-level random mix has not been run. `make gate-reset` passed on the netlist of commit `751a87e` (845,997 cells, `make gate-synth` 4,604 s at 2.7 GiB; Icarus build 152 s at 6.2 GiB, run 67 s, every control output known for 200 cycles after reset from X). `make gate-test` now compiles the generated C++ at -O0 under a 12 GiB limit a process, and Verilator is expected to need about 10 GiB for the whole netlist, scaled from a build of the ring fetch alone, but it was not started, because 11 GiB were never free beside the layout runs on the shared build machine. The descriptor reader and the update decode have changed since `751a87e`, so the reset pass covers that commit (doc/implementation.rst, "Gate-level checks").
 - It is not known whether a plain and a coverage build of the same run now agree. Before this fix `r3_barriers_default_harbor` differed between them by a few cycles. The testbench threads now run at fixed steps after each falling edge (the port loop, then the completion poller, then the test, then a forked command producer), and each seeds its own random stream from the run seed, because Verilator seeds a forked thread from the thread that ran last. At the minimum build, two plain builds that start the port loop and the completion poller in opposite orders then give the same run of `r3_barriers` (seed 8808, initialization done after 32,813 cycles, end at cycle 34,163), which they did not with the fixed steps alone. With the fixed steps alone, the default run still differed between the plain build (initialization done after 32,817 cycles, end at 35,297) and the coverage build (32,807 and 35,367, the same with `+verilator+seed+1`). The coverage build was not run again after the seeding, because it did not fit in the memory of the shared build machine beside the layout runs. The plain default build now ends at cycle 35,283 (`make test-top-r3_barriers`). Every result is checked against the model either way, but a failure seen in one build may not repeat in the other.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
