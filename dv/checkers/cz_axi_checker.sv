@@ -60,13 +60,13 @@ module cz_axi_checker
 
   default clocking @(posedge clk); endclocking
 
-  // Check from the first reset on. Until it reaches the flops they hold
-  // their power-up values.
-  logic reset_seen = 1'b0;
+  logic reset_seen;
 
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) reset_seen <= 1'b1;
-  end
+  cz_check_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_sync_n),
+    .reset_seen(reset_seen)
+  );
 
   // Sampling the asynchronous reset in the properties is intended
   /* verilator lint_off SYNCASYNCNET */
@@ -80,22 +80,48 @@ module cz_axi_checker
   /* verilator lint_on SYNCASYNCNET */
 
   // Hold each request with its payload until taken
-  assert_ar_held: assert property (
-    m_axi_arvalid && !m_axi_arready |=>
-    m_axi_arvalid && $stable({m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
-                              m_axi_arcache, m_axi_arprot}))
-    else $error("AR request changed or dropped before ARREADY");
+  logic [83:0]  ar_payload;
+  logic [83:0]  aw_payload;
+  logic [144:0] w_payload;
 
-  assert_aw_held: assert property (
-    m_axi_awvalid && !m_axi_awready |=>
-    m_axi_awvalid && $stable({m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
-                              m_axi_awcache, m_axi_awprot}))
-    else $error("AW request changed or dropped before AWREADY");
+  assign ar_payload = {m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache,
+                       m_axi_arprot};
+  assign aw_payload = {m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache,
+                       m_axi_awprot};
+  assign w_payload = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
 
-  assert_w_held: assert property (
-    m_axi_wvalid && !m_axi_wready |=>
-    m_axi_wvalid && $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}))
-    else $error("W beat changed or dropped before WREADY");
+  cz_handshake_checker #(
+    .WIDTH(84),
+    .NAME ("AR request")
+  ) u_ar_held (
+    .clk    (clk),
+    .rst_n  (rst_sync_n),
+    .valid  (m_axi_arvalid),
+    .ready  (m_axi_arready),
+    .payload(ar_payload)
+  );
+
+  cz_handshake_checker #(
+    .WIDTH(84),
+    .NAME ("AW request")
+  ) u_aw_held (
+    .clk    (clk),
+    .rst_n  (rst_sync_n),
+    .valid  (m_axi_awvalid),
+    .ready  (m_axi_awready),
+    .payload(aw_payload)
+  );
+
+  cz_handshake_checker #(
+    .WIDTH(145),
+    .NAME ("W beat")
+  ) u_w_held (
+    .clk    (clk),
+    .rst_n  (rst_sync_n),
+    .valid  (m_axi_wvalid),
+    .ready  (m_axi_wready),
+    .payload(w_payload)
+  );
 
   assert_request_known: assert property (
     !$isunknown({m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready}))

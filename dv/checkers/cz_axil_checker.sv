@@ -28,13 +28,13 @@ module cz_axil_checker #(
 
   default clocking @(posedge clk); endclocking
 
-  // Check from the first reset on. Until it reaches the flops they hold
-  // their power-up values.
-  logic reset_seen = 1'b0;
+  logic reset_seen;
 
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) reset_seen <= 1'b1;
-  end
+  cz_check_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_sync_n),
+    .reset_seen(reset_seen)
+  );
 
   // Sampling the asynchronous reset in the properties is intended
   /* verilator lint_off SYNCASYNCNET */
@@ -52,13 +52,31 @@ module cz_axil_checker #(
     else $error("AXI4-Lite ready or response valid unknown");
 
   // Hold each response with its payload until taken
-  assert_b_held: assert property (
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
-    else $error("B response changed or dropped before BREADY");
+  logic [33:0] r_payload;
 
-  assert_r_held: assert property (
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}))
-    else $error("R response changed or dropped before RREADY");
+  assign r_payload = {s_axil_rdata, s_axil_rresp};
+
+  cz_handshake_checker #(
+    .WIDTH(2),
+    .NAME ("B response")
+  ) u_b_held (
+    .clk    (clk),
+    .rst_n  (rst_sync_n),
+    .valid  (s_axil_bvalid),
+    .ready  (s_axil_bready),
+    .payload(s_axil_bresp)
+  );
+
+  cz_handshake_checker #(
+    .WIDTH(34),
+    .NAME ("R response")
+  ) u_r_held (
+    .clk    (clk),
+    .rst_n  (rst_sync_n),
+    .valid  (s_axil_rvalid),
+    .ready  (s_axil_rready),
+    .payload(r_payload)
+  );
 
   assert_b_code: assert property (
     s_axil_bvalid |-> s_axil_bresp != RESPONSE_EXOKAY && s_axil_bresp != RESPONSE_DECERR)

@@ -33,13 +33,13 @@ module cz_completion_writer_checker
 
   default clocking @(posedge clk); endclocking
 
-  // Check from the first reset on. Until it reaches the flops they hold
-  // their power-up values.
-  logic reset_seen = 1'b0;
+  logic reset_seen;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
+  cz_check_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
 
   // Sampling the asynchronous reset in the properties is intended
   /* verilator lint_off SYNCASYNCNET */
@@ -54,9 +54,16 @@ module cz_completion_writer_checker
     else $error("completion handshake unknown");
 
   // Hold each completion with its payload until taken
-  assert_completion_held: assert property (
-    completion_valid && !completion_ready |=> completion_valid && $stable(completion))
-    else $error("completion changed or withdrawn before completion_ready");
+  cz_handshake_checker #(
+    .WIDTH($bits(completion)),
+    .NAME ("completion")
+  ) u_completion_held (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (completion_valid),
+    .ready  (completion_ready),
+    .payload(completion)
+  );
 
   // Push only into room and pop only what is there
   assert_records_push: assert property (record_push |-> !records_full)

@@ -25,13 +25,13 @@ module cz_descriptor_reader_checker
 
   default clocking @(posedge clk); endclocking
 
-  // Check from the first reset on. Until it reaches the flops they hold
-  // their power-up values.
-  logic reset_seen = 1'b0;
+  logic reset_seen;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
+  cz_check_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
 
   // Sampling the asynchronous reset in the properties is intended
   /* verilator lint_off SYNCASYNCNET */
@@ -46,9 +46,16 @@ module cz_descriptor_reader_checker
     else $error("command handshake unknown");
 
   // Hold each command with its payload until taken
-  assert_command_held: assert property (
-    command_valid && !command_ready |=> command_valid && $stable(command))
-    else $error("command changed or withdrawn before command_ready");
+  cz_handshake_checker #(
+    .WIDTH($bits(command)),
+    .NAME ("command")
+  ) u_command_held (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (command_valid),
+    .ready  (command_ready),
+    .payload(command)
+  );
 
   // The command taken is the one CMD_HEAD names
   assert_command_index: assert property (

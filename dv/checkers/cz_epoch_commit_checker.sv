@@ -14,13 +14,13 @@ module cz_epoch_commit_checker #(
 
   default clocking @(posedge clk); endclocking
 
-  // Check from the first reset on. Until it reaches the flops they hold
-  // their power-up values.
-  logic reset_seen = 1'b0;
+  logic reset_seen;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
+  cz_check_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
 
   // Sampling the asynchronous reset in the properties is intended
   /* verilator lint_off SYNCASYNCNET */
@@ -28,8 +28,16 @@ module cz_epoch_commit_checker #(
   /* verilator lint_on SYNCASYNCNET */
 
   // The engine holds its request until the commit is done
-  assert_request_held: assert property (commit_request && !commit_done |=> commit_request)
-    else $error("commit request dropped before the commit was done");
+  cz_handshake_checker #(
+    .WIDTH(1),
+    .NAME ("commit request")
+  ) u_request_held (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (commit_request),
+    .ready  (commit_done),
+    .payload(1'b0)
+  );
 
   // A commit whose writes have landed flips in the next cycle unless the
   // engine has stopped

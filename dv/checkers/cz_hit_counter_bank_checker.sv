@@ -20,39 +20,20 @@ module cz_hit_counter_bank_checker #(
   // rule bounds at 31 cycles, then takes five cycles to come back
   localparam int unsigned DONE_BOUND = 40;
 
-  // Tests that break the idle rule on purpose clear this bit
-  bit done_bound_enable;
-
-  initial begin
-    done_bound_enable = !$test$plusargs("CZ_NO_IDLE_RULE");
-  end
-
   default clocking @(posedge clk); endclocking
 
-  // Check from the first reset on. Until it reaches the flops they hold
-  // their power-up values.
-  logic reset_seen = 1'b0;
+  logic reset_seen;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
+  cz_check_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
 
   // Sampling the asynchronous reset in the properties is intended
   /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n || !reset_seen);
   /* verilator lint_on SYNCASYNCNET */
-
-  logic outstanding_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q <= 1'b0;
-    end else if (request_start) begin
-      outstanding_q <= 1'b1;
-    end else if (request_done) begin
-      outstanding_q <= 1'b0;
-    end
-  end
 
   // One RAM group takes each port per cycle
   assert_read_one_group: assert property ($onehot0(read_load))
@@ -76,15 +57,21 @@ module cz_hit_counter_bank_checker #(
     else $error("counter bank scrub read with scrubbing disabled");
 
   // One request at a time, one value back for each
-  assert_start_idle: assert property (request_start |-> !outstanding_q)
+  logic outstanding;
+
+  cz_response_checker #(
+    .BOUND(DONE_BOUND),
+    .NAME ("counter bank request")
+  ) u_response (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (request_start),
+    .response   (request_done),
+    .outstanding(outstanding)
+  );
+
+  assert_start_idle: assert property (request_start |-> !outstanding)
     else $error("counter bank request started while one is outstanding");
-
-  assert_done_expected: assert property (request_done |-> outstanding_q)
-    else $error("counter bank value returned without a request");
-
-  assert_done_bound: assert property (
-    done_bound_enable && request_start |-> ##[1:DONE_BOUND] request_done)
-    else $error("counter bank value later than %0d cycles", DONE_BOUND);
 
 endmodule
 

@@ -21,55 +21,49 @@ module cz_hit_counters_checker
   // idle rule bounds, then the read-modify-write and the sum follow.
   localparam int unsigned RESPONSE_BOUND = 48;
 
-  // Tests that break the idle rule on purpose clear this bit
-  bit response_bound_enable;
-
-  initial begin
-    response_bound_enable = !$test$plusargs("CZ_NO_IDLE_RULE");
-  end
-
   default clocking @(posedge clk); endclocking
 
-  // Check from the first reset on. Until it reaches the flops they hold
-  // their power-up values.
-  logic reset_seen = 1'b0;
+  logic reset_seen;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
+  cz_check_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
 
   // Sampling the asynchronous reset in the properties is intended
   /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n || !reset_seen);
   /* verilator lint_on SYNCASYNCNET */
 
-  logic outstanding_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q <= 1'b0;
-    end else if (request_valid && request_ready) begin
-      outstanding_q <= 1'b1;
-    end else if (response_valid) begin
-      outstanding_q <= 1'b0;
-    end
-  end
-
   // The requester holds a request and its payload until it is taken
-  assert_request_held: assert property (
-    request_valid && !request_ready |=> request_valid && $stable(request))
-    else $error("counter request dropped or changed before it was taken");
+  cz_handshake_checker #(
+    .WIDTH($bits(request)),
+    .NAME ("counter request")
+  ) u_request_held (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (request_valid),
+    .ready  (request_ready),
+    .payload(request)
+  );
 
   // One request at a time, one response each
-  assert_ready_idle: assert property (outstanding_q && !response_valid |-> !request_ready)
+  logic outstanding;
+
+  cz_response_checker #(
+    .BOUND(RESPONSE_BOUND),
+    .NAME ("counter request")
+  ) u_response (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (request_valid && request_ready),
+    .response   (response_valid),
+    .outstanding(outstanding)
+  );
+
+  assert_ready_idle: assert property (outstanding && !response_valid |-> !request_ready)
     else $error("counter request_ready while a request is outstanding");
-
-  assert_response_expected: assert property (response_valid |-> outstanding_q)
-    else $error("counter response without a request");
-
-  assert_response_bound: assert property (
-    response_bound_enable && request_valid && request_ready |-> ##[1:RESPONSE_BOUND] response_valid)
-    else $error("counter response later than %0d cycles", RESPONSE_BOUND);
 
   assert_ready_after_init: assert property (request_ready |-> init_done)
     else $error("counter request_ready during the initialization sweep");

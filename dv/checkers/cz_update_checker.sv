@@ -59,13 +59,13 @@ module cz_update_checker
 
   default clocking @(posedge clk); endclocking
 
-  // Check from the first reset on. Until it reaches the flops they hold
-  // their power-up values.
-  logic reset_seen = 1'b0;
+  logic reset_seen;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
+  cz_check_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
 
   // Sampling the asynchronous reset in the properties is intended
   /* verilator lint_off SYNCASYNCNET */
@@ -73,13 +73,27 @@ module cz_update_checker
   /* verilator lint_on SYNCASYNCNET */
 
   // Handshakes hold until taken
-  assert_command_stable: assert property (
-    command_valid && !command_ready |=> command_valid && $stable(command))
-    else $error("command changed before it was taken");
+  cz_handshake_checker #(
+    .WIDTH($bits(command)),
+    .NAME ("engine command")
+  ) u_command_held (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (command_valid),
+    .ready  (command_ready),
+    .payload(command)
+  );
 
-  assert_completion_stable: assert property (
-    completion_valid && !completion_ready |=> completion_valid && $stable(completion))
-    else $error("completion changed before it was taken");
+  cz_handshake_checker #(
+    .WIDTH($bits(completion)),
+    .NAME ("engine completion")
+  ) u_completion_held (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (completion_valid),
+    .ready  (completion_ready),
+    .payload(completion)
+  );
 
   assert_commit_request_held: assert property (
     commit_request && !commit_done |=> commit_request || engine_fatal)

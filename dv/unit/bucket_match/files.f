@@ -16,4 +16,6 @@ rtl/cz_bucket_lane.sv
 rtl/cz_bucket_match.sv
 dv/unit/bucket_match/tb_bucket_match_pkg.sv
 dv/unit/bucket_match/tb_bucket_match.sv
+dv/checkers/cz_check_start.sv
+dv/checkers/cz_handshake_checker.sv
 dv/checkers/cz_bucket_match_checker.sv
