@@ -3,7 +3,7 @@
 UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/files.f)))
 UNITS := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
 
-.PHONY: test test-units test-top $(addprefix unit-,$(UNITS))
+.PHONY: test test-units test-top probes $(addprefix unit-,$(UNITS))
 
 test: test-units test-top
 
@@ -42,3 +42,9 @@ coverage:
 coverage-report:
 	@echo "coverage: lines, branches and cover points of the regression"
 	dv/coverage_report.py $(BUILD) --files rtl/cz_acl.f --waivers dv/coverage_waivers.txt --plan doc/test_plan.rst
+
+# Deliberate faults, each on a copy of rtl/, must stop their test on one of
+# the assertions named for them
+probes:
+	@echo "probes: bound checker assertions against planted faults"
+	dv/checkers/run_probes.sh dv/checkers/probes.tsv $(BUILD)/probes

@@ -111,6 +111,7 @@ installs when missing.
 | `format` | Verible formatting of the RTL |
 | `formal` | SymbiYosys proofs at small sizes, see [doc/formal.rst](doc/formal.rst) |
 | `formal-faults` | the planted faults of the formal proofs, each of which must make its proof fail |
+| `probes` | the planted faults of `dv/checkers/probes.tsv`, each applied to a copy of the RTL, whose test must stop on one of the bound checker assertions named for it (outside CI), see [doc/test_plan.rst](doc/test_plan.rst) |
 | `mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, see [doc/mutants.rst](doc/mutants.rst) |
 
 ## Layout
@@ -120,7 +121,7 @@ installs when missing.
 | `rtl/` | the design, one module per file, file list `rtl/cz_acl.f` |
 | `dv/tb/` | the class-based top-level testbench, reference model and rule generator |
 | `dv/unit/` | unit testbenches: bucket match, placement, SECDED wrapper, reference model, register header |
-| `dv/checkers/` | bound checker modules with the concurrent assertions |
+| `dv/checkers/` | bound checker modules with the concurrent assertions, the shared start, hold and response checkers they instantiate, and the assertion probe table and runner |
 | `dv/formal/` | SymbiYosys proof harnesses and files, and the list of planted faults |
 | `dv/mutants/` | the mutant table, the script that drew it, the runner and the equivalence proofs |
 | `dv/tests/cases/` | the top-level test list with named seeds |
