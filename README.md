@@ -218,7 +218,7 @@ Each line is an open item with its reason.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
-- The update checker's assertion that a ready tree is pushed within TREES grants did not fire against a deliberately planted fixed-priority arbiter, applied to a copy, in `random_mix_min_birch`, `random_mix_default_amber` or `update_rate_mix_default_delta`, and `lane_fairness` has not been run against that fault. `lane_fairness` keeps several trees ready at once, but at the default build at most 3 of the 4 trees were ready together and the longest wait was 2 cycles, one short of the bound of 3 (`make test-top-lane_fairness`). At the minimum build both trees were ready together and the wait reached the bound of 1.
+- The lane push bound (`assert_lane_wait` of `cz_update_lanes_checker` and `assert_lane_grant_within_trees` of `cz_update_checker`) does not catch a fixed-priority arbiter. With the arbiter's priority held at tree 0 in a copy of the RTL (a deliberate test bug, probe `lanes_fixed_priority` of `dv/checkers/probes.tsv`), `lane_fairness_min_otter` and `lane_fairness_default_nutmeg` passed, as `random_mix_min_birch`, `random_mix_default_amber` and `update_rate_mix_default_delta` did before. A lane queue holds two writes and refills more slowly than the lanes are granted, so the first tree seldom stays ready for two grants in a row. The longest wait was the same as on the unchanged RTL (1 grant at the minimum build against a bound of 1, 2 grants at the default build against 3), and only the tree-cycles spent ready without a push grew at the minimum build (188 against 130). A test would need a tree whose queue stays ready while another tree waits, which the engine's push rate does not give.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to eight free action entries are held outside the free list, four read ahead by the epoch controller and four in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to eight.
 - Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
@@ -233,7 +233,7 @@ Each line is an open item with its reason.
 - Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The bank group meets 3.0 ns there at synthesis (`make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max`, +913.3 ps between flops), but it has not been placed.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
-- The scrub credit register and the registered ECC event report are written out again in each unit that has a scrubber (bucket lane control, result resolver, hit counter bank, epoch controller), and `cz_hit_counter_bank_checker` repeats the request bound of `cz_hit_counters_checker`. One small module and one shared property would serve each.
+- The scrub credit register and the registered ECC event report are written out again in each unit that has a scrubber (bucket lane control, result resolver, hit counter bank, epoch controller). One small module would serve them.
 - Of the bound checkers that carry the formal properties, only `cz_write_queue_checker`, `cz_resolver_order_checker`, `cz_ring_order_checker` and `cz_update_lanes_checker` have been shown to fire on a planted fault in simulation. The last two were added with only `random_mix_min_birch` run, so the other top-level tests have not yet been run with them.
 - The ring fetch's data properties have only bounded checks, of 16 cycles from reset for the command data and 13 cycles for the completion records' place and the ring space (`make formal-open`, doc/formal.rst), which is about as long as the first command takes. k-induction with helpers on the completion side had not finished after 15 minutes, and the command side has no induction helpers for the descriptor buffer's data. Simulation checks both through `cz_ring_order_checker`.
 - Exclusive ownership of slots and overflow entries, the leaf counters and the action free list holding each index once have no formal proof, not even at a small size, because each needs a model of a RAM that the proofs cut. They rest on the top-level regression.
