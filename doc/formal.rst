@@ -435,8 +435,9 @@ on ``assert_completion_tail`` of ``cz_ring_order_checker``, and a run with
 ``cz_update_lanes_checker``. With the RTL unchanged, the same test passed
 with both of these checkers bound. ``cz_ring_read_checker``, which counts
 read descriptors by the interface rule, passed in
-``update_rate_mix_latency`` (memory latency 300 cycles). The other
-checkers, this one included, have not been run against a fault.
+``update_rate_mix_latency`` (memory latency 300 cycles). The probes of the
+other checkers, some of them with the faults above, are listed in the test
+plan under Assertion probes.
 
 Not proved
 ----------

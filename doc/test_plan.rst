@@ -117,3 +117,203 @@ cover point                        bins                                         
 Command types against statuses include pairs that the specification rules
 out, for example a commit with DUPLICATE_ID. These bins are listed as
 unreachable in ``dv/coverage_waivers.txt`` with the rule that excludes each.
+
+Assertion probes
+----------------
+
+An assertion of a bound checker counts as probed once a fault planted in a
+copy of the RTL has stopped a top-level test on it. The faults are
+deliberate test bugs, listed in ``dv/checkers/probes.tsv`` with the test
+and the assertions each one should stop on. ``make probes`` applies each
+row to its own copy of ``rtl/`` under the build folder through the mutant
+runner (``dv/mutants/run.sh``), which first runs every named test on the
+unchanged RTL, and then checks that the first assertion failure of the run
+is one of those named. It never touches ``rtl/``. Verilator stops a run at
+the first failed assertion, so a run shows one assertion even when the
+fault breaks several in the same cycle.
+
+The checkers share three small modules. ``cz_check_start`` raises
+``reset_seen`` at the first reset, which every checker's
+``default disable iff`` uses. ``cz_handshake_checker`` holds the valid,
+ready and payload rule of one handshake, and ``cz_response_checker`` the
+one-request-at-a-time rule with its response bound, which the two hit
+counter checkers share. A failure in a shared module is reported from its
+own file under the instance that the checker names (for example
+``u_axil_checker.u_r_held.assert_held``).
+
+The table gives the result of each probe that has been run. The seven
+descriptor reader probes came from ``dv/checkers/run_probes.sh``. The others were built and
+run by hand with the build and run steps of ``dv/mutants/run.sh``, against
+the baseline builds of that run, because its process ended before it
+reached them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - probe
+     - fault
+     - test
+     - first failed assertion
+     - result
+   * - ``ar_burst_five_descriptors``
+     - read bursts of up to 5 descriptors
+     - ``random_mix_min_birch``
+     - ``u_axi_checker.assert_ar_length``
+     - fired
+   * - ``ar_length_one_beat_long``
+     - ARLEN one beat longer than the descriptors requested
+     - ``random_mix_min_birch``
+     - ``u_axi_checker.assert_ar_length``
+     - fired
+   * - ``read_claim_ignores_requested``
+     - the buffer claim leaves out the descriptors in flight
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_ring_read_checker.assert_descriptors_open``
+     - fired
+   * - ``read_buffer_one_over``
+     - a read burst may fill the descriptor buffer to 33
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_ring_read_checker.assert_descriptors_open``
+     - fired
+   * - ``read_claim_ignores_buffer``
+     - the buffer claim leaves out the descriptors buffered
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_buffer_push``
+     - fired
+   * - ``read_bursts_queue_of_two``
+     - read burst address queue of 2 entries
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_reader.u_read_bursts.u_update_fifo_checker.assert_push_not_full``
+     - did not fire (another assertion first)
+   * - ``read_bursts_pop_every_beat``
+     - read burst queue popped on every beat
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_reader.u_read_bursts.u_update_fifo_checker.assert_pop_not_empty``
+     - did not fire (another assertion first)
+   * - ``buffer_pop_when_empty``
+     - descriptor load without checking the buffer
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_buffer_pop``
+     - fired
+   * - ``records_push_when_full``
+     - completion_ready ignores a full record buffer
+     - ``random_mix_min_birch``
+     - none
+     - did not fire (test passed)
+   * - ``write_issue_when_full``
+     - write burst issued with the burst queue full
+     - ``random_mix_min_birch``
+     - none
+     - did not fire (test passed)
+   * - ``write_bursts_pop_on_last_beat``
+     - write burst queue popped at WLAST instead of the response
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_writer.u_completion_writer_checker.assert_write_bursts_pop``
+     - fired
+   * - ``write_bursts_queue_of_sixteen``
+     - write burst queue of 16 entries
+     - ``random_mix_min_birch``
+     - none
+     - did not fire (test passed)
+   * - ``aw_burst_nine_records``
+     - write bursts of up to 9 records
+     - ``random_mix_min_birch``
+     - none
+     - did not fire (test passed)
+   * - ``wlast_early``
+     - WLAST also on the second to last beat
+     - ``random_mix_min_birch``
+     - ``u_axi_checker.assert_w_count``
+     - did not fire (another assertion first)
+   * - ``update_fifo_head_from_tail``
+     - FIFO head read from the tail entry
+     - ``random_mix_min_birch``
+     - ``u_update_engine.u_back.u_lanes.u_free.u_update_fifo_checker.assert_head_order``
+     - fired
+   * - ``priority_tree_loser_wins``
+     - pair compare keeps the loser
+     - ``random_mix_min_birch``
+     - ``g_tree[0].u_bucket_match.g_lane[1].u_lane.u_control.u_priority_tree.u_priority_tree_checker.assert_best``
+     - fired
+   * - ``tree_index_extra_cut_bit``
+     - one cut bit past the cut count is used
+     - ``random_mix_min_birch``
+     - none
+     - did not fire (test passed)
+   * - ``resolver_drops_back_to_back``
+     - result of a lookup right behind another dropped
+     - ``random_mix_min_birch``
+     - ``u_lookup_checker.g_lane[1].assert_result_due``
+     - fired
+   * - ``overflow_pair_high_wrong_entry``
+     - single-entry overflow write also writes the next entry
+     - ``random_mix_min_birch``
+     - ``u_overflow_array.u_overflow_visibility_checker.assert_visibility``
+     - fired
+   * - ``epoch_steps_by_two``
+     - a commit adds two to the epoch
+     - ``random_mix_min_birch``
+     - ``u_epoch_ctrl.u_epoch_checker.assert_epoch_step``
+     - fired
+   * - ``epoch_commit_waits_for_log``
+     - a commit also waits for a cycle without a batch log push
+     - ``random_mix_min_birch``
+     - none
+     - did not fire (test passed)
+   * - ``epoch_free_return_in_drain``
+     - freed action index returned before the drain ends
+     - ``random_mix_min_birch``
+     - ``u_epoch_ctrl.u_epoch_checker.assert_drain_quiet``
+     - fired
+   * - ``lanes_fixed_priority_min``
+     - lane push priority never rotates
+     - ``lane_fairness_min_otter``
+     - none
+     - did not fire (test passed)
+   * - ``lanes_fixed_priority_default``
+     - lane push priority never rotates
+     - ``lane_fairness_default_nutmeg``
+     - none
+     - did not fire (test passed)
+   * - ``axil_read_response_dropped``
+     - RVALID dropped without RREADY
+     - ``random_mix_min_birch``
+     - ``u_axil_checker.u_r_held.assert_held``
+     - fired
+   * - ``axil_read_exokay``
+     - read response EXOKAY
+     - ``random_mix_min_birch``
+     - ``u_axil_checker.assert_r_code``
+     - fired
+   * - ``axil_write_response_lost``
+     - no B response for a write without error
+     - ``random_mix_min_birch``
+     - ``u_axil_checker.assert_b_follows``
+     - fired
+   * - ``ar_dropped_before_ready``
+     - ARVALID dropped without ARREADY
+     - ``random_mix_min_birch``
+     - ``u_axi_checker.u_ar_held.assert_held``
+     - fired
+
+Some faults stop on a twin of the assertion they were aimed at. The
+read burst queue of the descriptor reader is a ``cz_update_fifo``, whose own
+checker asserts the same push and pop rules as ``assert_read_bursts_push``
+and ``assert_read_bursts_pop`` and fires first. ``assert_descriptors_limit``
+of ``cz_axi_checker`` counts the same descriptors as
+``assert_descriptors_open`` of ``cz_ring_read_checker``, which fires first
+in the same cycle, so it has not been seen to fail. The early WLAST
+stops on ``assert_w_count``, the burst length check, before
+``assert_w_last``.
+
+The write-side limits and queue checks did not fire in
+``random_mix_min_birch``. At its memory latencies of 2 to 24 cycles the
+record buffer never fills, fewer than 9 records coalesce into one burst and
+fewer than 9 bursts wait for a response, so the faults that allow more are
+not reached. A run with a long write latency (``+CZ_MEM_LATENCY``)
+would be needed. The fixed-priority arbiter passes both ``lane_fairness``
+runs, as listed in the README known issues. Why ``epoch_commit_waits_for_log`` and
+``tree_index_extra_cut_bit`` pass ``random_mix_min_birch`` has not been
+traced.
+
+These probes have not been run yet: ``records_drain_when_empty``, ``key_intake_drops_bypass``, ``bucket_lane_queue_waits_for_scrub``, ``axil_write_response_dropped``, ``axil_read_unrequested``, ``aw_dropped_before_ready``, ``w_partial_strobe``, ``command_dropped_before_ready``.

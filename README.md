@@ -218,10 +218,10 @@ Each line is an open item with its reason.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
-- The lane push bound (`assert_lane_wait` of `cz_update_lanes_checker` and `assert_lane_grant_within_trees` of `cz_update_checker`) does not catch a fixed-priority arbiter. With the arbiter's priority held at tree 0 in a copy of the RTL (a deliberate test bug, probe `lanes_fixed_priority` of `dv/checkers/probes.tsv`), `lane_fairness_min_otter` and `lane_fairness_default_nutmeg` passed, as `random_mix_min_birch`, `random_mix_default_amber` and `update_rate_mix_default_delta` did before. A lane queue holds two writes and refills more slowly than the lanes are granted, so the first tree seldom stays ready for two grants in a row. The longest wait was the same as on the unchanged RTL (1 grant at the minimum build against a bound of 1, 2 grants at the default build against 3), and only the tree-cycles spent ready without a push grew at the minimum build (188 against 130). A test would need a tree whose queue stays ready while another tree waits, which the engine's push rate does not give.
+- The lane push bound (`assert_lane_wait` of `cz_update_lanes_checker` and `assert_lane_grant_within_trees` of `cz_update_checker`) does not catch a fixed-priority arbiter. With the arbiter's priority held at tree 0 in a copy of the RTL (a deliberate test bug, probes `lanes_fixed_priority_min` and `lanes_fixed_priority_default` of `dv/checkers/probes.tsv`), `lane_fairness_min_otter` and `lane_fairness_default_nutmeg` passed, as `random_mix_min_birch`, `random_mix_default_amber` and `update_rate_mix_default_delta` did before. A lane queue holds two writes and refills more slowly than the lanes are granted, so the first tree seldom stays ready for two grants in a row. The longest wait was the same as on the unchanged RTL (1 grant at the minimum build against a bound of 1, 2 grants at the default build against 3), and only the tree-cycles spent ready without a push grew at the minimum build (188 against 130). A test would need a tree whose queue stays ready while another tree waits, which the engine's push rate does not give.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to eight free action entries are held outside the free list, four read ahead by the epoch controller and four in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to eight.
-- Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
+- Several assertions of the ring fetch and AXI checkers have not been shown to fire (doc/test_plan.rst, Assertion probes, which lists every probe run). In `random_mix_min_birch` the planted faults fired `assert_ar_length`, `assert_descriptors_open` of `cz_ring_read_checker`, the descriptor buffer's `assert_buffer_push` and `assert_buffer_pop`, `assert_write_bursts_pop`, the AR and R hold checks, `assert_r_code` and `assert_b_follows`. `assert_descriptors_limit` of `cz_axi_checker` checks the same limit as `assert_descriptors_open` and the reader's `assert_read_bursts_push` and `assert_read_bursts_pop` the same rules as the queue's own `cz_update_fifo_checker`, which fail first in the same cycle, and Verilator stops at the first failure, so these three were not seen. An early WLAST stopped on `assert_w_count` before `assert_w_last`. `assert_aw_form` (a write burst of 9 records), `assert_writes_limit` (a write burst queue of 16), `assert_records_push` and `assert_write_bursts_push` did not fire, because at the memory latencies of `random_mix_min_birch` (2 to 24 cycles) the record buffer and the write burst queue never fill, and no run with a long write latency was made against these faults. The probes of `assert_records_pop`, the AW, B and command hold checks, `assert_r_requested` and `assert_w_full_strobe` have not been run.
 - The ring fetch is split into two layout tops, `cz_completion_writer` (12,751 cells) and `cz_descriptor_reader` (44,578 cells, 13 of them macros), neither of which has been laid out. The reader's worst port path meets its budget by only 44.8 ps at synthesis (`make synth SYNTH_TOP=cz_descriptor_reader`): it runs from RVALID through the descriptor buffer's RAM write enable to `inject_taken`, which the buffer raises in the cycle of the write. Registering that flag as the other units do would move `inject_taken` one cycle later at the ring fetch's port, so it has not been done.
 - The update engine is laid out as three parts, each under the 50,000 cells of a layout top at the minimum build: `cz_update_front` (44,636 cells, 32 of them directory macros), `cz_placement` (24,633) and `cz_update_back` (26,606) (`make synth SYNTH_TOP=<top> SYNTH_BUILD=min`). Some paths that were inside the engine now cross a part's ports and miss the port budgets of a layout top: in `cz_update_back` from `placement_fatal` to `decide_visibility` (-85.9 ps) and from `directory_fatal` to `shadow_read` (-85.5 ps), and in `cz_update_front` from `busy_rule_id` to `command_ready` (-3.4 ps). At the default build the worst are -230.1 ps from `tree_empty` to `shadow_read` in the back end and -546.8 ps from `directory_write` to the directory's combinational `inject_taken` in the front end. Each starts at a flop of the neighbouring part, where the SDC's input delay assumes an arrival 1.2 ns into the cycle, so at the top level they have about 1.1 ns more than the budget, but a layout of one part is timed against the budget. They were not timed at the top level.
 - `cz_update_engine` at the default build misses the 550 ps feedthrough budget (input to output) on three outputs, all from `epoch_busy`: -135.8 ps to `match_write` and -93.6 ps to `match_push` through the lane queues' ready flags and rotating grant, and -63.6 ps to `shadow_read` through the issue decision (`make synth SYNTH_TOP=cz_update_engine SYNTH_BUILD=default` on the engine before its split into three layout tops, per-port worst paths read from its netlist with OpenSTA). Paths from the inputs to flops and macros meet with +642.9 ps, from flops to the outputs with +693.6 ps, and between flops with +754.9 ps. At the top level `epoch_busy` leaves a flop of the epoch controller, so these paths have about 1.2 ns more than the port budget assumes, but a layout of the engine alone would fail them. The paths from `epoch_fatal`, which missed by up to 1127.0 ps before, now end at the engine's fatal flop (+1691.0 ps). The engine has not been synthesized at the minimum build since then.
@@ -234,6 +234,6 @@ Each line is an open item with its reason.
 - At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The bank group meets 3.0 ns there at synthesis (`make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max`, +913.3 ps between flops), but it has not been placed.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
 - The scrub credit register and the registered ECC event report are written out again in each unit that has a scrubber (bucket lane control, result resolver, hit counter bank, epoch controller). One small module would serve them.
-- Of the bound checkers that carry the formal properties, only `cz_write_queue_checker`, `cz_resolver_order_checker`, `cz_ring_order_checker` and `cz_update_lanes_checker` have been shown to fire on a planted fault in simulation. The last two were added with only `random_mix_min_birch` run, so the other top-level tests have not yet been run with them.
+- Of the bound checkers that carry the formal properties, `cz_write_queue_checker`, `cz_resolver_order_checker`, `cz_ring_order_checker`, `cz_update_lanes_checker`, `cz_update_fifo_checker`, `cz_priority_tree_checker`, `cz_lookup_checker`, `cz_overflow_visibility_checker`, `cz_epoch_checker`, `cz_ring_read_checker`, `cz_descriptor_reader_checker` and the read side of `cz_axi_checker` have fired on a planted fault in simulation (doc/test_plan.rst, Assertion probes). `cz_epoch_commit_checker` (`epoch_commit_waits_for_log`) and `cz_tree_index_checker` (`tree_index_extra_cut_bit`) did not fire, and `random_mix_min_birch` passed on both faults, for reasons not traced. The probes of `cz_key_intake_checker` and `cz_bucket_drain_checker` have not been run, and `cz_result_resolver_checker` and `cz_overflow_checker` have no probe of their own.
 - The ring fetch's data properties have only bounded checks, of 16 cycles from reset for the command data and 13 cycles for the completion records' place and the ring space (`make formal-open`, doc/formal.rst), which is about as long as the first command takes. k-induction with helpers on the completion side had not finished after 15 minutes, and the command side has no induction helpers for the descriptor buffer's data. Simulation checks both through `cz_ring_order_checker`.
 - Exclusive ownership of slots and overflow entries, the leaf counters and the action free list holding each index once have no formal proof, not even at a small size, because each needs a model of a RAM that the proofs cut. They rest on the top-level regression.
