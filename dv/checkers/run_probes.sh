@@ -52,7 +52,8 @@ for index in "${!names[@]}"; do
   for expect in ${expects[$index]}; do
     checker=${expect%%:*} label=${expect#*:}
     pattern="$checker\.sv:[0-9]+: Assertion failed in [^ ]*\.$label"
-    [ "$label" = assert_ ] || pattern="$pattern:"
+    # A label can also name the instance of a shared checker inside the checker
+    [ "$label" = assert_ ] || pattern="$pattern(\.assert_[a-z_]+)?:"
     if echo "$first" | grep -qE "$pattern"; then hit=$expect; fi
   done
   case $result in
