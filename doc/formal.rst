@@ -409,9 +409,9 @@ commit can happen within the base case's depth after reset.
      - ``cz_ring_fetch`` (``cz_ring_read``)
      - ARLEN is one beat longer than the descriptors requested
      - a read burst is 1 to 4 whole descriptors
-   * - ``ring_read_buffer_one_over``
+   * - ``ring_read_open_one_over``
      - ``cz_ring_fetch`` (``cz_ring_read``)
-     - a read burst is issued when it fills the descriptor buffer to 33
+     - a read burst is issued when it brings the descriptors in flight to 33
      - no more than 32 descriptors are requested and not yet received (16
        cycles from reset)
    * - ``ring_read_restart_skips_head``
@@ -468,8 +468,12 @@ These properties have no proof yet and rest on simulation.
   ``cz_axi_checker``, ``cz_descriptor_reader_checker``,
   ``cz_completion_writer_checker`` and ``cz_ring_order_checker``.
 * The commit bound above does not cover a commit that waits for the previous
-  cleanup. The cleanup's length depends on the batch log and on the lane
-  queues, and the 64-cycle visibility target is measured only in simulation.
+  cleanup, nor a commit that is still being fetched. The cleanup's length
+  depends on the batch log and on the lane queues. After a long cleanup the
+  next batch's commit may still be in host memory, and the descriptor buffer
+  depth that keeps it within 64 cycles rests on an argument about the
+  engine's issue rate (see the microarchitecture, Update path). The 64-cycle
+  visibility target is measured only in simulation.
 * The update engine's lane credits (no push into a full lane or action
   queue) are an assumption of the lane queue proof. ``cz_update_lanes_checker``
   asserts them in simulation.

@@ -122,7 +122,7 @@ cz_bucket_match     default  slot bank, 512 x 377 bits (16 per lane)       4 ``f
 cz_bucket_match     default  visibility, 512 x 39 bits                     4 ``fakeram7_256x32`` per lane
 cz_result_resolver  any      action table, 16,640 x 86 bits                27 ``fakeram7_2048x39``
 cz_hit_counters     any      counter bank, 16,384 x 96 bits (one a lane)   256 ``fakeregfile_128x64`` each
-cz_ring_fetch       any      descriptor buffer, 32 x 780 bits              13 ``fakeregfile_64x64``
+cz_ring_fetch       any      descriptor buffer, 128 x 780 bits             13 ``fakeregfile_128x64``
 ==================  =======  ============================================  ================================
 
 Running the flow
@@ -307,6 +307,11 @@ directory raised combinationally from its write in that run and has
 registered since. Each of these paths starts at a flop of the
 neighbouring part, so at the top level it has about 1.1 ns more than the
 budget assumes, but a layout of one part is timed against the budget.
+
+The ring fetch figures are from the 32-entry descriptor buffer. The buffer
+has 128 entries since then, which the wrapper tiles onto 13
+``fakeregfile_128x64`` in place of 13 ``fakeregfile_64x64``. Neither the
+reader nor the whole ring fetch has been synthesized again.
 
 The descriptor reader's worst port path (+44.8 ps) runs from RVALID through
 the descriptor buffer's RAM write enable to ``inject_taken``, which the

@@ -314,7 +314,10 @@ EPOCH register show the new number, and the commit's completion reports it.
   even for an empty batch or a batch of rejected commands. Back-to-back commits are legal, and each
   flips. A commit waits until the previous commit's cleanup is complete and
   every write of its batch has landed. The epoch changes within 64 cycles
-  of the batch's last table write.
+  of the batch's last table write when the commit is in the command ring by
+  then and host memory returns read data within 300 cycles. Commands between
+  the last table write and the commit that write no table add their own
+  execution time.
 * A lookup presented before the flip uses the old rule set, including the
   old action of a modified rule, even if its result leaves after the flip.
 
@@ -386,8 +389,9 @@ waiting.
 
 The block fetches up to four consecutive descriptors in one read burst. A
 burst never reaches past CMD_TAIL, the end of the ring or a 4 KB boundary,
-so a short burst is issued where the ring allows no more. Up to 32
-descriptors can be requested or buffered in the block at once.
+so a short burst is issued where the ring allows no more. Up to 128
+descriptors can be requested or buffered in the block at once, and at most
+32 of them are requested and not yet received (see Memory port).
 
 Completion ring
 ~~~~~~~~~~~~~~~
@@ -581,10 +585,10 @@ memory: the leaf for the slot banks, the leaf visibility, shadow visibility
 and leaf counter memories, the action entry index for the action tables, the
 counter index for the hit counter banks, the rule ID for the rule directory,
 the list position for the action free list, the record position within
-the batch (0 to 255) for the batch log, and the buffer entry (0 to 31) for
+the batch (0 to 255) for the batch log, and the buffer entry (0 to 127) for
 the descriptor buffer.
 
-The ring fetch keeps fetched descriptors in a 32-entry descriptor buffer until
+The ring fetch keeps fetched descriptors in a 128-entry descriptor buffer until
 the update engine takes them. The buffer is not scrubbed, because an entry
 lives only that long. A descriptor with a single-bit error is corrected and
 executes normally. One with an uncorrectable error completes with BAD_COMMAND,

@@ -190,7 +190,7 @@ opens its own ports one cycle after reset.
 
 The parts keep their transfers in three ``cz_update_fifo`` queues of flops
 and in the descriptor buffer (``cz_descriptor_buffer``), a queue in a
-SECDED-protected 1R1W RAM of 32 words. The RAM answers two cycles after a
+SECDED-protected 1R1W RAM of 128 words. The RAM answers two cycles after a
 read, so the buffer reads ahead into a head queue of four flop entries and
 hands the engine one descriptor per cycle.
 
@@ -199,7 +199,7 @@ queue                    part      entries  contents
 =======================  ========  =======  ====================================
 ``u_read_bursts``        reader    32       address of each read burst in
                                             flight, for BUS_ERROR_ADDR
-``u_descriptor_buffer``  reader    32       beats 0 to 5 of each descriptor and
+``u_descriptor_buffer``  reader    128      beats 0 to 5 of each descriptor and
                                             one flag that ORs beats 6 and 7
                                             (RAM)
 ``u_record_buffer``      writer    16       packed completion records waiting
@@ -210,16 +210,22 @@ queue                    part      entries  contents
 =======================  ========  =======  ====================================
 
 A read burst of up to four descriptors is issued when the descriptors it
-covers, those already requested and those in the buffer fit in 32 entries,
-so read data always has a place and RREADY stays high. At 300 cycles of read
-latency 32 entries keep the fetch ahead of the engine, so a batch's commit is
-already buffered when its last command finishes. With 16 entries the fetch
-fell behind the engine at that latency, and a late commit pushed the batch
-visibility past 64 cycles in the latency run of the update-rate test.
+covers, those already requested and those in the buffer fit in 128 entries,
+and the descriptors requested and not yet received stay within 32, so read
+data always has a place and RREADY stays high. The 32 in flight set the
+steady fetch rate, about one descriptor every 11 cycles at 300 cycles of read
+latency. The rest of the buffer matters after the engine has waited for a
+long cleanup. The buffer is full by then, and the next read returns only one
+latency after the engine starts taking descriptors again. The engine issues
+at most one command every two cycles, so 128 buffered descriptors last at
+least 256 cycles, and a commit just past them arrives within 64 cycles of the
+batch's last write. With 32 entries the engine ran out after about 170
+cycles, and the commit of the next batch arrived 108 cycles after that
+batch's last write in the latency run of the update-rate test.
 
 Beats 6 and 7 of a descriptor are reserved in every layout, so only their OR
 is kept. The descriptor is parsed from the buffer head into a command
-register, which keeps the 32-to-1 buffer mux and the parse off the engine's
+register, which keeps the head queue mux and the parse off the engine's
 input paths.
 After a stop the buffer is emptied one entry per cycle, and a restart waits
 until it is empty and every requested descriptor has returned.

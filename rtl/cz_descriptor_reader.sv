@@ -55,10 +55,14 @@ module cz_descriptor_reader
   localparam int unsigned DESCRIPTOR_SHIFT = $clog2(DESCRIPTOR_BYTES);
   localparam int unsigned PAGE_DESCRIPTORS = PAGE_BYTES / DESCRIPTOR_BYTES;
 
-  // Descriptor fetch limits, in descriptors
+  // Descriptor fetch limits, in descriptors. The buffer holds four times the
+  // descriptors that may be in flight, so after a long engine stall it keeps
+  // the engine busy for one full read latency while the fetch catches up.
   localparam int unsigned BURST_DESCRIPTORS = 4;
-  localparam int unsigned BUFFER_DESCRIPTORS = 32;
+  localparam int unsigned OPEN_DESCRIPTORS = 32;
+  localparam int unsigned BUFFER_DESCRIPTORS = 128;
   localparam int unsigned BURST_DESCRIPTORS_W = $clog2(BURST_DESCRIPTORS + 1);
+  localparam int unsigned OPEN_COUNT_W = $clog2(OPEN_DESCRIPTORS + 1);
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DESCRIPTORS + 1);
 
   // Descriptor word offsets
@@ -166,7 +170,7 @@ module cz_descriptor_reader
   logic                      restart_blocked_q;
   logic [               3:0] error_q;
   logic [              63:0] error_address_q;
-  logic [BUFFER_COUNT_W-1:0] requested_q;
+  logic [  OPEN_COUNT_W-1:0] requested_q;
   logic                      buffer_empty;
   logic                      buffer_drained;
   logic                      start;
@@ -258,15 +262,20 @@ module cz_descriptor_reader
     end
   end
 
-  // Issue a read burst only when the buffer has room for all of it
-  logic        read_issue;
-  logic        arvalid_q;
-  logic [63:0] araddr_q;
-  logic [ 7:0] arlen_q;
+  // Issue a read burst only when the buffer has room for all of it and the
+  // descriptors in flight stay within the fabric limit
+  logic                  read_issue;
+  logic                  arvalid_q;
+  logic [          63:0] araddr_q;
+  logic [           7:0] arlen_q;
+  logic [OPEN_COUNT_W:0] open_claimed;
 
-  assign buffer_claimed = {1'b0, requested_q} + {1'b0, buffer_count} + (BUFFER_COUNT_W + 1)'(read_descriptors);
+  assign buffer_claimed = (BUFFER_COUNT_W + 1)'(requested_q) + {1'b0, buffer_count} +
+                          (BUFFER_COUNT_W + 1)'(read_descriptors);
+  assign open_claimed = {1'b0, requested_q} + (OPEN_COUNT_W + 1)'(read_descriptors);
   assign read_issue = running_q && !stop && descriptors_waiting != '0 &&
                       buffer_claimed <= (BUFFER_COUNT_W + 1)'(BUFFER_DESCRIPTORS) &&
+                      open_claimed <= (OPEN_COUNT_W + 1)'(OPEN_DESCRIPTORS) &&
                       (!arvalid_q || m_axi_arready);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -308,14 +317,14 @@ module cz_descriptor_reader
   logic                      read_burst_pop;
   logic                      read_bursts_empty;
   logic                      read_bursts_full;
-  logic [BUFFER_COUNT_W-1:0] read_bursts_count;
+  logic [  OPEN_COUNT_W-1:0] read_bursts_count;
 
   assign read_burst_push = read_issue;
   assign read_burst_pop = read_last;
 
   cz_update_fifo #(
     .WIDTH(64),
-    .DEPTH(BUFFER_DESCRIPTORS)
+    .DEPTH(OPEN_DESCRIPTORS)
   ) u_read_bursts (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -353,8 +362,8 @@ module cz_descriptor_reader
       beat_q <= '0;
       tail_reserved_q <= 1'b0;
     end else begin
-      requested_q <= requested_q + BUFFER_COUNT_W'(read_issue ? read_descriptors : '0) -
-                     BUFFER_COUNT_W'(descriptor_done);
+      requested_q <= requested_q + OPEN_COUNT_W'(read_issue ? read_descriptors : '0) -
+                     OPEN_COUNT_W'(descriptor_done);
       if (read_beat) begin
         beat_q <= beat_q + 1'b1;
       end

@@ -56,6 +56,9 @@ module cz_ring_fetch_formal
   // Records the block can hold, interface specification section Completion ring
   localparam int unsigned RECORDS_HELD_MAX = 16;
 
+  // Descriptors the block can hold, interface specification section Command ring
+  localparam int unsigned DESCRIPTORS_HELD_MAX = 128;
+
   localparam int unsigned BEAT_BYTES = 16;
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned WRITE_POINTER_W = $clog2(WRITES_OPEN_MAX);
@@ -727,7 +730,7 @@ module cz_ring_fetch_formal
       assert (`CZ_RING_READER.load_index_q - command_head == 16'(`CZ_RING_READER.command_valid_q));
       assert (`CZ_RING_READER.fetch_index_q - command_head <= command_tail - command_head);
       assert (`CZ_RING_READER.fetch_index_q - `CZ_RING_READER.load_index_q >= 16'(`CZ_RING_READER.requested_q));
-      assert (`CZ_RING_READER.fetch_index_q - `CZ_RING_READER.load_index_q <= 16'(DESCRIPTORS_OPEN_MAX));
+      assert (`CZ_RING_READER.fetch_index_q - `CZ_RING_READER.load_index_q <= 16'(DESCRIPTORS_HELD_MAX));
       assert (!`CZ_RING_READER.running_q ||
               `CZ_RING_READER.fetch_index_q - `CZ_RING_READER.load_index_q ==
               16'(`CZ_RING_READER.requested_q) + 16'(`CZ_RING_READER.buffer_count));

@@ -2669,7 +2669,7 @@ class cz_test_descriptor_ecc extends cz_test_memory_error;
   task expect_entry(bit uncorrectable, int unsigned index, string what);
     logic [15:0] address;
     expect_last(memory_id(MEMORY_DESCRIPTOR, 0, 0, 0), uncorrectable, what, address);
-    if (address > 31) cz_tb_log::error($sformatf("%s: ECC_LAST_ADDRESS %0d is not a buffer entry", what, address));
+    if (address > 127) cz_tb_log::error($sformatf("%s: ECC_LAST_ADDRESS %0d is not a buffer entry", what, address));
     cz_tb_log::info($sformatf("%s: buffer entry %0d held ring index %0d", what, address, index));
   endtask
 
