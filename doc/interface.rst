@@ -314,10 +314,10 @@ EPOCH register show the new number, and the commit's completion reports it.
   even for an empty batch or a batch of rejected commands. Back-to-back commits are legal, and each
   flips. A commit waits until the previous commit's cleanup is complete and
   every write of its batch has landed. The epoch changes within 64 cycles
-  of the batch's last table write when the commit is in the command ring by
-  then and host memory returns read data within 300 cycles. Commands between
-  the last table write and the commit that write no table add their own
-  execution time.
+  of the batch's last table write when you write the commit to the command
+  ring together with the rest of its batch and host memory returns read data
+  within 300 cycles. Commands between the last table write and the commit
+  that write no table add their own execution time.
 * A lookup presented before the flip uses the old rule set, including the
   old action of a modified rule, even if its result leaves after the flip.
 

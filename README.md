@@ -136,17 +136,17 @@ unit regression of this landing. The targets are the requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 124,192 lookups in 66,227 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
-| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 16.6 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
-| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 18.0 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
-| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 41, mean 26.4 cycles over 31 batches | `make test-top-update_rate_mix` |
-| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | missed: worst 151, mean 29.4 cycles over 29 batches, one batch over 64 (a listed known failure) | `make test-top-update_rate_mix_latency` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 118,575 lookups in 63,229 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
+| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 15.4 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
+| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 15.6 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
+| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 44, mean 30.9 cycles over 31 batches | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 44, mean 30.9 cycles over 29 batches | `make test-top-update_rate_mix_latency` |
 | batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 64 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
 
-Other figures, with no target: single-command batches run at 48.3 cycles per
-update with a worst visibility of 42 cycles (`make test-top-r6_single_batches`,
+Other figures, with no target: single-command batches run at 47.9 cycles per
+update with a worst visibility of 41 cycles (`make test-top-r6_single_batches`,
 design review finding R6). Corrected-error interrupts from planted errors in
 consecutive hit counter words come exactly one scrub interval apart at 256
 (the reset value), 37 and 0 (one word per cycle) cycles
@@ -196,13 +196,12 @@ in every unit, see doc/implementation.rst for the table. Feedthrough paths from 
 
 Each line is an open item with its reason.
 
-- `.ci/run` was not run in one piece on the landed tree. On a clean clone with an empty HOME (commit `c58c066`, 8 cores shared with two layout runs, `JOBS=5`), lint, elab, formal and the coverage regression took 44 minutes and stopped on `update_rate_mix_latency_default_fathom` (listed below). The coverage report, run again on that data after three wiring-only files were waived as files without coverage points, passed, and `make mutants JOBS=4` on the same clone killed 28, with 1 proved equivalent, 1 waived and none surviving, in about 26 minutes. That is past the half-hour aim of the six targets and the ten-minute aim of lint, test and elab.
+- `.ci/run` was not run in one piece on the landed tree. On a clean clone with an empty HOME (commit `c58c066`, 8 cores shared with two layout runs, `JOBS=5`), lint, elab, formal and the coverage regression took 44 minutes and stopped on `update_rate_mix_latency_default_fathom`, then a listed known failure that now passes. The coverage report, run again on that data after three wiring-only files were waived as files without coverage points, passed, and `make mutants JOBS=4` on the same clone killed 28, with 1 proved equivalent, 1 waived and none surviving, in about 26 minutes. That is past the half-hour aim of the six targets and the ten-minute aim of lint, test and elab.
 - `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
-- The batch visibility target is missed at 300 cycles of host memory latency: in `update_rate_mix_latency_default_fathom` one batch of 29 became visible 151 cycles after its last lane write (mean 29.4 cycles, update rate 18.0 cycles per command, which meets its target), so the run is listed as a known failure. It passed (worst 40 cycles) before every testbench thread seeded its own random stream, which changed the command mix. The cause has not been traced. By reading the design, a likely one is a commit that waits for the cleanup of the previous batch, whose length grows with that batch's size, which the 64-cycle bound does not cover (doc/formal.rst, Not proved). This has not been shown in a run.
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back. `free_list_scrub` did not kill it either (applied to a copy with `dv/mutants/run.sh`, the run printed the same reports as on the unchanged RTL). Its planted errors land in the word a cleanup pushes, which is read again only after a full pass of pops (about 16,600 at the minimum build), and the control memories are scrubbed only while the engine and the epoch controller are idle (design review R10). By that reasoning, not shown in a run, the only pops that can meet a scrub read are those that refill the engine's prefetch buffer as a cleanup ends, and one of them would have to read the planted word.
 - The specification does not give the free-list position that a push writes, nor when and in which order the control memories are scrubbed, so `free_list_scrub` does not take its figures from the reference model. It checks that every report of one planted error names one list position, that the error is reported at least once and at most twice, and that a later idle pass reports nothing. It runs at the minimum build only, where one run took 698 s of wall time (165 s of CPU) on the shared build machine.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
-- ECC_LAST_ADDRESS is checked against the specified word address for the slot, visibility, hit counter, rule directory, batch log and leaf counter memories only. The specification does not say which action entry a rule takes, which list position a freed action entry goes to or which buffer entry a descriptor takes, so `action_ecc` checks only that the second lookup and the scrubber report the first lookup's entry and that a modify's entry differs, `control_corrected` prints the free-list position, and `descriptor_ecc` checks the range 0 to 31 and prints the entry beside the ring index. The `fatal_*` tests print the address without checking it.
+- ECC_LAST_ADDRESS is checked against the specified word address for the slot, visibility, hit counter, rule directory, batch log and leaf counter memories only. The specification does not say which action entry a rule takes, which list position a freed action entry goes to or which buffer entry a descriptor takes, so `action_ecc` checks only that the second lookup and the scrubber report the first lookup's entry and that a modify's entry differs, `control_corrected` prints the free-list position, and `descriptor_ecc` checks the range 0 to 127 and prints the entry beside the ring index. The `fatal_*` tests print the address without checking it.
 - The specification does not say what a completion reports for a descriptor whose opcode or rule ID bits are uncorrectable. `descriptor_ecc` therefore flips code-word bits 128 to 383 only, and expects the record the reference model gives for the same command with a reserved bit set, which counts an insert toward the batch.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
@@ -215,7 +214,7 @@ Each line is an open item with its reason.
 - `cz_hit_counter_bank` (first run, 256 register files in four bands of the macro array) and `cz_update_back` (first run) ended when the shells that started them ended, in global placement and in clock tree setup repair. The back end's run had worst setup -118.5 ps on the `shadow_leaf[7]` output with 1,654 failing endpoints, in line with the port budget misses of its synthesis (below).
 - The clock tree options do not buffer macro clock pins like flop clusters. `-macro_clustering_size 1` stops OpenROAD 26Q2 clock tree synthesis with a segmentation fault, and a size of two or a diameter limit gave a larger macro to flop skew than the defaults (doc/implementation.rst, "Constraints"). The flow keeps the default options, and the macro to flop skew of the tops with many RAMs is set by the macro array placement instead.
 - The gate-level random mix has not been run, and the X-start reset check has passed only on an older netlist. `make gate-reset` passed on the netlist of commit `f26bedb` (842,927 cells at the minimum build, `make gate-synth` 5,444 s; Icarus build 173 s at 6.2 GiB, run 79 s, every control output known for 200 cycles after reset from X). The ring fetch and update engine splits and the engine retiming came after that commit, and the netlist was not synthesized again (about 1.5 hours). `make gate-test` (Verilator on the netlist, estimated at about 10 GiB and several hours of compiling from one unit) was not started, because the build machine never had the 14 GiB free that it is started with beside the layout runs.
-- It is not known whether a plain and a coverage build of the same run now agree. Before this fix `r3_barriers_default_harbor` differed between them by a few cycles. The testbench threads now run at fixed steps after each falling edge (the port loop, then the completion poller, then the test, then a forked command producer), and each seeds its own random stream from the run seed, because Verilator seeds a forked thread from the thread that ran last. At the minimum build, two plain builds that start the port loop and the completion poller in opposite orders then give the same run of `r3_barriers` (seed 8808, initialization done after 32,813 cycles, end at cycle 34,163), which they did not with the fixed steps alone. With the fixed steps alone, the default run still differed between the plain build (initialization done after 32,817 cycles, end at 35,297) and the coverage build (32,807 and 35,367, the same with `+verilator+seed+1`). The coverage build was not run again after the seeding, because it did not fit in the memory of the shared build machine beside the layout runs. The plain default build now ends at cycle 35,283 (`make test-top-r3_barriers`). Every result is checked against the model either way, but a failure seen in one build may not repeat in the other.
+- It is not known whether a plain and a coverage build of the same run now agree. Before this fix `r3_barriers_default_harbor` differed between them by a few cycles. The testbench threads now run at fixed steps after each falling edge (the port loop, then the completion poller, then the test, then a forked command producer), and each seeds its own random stream from the run seed, because Verilator seeds a forked thread from the thread that ran last. At the minimum build, two plain builds that start the port loop and the completion poller in opposite orders then give the same run of `r3_barriers` (seed 8808, initialization done after 32,813 cycles, end at cycle 34,163), which they did not with the fixed steps alone. With the fixed steps alone, the default run still differed between the plain build (initialization done after 32,817 cycles, end at 35,297) and the coverage build (32,807 and 35,367, the same with `+verilator+seed+1`). The coverage build was not run again after the seeding, because it did not fit in the memory of the shared build machine beside the layout runs. The plain default build now ends at cycle 35,294 (`make test-top-r3_barriers`). Every result is checked against the model either way, but a failure seen in one build may not repeat in the other.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
@@ -223,6 +222,7 @@ Each line is an open item with its reason.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
 - Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
+- The descriptor reader and the whole ring fetch have not been synthesized since the descriptor buffer grew from 32 to 128 entries, so their figures in doc/implementation.rst are from the 32-entry buffer (commit `42c7d94`). By the RAM wrapper's cost function the buffer moves from 13 `fakeregfile_64x64` to 13 `fakeregfile_128x64`; this was worked out from the wrapper's code, not read from a netlist.
 - The ring fetch is split into two layout tops, `cz_completion_writer` (12,751 cells) and `cz_descriptor_reader` (44,578 cells, 13 of them macros), neither of which has been laid out. The reader's worst port path meets its budget by only 44.8 ps at synthesis (`make synth SYNTH_TOP=cz_descriptor_reader`): it runs from RVALID through the descriptor buffer's RAM write enable to `inject_taken`, which the buffer raises in the cycle of the write. Registering that flag as the other units do would move `inject_taken` one cycle later at the ring fetch's port, so it has not been done.
 - The update engine is laid out as three parts, each under the 50,000 cells of a layout top at the minimum build: `cz_update_front` (44,636 cells, 32 of them directory macros), `cz_placement` (24,633) and `cz_update_back` (26,606) (`make synth SYNTH_TOP=<top> SYNTH_BUILD=min`). Some paths that were inside the engine now cross a part's ports and miss the port budgets of a layout top: in `cz_update_back` from `placement_fatal` to `decide_visibility` (-85.9 ps) and from `directory_fatal` to `shadow_read` (-85.5 ps), and in `cz_update_front` from `busy_rule_id` to `command_ready` (-3.4 ps). At the default build the worst are -230.1 ps from `tree_empty` to `shadow_read` in the back end and -546.8 ps from `directory_write` to the directory's combinational `inject_taken` in the front end. Each starts at a flop of the neighbouring part, where the SDC's input delay assumes an arrival 1.2 ns into the cycle, so at the top level they have about 1.1 ns more than the budget, but a layout of one part is timed against the budget. They were not timed at the top level.
 - `cz_update_engine` at the default build misses the 550 ps feedthrough budget (input to output) on three outputs, all from `epoch_busy`: -135.8 ps to `match_write` and -93.6 ps to `match_push` through the lane queues' ready flags and rotating grant, and -63.6 ps to `shadow_read` through the issue decision (`make synth SYNTH_TOP=cz_update_engine SYNTH_BUILD=default` on the engine before its split into three layout tops, per-port worst paths read from its netlist with OpenSTA). Paths from the inputs to flops and macros meet with +642.9 ps, from flops to the outputs with +693.6 ps, and between flops with +754.9 ps. At the top level `epoch_busy` leaves a flop of the epoch controller, so these paths have about 1.2 ns more than the port budget assumes, but a layout of the engine alone would fail them. The paths from `epoch_fatal`, which missed by up to 1127.0 ps before, now end at the engine's fatal flop (+1691.0 ps). The engine has not been synthesized at the minimum build since then.
