@@ -305,7 +305,9 @@ EPOCH register show the new number, and the commit's completion reports it.
 * A modify replaces the whole rule (profile, priority, value, mask, action
   and counter index) under the same rule ID from the next commit. It always
   takes a fresh slot and a fresh action entry.
-* Insert, delete and modify count toward the batch whatever their status.
+* Insert, delete and modify count toward the batch whatever their status,
+  except one read from the descriptor buffer with an uncorrectable error
+  (see Memory protection).
   The 257th and later complete with BATCH_FULL and have no effect. Tree-cut,
   commit and unknown opcodes do not count. Word 3 of a completion is the
   count including this command, and for a commit it is the batch's count.
@@ -373,6 +375,40 @@ for every rule at leaf 0.
 
 A modify is placed by the same rules while its old copy still occupies its
 location.
+
+Action entries
+~~~~~~~~~~~~~~
+
+Each copy of a rule, including the old copy of a modified rule until the
+commit, holds one entry of the action table, which contains its action and
+counter index. The table has 16,640 entries (16,384 rules and one batch of
+256), numbered from 0, and ECC_LAST_ADDRESS reports this number for an
+action table error.
+
+Free entries are handed out in queue order:
+
+* After reset the queue holds entries 0 to 16,639 in increasing order.
+* Every insert or modify that completes with OK takes the entry at the head
+  of the queue. No other command takes one.
+* The cleanup after a commit appends the entries freed by that batch, in the
+  ring order of its deletes and modifies that completed with OK. A delete
+  frees the entry of the rule it removes, and a modify the entry of the old
+  copy. An entry freed in a batch is therefore never handed out again before
+  that batch's commit.
+
+Counting from 0 after reset, the n-th insert or modify to complete with OK
+takes entry n when n < 16,640, and the entry freed k-th (counting from 0)
+when n = 16,640 + k.
+
+The queue is kept in the action free list, one word per list position from
+0 to 16,639, and ECC_LAST_ADDRESS reports the position for a free-list error.
+After the initialization sweep, position p holds entry p. The k-th entry
+freed since reset is written at position k mod 16,640, and the n-th entry
+handed out is read from position n mod 16,640. The block reads the list
+ahead of use and holds up to eight entries that it has read but not yet
+handed out, so the word for hand-out n is read after hand-out n - 8 and
+before hand-out n. An entry read with an uncorrectable error is never
+handed out, and the update engine stops (see Memory protection).
 
 Rings
 -----
@@ -526,8 +562,9 @@ RO/WC registers clear on any write. Every RW register except SCRUB_INTERVAL
 resets to 0, and so do the counts and indices.
 
 STATUS.engine_idle is set when the update engine has no command in flight,
-epoch_idle when no drain or cleanup is in progress, and batch_open when a
-counted command has executed since the last commit.
+epoch_idle when the initialization sweep is done, no drain or cleanup is in
+progress and no table write is waiting for an idle lookup cycle, and
+batch_open when a counted command has executed since the last commit.
 
 Interrupts
 ~~~~~~~~~~
@@ -590,19 +627,29 @@ the descriptor buffer.
 
 The ring fetch keeps fetched descriptors in a 128-entry descriptor buffer until
 the update engine takes them. The buffer is not scrubbed, because an entry
-lives only that long. A descriptor with a single-bit error is corrected and
-executes normally. One with an uncorrectable error completes with BAD_COMMAND,
-so the host can write it to the ring again. Its completion record and its
-count toward the batch follow the fields as they were read back, which may
-be corrupt.
+lives only that long. Descriptors take the buffer entries in ring order,
+starting at entry 0 each time fetching starts, which is when ring_enable is
+set after reset or after being cleared. The descriptor at ring index i
+therefore takes entry (i - h) mod 128, where h is CMD_HEAD when fetching
+started, and entry i mod 128 if ring_enable has not been cleared since it was
+first set. ECC_LAST_ADDRESS reports this entry. An entry is read, and an
+error in it reported, before the engine takes the descriptor, so a
+descriptor dropped by a ring stop can still report an error.
+
+A descriptor with a single-bit error is corrected and executes normally.
+One with an uncorrectable error completes with BAD_COMMAND and no effect,
+whatever its opcode reads as, so the host can write it to the ring again. It
+never counts toward the batch, even when the batch is full, so its record
+reports rule ID 0 and the batch count as it stood before it. The opcode field
+of its record is as read back and may be corrupt.
 
 Each scrubber (the banks of every tree, each lane's action table and hit
 counter bank, and the control memories) starts one scrub read per
 SCRUB_INTERVAL cycles. A read that finds its memory busy waits for the next
 free cycle, and a scrubber holds at most one waiting read, so a busy memory is
 scrubbed more slowly and never catches up in a burst. With SCRUB_INTERVAL at 0 or 1 a
-scrubber reads in every free cycle. The leaf counter memories are scrubbed
-with the rule directory, one word of each per directory scrub read. A new value applies from the second cycle
+scrubber reads in every free cycle, except that the control memory scrubbers
+(below) have one word in hand at a time. A new value applies from the second cycle
 after its write. While a hit counter bank sees no hits and no counter
 requests, its scrub reads are exactly SCRUB_INTERVAL cycles apart (one cycle
 at 0), one word each, in increasing address order.
@@ -612,6 +659,55 @@ writes and scrub reads share those idle cycles, and at 256 a scrubber takes at
 most one of the sixteen idle cycles in each 256, leaving the others to table
 writes. A full pass of a 16,384-word hit counter bank then takes 4.2 million
 cycles, 12.6 ms at 333 MHz.
+
+The control memories have two scrubbers of their own, which read only while
+STATUS.engine_idle and STATUS.epoch_idle are both set. The epoch
+controller's scrubber reads at most one word every three cycles (four after
+a word with a single-bit error), and the rule directory's one word every four
+cycles. Each
+reads every word in turn, whether or not it holds live data, in this order:
+
+================  ===========================================================  =========================
+scrubber          words, in order, then from the first again                   reads per pass
+================  ===========================================================  =========================
+rule directory    rule IDs 0 to 32,767, and with each read one leaf counter    32,768
+                  word of every tree, leaves 0 to LEAVES - 1 in turn
+epoch controller  shadow visibility leaves 0 to LEAVES - 1 of tree 0, then     TREES x LEAVES + 16,896
+                  of trees 1 to TREES - 1, free-list positions 0 to 16,639,
+                  then batch-log records 0 to 255
+================  ===========================================================  =========================
+
+Both scrubbers start at the first word after reset and keep their place
+while they wait for scrub_enable or the two idle bits. The descriptor buffer is not scrubbed (see
+below).
+
+A scrub read that finds a single-bit error writes the corrected word back
+with fresh check bits, and the scrubber then moves to the next word. The
+write-back never lands over newer data. When it is dropped, the word keeps
+its error until the next pass or until a write replaces it.
+
+==========================  =====================================================
+memory                      the scrub write-back is dropped when
+==========================  =====================================================
+rule directory              never, because the scrub holds the directory from
+                            its read to its write-back and a command's
+                            directory read waits for it (at most four cycles)
+leaf counter                the counter of that leaf is written after the scrub
+                            read, or a counter of that tree is written in the
+                            write-back cycle
+shadow visibility,          that memory is written after the scrub read, it is
+free list, batch log        read or written in the write-back cycle, or by then
+                            scrub_enable or either idle bit is clear
+==========================  =====================================================
+
+A read of the word between the scrub read and the write-back gets the
+corrected word and reports the error again, so one error can add 2 to
+ECC_CORRECTED. A scrub read that finds an uncorrectable error writes nothing
+back and stops the update engine (below), even when the word holds no live
+data, such as a free-list position whose entry has been handed out, a
+batch-log record beyond the open batch or the entry of an absent rule ID.
+A scrub write-back is a write to its memory, so an armed ECC_INJECT for that
+memory is applied to it.
 
 The effect of an uncorrectable error depends on the memory:
 
@@ -651,6 +747,16 @@ first FATAL completion can therefore be any command that had not completed
 when the error was read, and it is never later than the command that read
 it. Every command completes either normally with its effect or with FATAL and
 no effect, and every FATAL completion follows every normal one.
+
+A commit completes with OK when the epoch flips, before its cleanup reads
+the batch log. An uncorrectable batch-log record, shadow visibility word or
+leaf counter read by that cleanup therefore leaves the commit complete with
+OK, and lookups use the whole committed batch until reset. An insert, delete
+or modify after the commit that would take effect waits for the cleanup, so
+it completes with FATAL and no effect. A command after the commit that would
+change no table (one that would complete with DUPLICATE_ID, NOT_FOUND or
+BAD_COMMAND) can still complete with that status if it completes before the
+engine stops.
 
 To test the error paths, write ECC_INJECT_BITS, then ECC_INJECT with the
 memory ID and armed set. The next write to that memory flips the first bit,
@@ -708,6 +814,10 @@ a scrub of a word next to a write to it        the write wins; the scrubber neve
                                                back stale data
 a scrub of a hit counter next to hits or a     no hit and no clear is lost
 clear
+a scrub of a control memory word next to a     the scrub waits or drops its write-back,
+read or write of that memory                   see Memory protection
+entries freed by a cleanup and entries taken   queue order, see Action entries
+by inserts and modifies
 a write of MISS_ACTION or FAIL_ACTION next to  order free within 24 cycles of the write
 lookups
 an error event in the cycle that clears its    the cause bit stays set

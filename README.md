@@ -199,10 +199,10 @@ Each line is an open item with its reason.
 - `.ci/run` was not run in one piece on the landed tree. On a clean clone with an empty HOME (commit `c58c066`, 8 cores shared with two layout runs, `JOBS=5`), lint, elab, formal and the coverage regression took 44 minutes and stopped on `update_rate_mix_latency_default_fathom`, then a listed known failure that now passes. The coverage report, run again on that data after three wiring-only files were waived as files without coverage points, passed, and `make mutants JOBS=4` on the same clone killed 28, with 1 proved equivalent, 1 waived and none surviving, in about 26 minutes. That is past the half-hour aim of the six targets and the ten-minute aim of lint, test and elab.
 - `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back. `free_list_scrub` did not kill it either (applied to a copy with `dv/mutants/run.sh`, the run printed the same reports as on the unchanged RTL). Its planted errors land in the word a cleanup pushes, which is read again only after a full pass of pops (about 16,600 at the minimum build), and the control memories are scrubbed only while the engine and the epoch controller are idle (design review R10). By that reasoning, not shown in a run, the only pops that can meet a scrub read are those that refill the engine's prefetch buffer as a cleanup ends, and one of them would have to read the planted word.
-- The specification does not give the free-list position that a push writes, nor when and in which order the control memories are scrubbed, so `free_list_scrub` does not take its figures from the reference model. It checks that every report of one planted error names one list position, that the error is reported at least once and at most twice, and that a later idle pass reports nothing. It runs at the minimum build only, where one run took 698 s of wall time (165 s of CPU) on the shared build machine.
+- `free_list_scrub` does not take its figures from the reference model. doc/interface.rst now gives the free-list position that a push writes ("Action entries") and the order and write-back rules of the control memory scrubbers ("Memory protection"), and the test is being changed to use them. Until then it checks that every report of one planted error names one list position, that the error is reported at least once and at most twice, and that a later idle pass reports nothing. It runs at the minimum build only, where one run took 698 s of wall time (165 s of CPU) on the shared build machine.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
-- ECC_LAST_ADDRESS is checked against the specified word address for the slot, visibility, hit counter, rule directory, batch log and leaf counter memories only. The specification does not say which action entry a rule takes, which list position a freed action entry goes to or which buffer entry a descriptor takes, so `action_ecc` checks only that the second lookup and the scrubber report the first lookup's entry and that a modify's entry differs, `control_corrected` prints the free-list position, and `descriptor_ecc` checks the range 0 to 127 and prints the entry beside the ring index. The `fatal_*` tests print the address without checking it.
-- The specification does not say what a completion reports for a descriptor whose opcode or rule ID bits are uncorrectable. `descriptor_ecc` therefore flips code-word bits 128 to 383 only, and expects the record the reference model gives for the same command with a reserved bit set, which counts an insert toward the batch.
+- ECC_LAST_ADDRESS is checked against the specified word address for the slot, visibility, hit counter, rule directory, batch log and leaf counter memories only. Which action entry a rule takes, which list position a freed action entry goes to and which buffer entry a descriptor takes are now specified (doc/interface.rst, "Action entries" and "Memory protection"), and the tests are being changed to check them. Until then `action_ecc` checks only that the second lookup and the scrubber report the first lookup's entry and that a modify's entry differs, `control_corrected` prints the free-list position, and `descriptor_ecc` checks the range 0 to 127 and prints the entry beside the ring index. The `fatal_*` tests print the address without checking it.
+- `descriptor_ecc` flips code-word bits 128 to 383 only, so no run has an uncorrectable descriptor whose opcode or rule ID bits read back wrong, although doc/interface.rst ("Memory protection") specifies that case: BAD_COMMAND with no effect, rule ID 0 and no count toward the batch, whatever the opcode reads as.
 - `make coverage` does not instrument the maximum build (its coverage build is about 166 MB of C++), so the random test at the maximum build adds nothing to the coverage figures.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
 - The bucket match at the default build meets 3.0 ns before placement (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`, +546.7 ps between flops, +1163.1 ps on port paths), but the per-bank copies of the RAM port registers do not survive flat synthesis. Yosys merges them (18 address flops for the 288 address bits of both lanes), so the worst path is one write-enable flop that drives 68 macro pins through one unbuffered inverter (2,184 ps). The copies stay apart only where each bank group is synthesized or laid out as its own top.
@@ -220,7 +220,7 @@ Each line is an open item with its reason.
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
 - The update checker's assertion that a ready tree is pushed within TREES grants did not fire against a deliberately planted fixed-priority arbiter, applied to a copy, in `random_mix_min_birch`, `random_mix_default_amber` or `update_rate_mix_default_delta`, and `lane_fairness` has not been run against that fault. `lane_fairness` keeps several trees ready at once, but at the default build at most 3 of the 4 trees were ready together and the longest wait was 2 cycles, one short of the bound of 3 (`make test-top-lane_fairness`). At the minimum build both trees were ready together and the wait reached the bound of 1.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
-- Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
+- Up to eight free action entries are held outside the free list, four read ahead by the epoch controller and four in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to eight.
 - Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
 - The descriptor reader and the whole ring fetch have not been synthesized since the descriptor buffer grew from 32 to 128 entries, so their figures in doc/implementation.rst are from the 32-entry buffer (commit `42c7d94`). By the RAM wrapper's cost function the buffer moves from 13 `fakeregfile_64x64` to 13 `fakeregfile_128x64`; this was worked out from the wrapper's code, not read from a netlist.
 - The ring fetch is split into two layout tops, `cz_completion_writer` (12,751 cells) and `cz_descriptor_reader` (44,578 cells, 13 of them macros), neither of which has been laid out. The reader's worst port path meets its budget by only 44.8 ps at synthesis (`make synth SYNTH_TOP=cz_descriptor_reader`): it runs from RVALID through the descriptor buffer's RAM write enable to `inject_taken`, which the buffer raises in the cycle of the write. Registering that flag as the other units do would move `inject_taken` one cycle later at the ring fetch's port, so it has not been done.
@@ -230,8 +230,8 @@ Each line is an open item with its reason.
 - Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis merges the bucket match's key copies. In `make synth SYNTH_TOP=cz_bucket_control SYNTH_BUILD=default` the two copies of each lane's key halves come out as one set of 160 flops per half, so each key bit drives the compare of every slot of the lane. A `keep` attribute on the copy registers did not stop Yosys from merging them in a small trial.
-- `fatal_free_list` reaches the poisoned free-list word by cycling about 16,400 modifies (290,000 cycles at the minimum build), because the specification does not give the order in which free action entries are handed out. The test assumes every entry is handed out within one pass of ACTION_ENTRIES pops, which holds for a queue or a stack.
-- The specification does not say whether a commit whose cleanup reads an uncorrectable batch-log record completes OK or FATAL. `fatal_batch_log` accepts either as the first FATAL completion. The design completes the commit OK, flips the epoch and stops at the next command.
+- `fatal_free_list` reaches the poisoned free-list word by cycling about 16,400 modifies (290,000 cycles at the minimum build), because an entry freed by a cleanup goes to the back of the hand-out queue (doc/interface.rst, "Action entries"). The test still assumes only that every entry is handed out within one pass of ACTION_ENTRIES pops, and is being changed to take the first FATAL completion from the reference model.
+- `fatal_batch_log` accepts either the commit or the insert after it as the first FATAL completion. doc/interface.rst ("Memory protection") now specifies that a commit whose cleanup reads an uncorrectable batch-log record completes OK and flips the epoch, and that an insert, delete or modify after it that would take effect completes with FATAL, and the test is being changed to expect that.
 - Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The bank group meets 3.0 ns there at synthesis (`make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max`, +913.3 ps between flops), but it has not been placed.
 - The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
