@@ -75,7 +75,7 @@ class cz_host_driver;
 
   // Descriptor buffer entry of a ring index
   function int unsigned buffer_entry(int unsigned index);
-    return (index - fetch_origin) % 32;
+    return (index - fetch_origin) % 128;
   endfunction
 
   function int unsigned command_entries();
