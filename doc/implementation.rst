@@ -109,9 +109,11 @@ Memories
 The RAM wrappers (``cz_ram_1p``, ``cz_ram_1r1w``) keep an array of at most
 4096 bits in flops. A larger one is tiled onto ASAP7 macros under
 ``SYNTHESIS``: one-port arrays onto ``fakeram7_*``, 1R1W arrays onto
-``fakeregfile_*``. The wrapper charges each tile its bits plus 8192 bits of
-overhead and picks the macro with the lowest total, so fewer, fuller macros
-win.
+``fakeregfile_*``. Both wrappers take the macro from ``pick_macro()`` in
+``cz_ram_pkg``, which holds one table of both macro kinds. It charges each
+tile its bits plus 8192 bits of overhead and picks the macro of the wrapper's
+kind with the lowest total, so fewer, fuller macros win. On a tie the macro
+listed first in the table is taken.
 
 ==================  =======  ============================================  ================================
 unit                build    array                                         macros

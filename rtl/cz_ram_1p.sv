@@ -1,6 +1,8 @@
 // Single-port RAM wrapper
 
-module cz_ram_1p #(
+module cz_ram_1p
+  import cz_ram_pkg::*;
+#(
   parameter int unsigned WIDTH = 32,
   parameter int unsigned DEPTH = 512,
   localparam int unsigned ADDRESS_W = DEPTH > 1 ? $clog2(DEPTH) : 1
@@ -14,51 +16,13 @@ module cz_ram_1p #(
 );
 
 `ifdef SYNTHESIS
-  // Arrays up to this size stay in flops
-  localparam int unsigned FLOP_BITS_MAX = 4096;
-
-  // ASAP7 one-port macros: depth, width
-  localparam int unsigned MACROS = 6;
-  localparam int unsigned MACRO_2048X39 = 0;
-  localparam int unsigned MACRO_256X256 = 1;
-  localparam int unsigned MACRO_256X32 = 2;
-  localparam int unsigned MACRO_128X64 = 3;
-  localparam int unsigned MACRO_64X256 = 4;
-  localparam int unsigned MACRO_64X28 = 5;
-  localparam int unsigned MACRO_DEPTHS[MACROS] = '{2048, 256, 256, 128, 64, 64};
-  localparam int unsigned MACRO_WIDTHS[MACROS] = '{39, 256, 32, 64, 256, 28};
-
-  // Every macro is charged its bits plus a fixed overhead, so a tiling with
-  // fewer, fuller macros wins over many small ones
-  localparam int unsigned MACRO_OVERHEAD_BITS = 8192;
-
-  // The macro index is a table position; its upper bits are always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic int unsigned tiling_cost(input int unsigned macro);
-    int unsigned rows;
-    int unsigned columns;
-    rows = (DEPTH + MACRO_DEPTHS[macro] - 1) / MACRO_DEPTHS[macro];
-    columns = (WIDTH + MACRO_WIDTHS[macro] - 1) / MACRO_WIDTHS[macro];
-    return rows * columns * (MACRO_DEPTHS[macro] * MACRO_WIDTHS[macro] + MACRO_OVERHEAD_BITS);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic int unsigned pick_macro();
-    int unsigned best;
-    best = 0;
-    for (int unsigned macro = 1; macro < MACROS; macro++) begin
-      if (tiling_cost(macro) < tiling_cost(best)) best = macro;
-    end
-    return best;
-  endfunction
-
   if (WIDTH * DEPTH > FLOP_BITS_MAX) begin : g_macro
-    localparam int unsigned MACRO = pick_macro();
+    localparam int unsigned MACRO = pick_macro(RAM_ONE_PORT, DEPTH, WIDTH);
     localparam int unsigned MACRO_DEPTH = MACRO_DEPTHS[MACRO];
     localparam int unsigned MACRO_WIDTH = MACRO_WIDTHS[MACRO];
     localparam int unsigned MACRO_ADDRESS_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROWS = tiling_rows(MACRO, DEPTH);
+    localparam int unsigned COLUMNS = tiling_columns(MACRO, WIDTH);
     localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
     localparam int unsigned TILED_W = COLUMNS * MACRO_WIDTH;
 

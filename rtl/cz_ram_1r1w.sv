@@ -1,6 +1,8 @@
 // Two-port RAM wrapper, one read and one write port
 
-module cz_ram_1r1w #(
+module cz_ram_1r1w
+  import cz_ram_pkg::*;
+#(
   parameter int unsigned WIDTH = 32,
   parameter int unsigned DEPTH = 512,
   localparam int unsigned ADDRESS_W = DEPTH > 1 ? $clog2(DEPTH) : 1
@@ -15,48 +17,13 @@ module cz_ram_1r1w #(
 );
 
 `ifdef SYNTHESIS
-  // Arrays up to this size stay in flops
-  localparam int unsigned FLOP_BITS_MAX = 4096;
-
-  // ASAP7 register-file macros: depth, width
-  localparam int unsigned MACROS = 3;
-  localparam int unsigned MACRO_128X64 = 0;
-  localparam int unsigned MACRO_64X64 = 1;
-  localparam int unsigned MACRO_32X46 = 2;
-  localparam int unsigned MACRO_DEPTHS[MACROS] = '{128, 64, 32};
-  localparam int unsigned MACRO_WIDTHS[MACROS] = '{64, 64, 46};
-
-  // Every macro is charged its bits plus a fixed overhead, so a tiling with
-  // fewer, fuller macros wins over many small ones
-  localparam int unsigned MACRO_OVERHEAD_BITS = 8192;
-
-  // The macro index is a table position; its upper bits are always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic int unsigned tiling_cost(input int unsigned macro);
-    int unsigned rows;
-    int unsigned columns;
-    rows = (DEPTH + MACRO_DEPTHS[macro] - 1) / MACRO_DEPTHS[macro];
-    columns = (WIDTH + MACRO_WIDTHS[macro] - 1) / MACRO_WIDTHS[macro];
-    return rows * columns * (MACRO_DEPTHS[macro] * MACRO_WIDTHS[macro] + MACRO_OVERHEAD_BITS);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic int unsigned pick_macro();
-    int unsigned best;
-    best = 0;
-    for (int unsigned macro = 1; macro < MACROS; macro++) begin
-      if (tiling_cost(macro) < tiling_cost(best)) best = macro;
-    end
-    return best;
-  endfunction
-
   if (WIDTH * DEPTH > FLOP_BITS_MAX) begin : g_macro
-    localparam int unsigned MACRO = pick_macro();
+    localparam int unsigned MACRO = pick_macro(RAM_READ_WRITE, DEPTH, WIDTH);
     localparam int unsigned MACRO_DEPTH = MACRO_DEPTHS[MACRO];
     localparam int unsigned MACRO_WIDTH = MACRO_WIDTHS[MACRO];
     localparam int unsigned MACRO_ADDRESS_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROWS = tiling_rows(MACRO, DEPTH);
+    localparam int unsigned COLUMNS = tiling_columns(MACRO, WIDTH);
     localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
     localparam int unsigned TILED_W = COLUMNS * MACRO_WIDTH;
 
@@ -108,7 +75,7 @@ module cz_ram_1r1w #(
         assign macro_write_data = write_tiled[column*MACRO_WIDTH+:MACRO_WIDTH];
         assign row_read_data[row_index][column*MACRO_WIDTH+:MACRO_WIDTH] = macro_read_data;
 
-        if (MACRO == MACRO_128X64) begin : g_128x64
+        if (MACRO == REGFILE_128X64) begin : g_128x64
           fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .ren_in   (row_read_enable),
@@ -120,7 +87,7 @@ module cz_ram_1r1w #(
             .wdata_in (macro_write_data),
             .wmask_in ('1)
           );
-        end else if (MACRO == MACRO_64X64) begin : g_64x64
+        end else if (MACRO == REGFILE_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .ren_in   (row_read_enable),
@@ -132,7 +99,7 @@ module cz_ram_1r1w #(
             .wdata_in (macro_write_data),
             .wmask_in ('1)
           );
-        end else if (MACRO == MACRO_32X46) begin : g_32x46
+        end else if (MACRO == REGFILE_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
             .rclk     (clk),
             .ren_in   (row_read_enable),

@@ -1,4 +1,5 @@
 rtl/cz_acl_pkg.sv
+rtl/cz_ram_pkg.sv
 rtl/cz_ram_1r1w.sv
 rtl/cz_secded_encode.sv
 rtl/cz_secded_decode.sv

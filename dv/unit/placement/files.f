@@ -1,5 +1,6 @@
 +incdir+dv/tb
 rtl/cz_acl_pkg.sv
+rtl/cz_ram_pkg.sv
 rtl/cz_ram_1r1w.sv
 rtl/cz_secded_encode.sv
 rtl/cz_secded_decode.sv
