@@ -445,7 +445,10 @@ lanes, the epoch controller, the placement and the rule directory register
 ``inject_taken`` and report it one cycle after the write, masking the still
 armed injection in that cycle, so that the flag does not depend on their RAM
 port schedule.
-Each unit reports at most one ``ecc_event_t`` per cycle.
+Each unit reports at most one ``ecc_event_t`` per cycle, registered in its
+own ``cz_ecc_event_reg``. The flags are loaded every cycle. The memory and
+address are loaded on a reported error in the bucket lane control and the
+result resolver, and every cycle in the other units.
 
 After reset every unit sweeps its own RAMs with zero payload and raises
 ``init_done`` when finished. The top level ANDs them into the status bit.
@@ -457,14 +460,15 @@ The register block paces every scrubber with ``scrub_tick``, a one-cycle pulse
 every SCRUB_INTERVAL cycles from a down-counter that is reloaded on each tick
 and on a write to the register. The pulse is registered before it fans out to
 the units, and it stays high while the interval is 0 or 1. Each scrubber keeps
-one credit flop, set by ``scrub_tick`` and cleared when a scrub read issues. A
-read issues when ``scrub_enable`` is set, the port is free, and either the
-credit or ``scrub_tick`` is set in that cycle. A tick that arrives in the
-cycle a read takes the old credit is kept as the new credit. Ticks that come
-while a credit is already waiting are dropped, so a scrubber that was held off
-for a long time catches up with one read, not a burst. The write-back of a
-corrected word needs no credit. The directory scrubber takes four cycles per
-word, so an interval below 4 runs it back to back.
+one credit flop in its ``cz_scrub_credit``, set by ``scrub_tick`` and cleared
+when a scrub read issues. A read issues when ``scrub_enable`` is set, the port
+is free, and either the credit or ``scrub_tick`` is set in that cycle. A tick
+that arrives in the cycle a read takes the old credit is kept as the new
+credit. Ticks that come while a credit is already waiting are dropped, so a
+scrubber that was held off for a long time catches up with one read, not a
+burst. The write-back of a corrected word needs no credit. The directory
+scrubber takes four cycles per word, so an interval below 4 runs it back to
+back.
 
 Checkers
 --------

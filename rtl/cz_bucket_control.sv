@@ -137,7 +137,7 @@ module cz_bucket_control
   scrub_state_e                 scrub_state_q;
   logic                         scrub_stale_q;
   logic                         scrub_retry_q;
-  logic                         scrub_credit_q;
+  logic                         scrub_ready;
   logic         [   BANK_W-1:0] hold_bank_q;
   logic                         queue_pending;
   logic                         write_back_pending;
@@ -152,7 +152,7 @@ module cz_bucket_control
                               !scrub_stale_q;
   assign write_pending = !init_done_q || queue_pending || write_back_pending;
   assign scrub_pending = init_done_q && queue_empty && scrub_state_q == SCRUB_IDLE &&
-                         scrub_enable && (scrub_credit_q || scrub_tick);
+                         scrub_ready;
   assign write_address = queue_pending ? queue_head.leaf[ADDRESS_W-1:0] : walk_leaf_q;
 
   for (genvar bank = 0; bank < SLOTS; bank++) begin : g_bank_pending
@@ -196,6 +196,15 @@ module cz_bucket_control
   assign queue_pop = port_free && queue_pending;
   assign port_enable = lookup_read_s3 || scrub_read ? '1 : port_free ? bank_write_pending : '0;
   assign port_address = lookup_read_s3 ? in_leaf_s3[ADDRESS_W-1:0] : write_address;
+
+  cz_scrub_credit u_scrub_credit (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (scrub_enable),
+    .scrub_tick(scrub_tick),
+    .take      (scrub_read),
+    .ready     (scrub_ready)
+  );
 
   // Slot bank controls, registered in each bank group
   assign port_enable_s3 = port_enable[SLOTS-1:0];
@@ -452,7 +461,7 @@ module cz_bucket_control
   logic       [      BANKS-1:0] event_source;
   logic       [      BANKS-1:0] event_first;
   logic       [MEMORY_ID_W-1:0] event_memory;
-  ecc_event_t                   ecc_event_q;
+  ecc_event_t                   read_event;
 
   assign all_corrected_s7 = {visibility_corrected_s7, slot_corrected_s7};
   assign all_uncorrectable_s7 = {visibility_uncorrectable_s7, slot_uncorrectable_s7};
@@ -466,20 +475,18 @@ module cz_bucket_control
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_event_q <= '0;
-    end else begin
-      ecc_event_q.uncorrectable <= |all_uncorrectable_s7;
-      ecc_event_q.corrected <= !(|all_uncorrectable_s7) && |all_corrected_s7;
-      if (|event_source) begin
-        ecc_event_q.memory <= event_memory;
-        ecc_event_q.address <= 16'(leaf_s7);
-      end
-    end
-  end
+  assign read_event.corrected = !(|all_uncorrectable_s7) && |all_corrected_s7;
+  assign read_event.uncorrectable = |all_uncorrectable_s7;
+  assign read_event.memory = event_memory;
+  assign read_event.address = 16'(leaf_s7);
 
-  assign ecc_event = ecc_event_q;
+  cz_ecc_event_reg u_ecc_event (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_event   (read_event),
+    .location_load(|event_source),
+    .ecc_event    (ecc_event)
+  );
 
   // Pick the lowest corrected bank of a scrub read for the write-back. Its
   // group or the visibility RAM has kept the corrected word.
@@ -522,21 +529,12 @@ module cz_bucket_control
       scrub_state_q <= SCRUB_IDLE;
       scrub_stale_q <= 1'b0;
       scrub_retry_q <= 1'b0;
-      scrub_credit_q <= 1'b0;
     end else begin
       if (sweep_write && walk_leaf_q == LAST_LEAF) begin
         init_done_q <= 1'b1;
       end
       if (sweep_write || scrub_advance) begin
         walk_leaf_q <= walk_leaf_q + 1'b1;
-      end
-
-      // Keep one scrub credit between interval ticks. A tick in the cycle a
-      // read spends the old credit becomes the new one.
-      if (scrub_read) begin
-        scrub_credit_q <= scrub_credit_q && scrub_tick;
-      end else if (scrub_tick) begin
-        scrub_credit_q <= 1'b1;
       end
 
       if (scrub_read) begin

@@ -118,7 +118,6 @@ module cz_epoch_ctrl
   logic          [        TARGETS-1:0][ MEMORY_ID_W-1:0] target_memory;
   logic          [        TARGETS-1:0]                   target_inject_taken;
   ecc_inject_t                                           inject_once;
-  ecc_event_t                                            ecc_event_q;
   ecc_event_t                                            ecc_event_next;
 
   // Scrub sequencer
@@ -129,7 +128,7 @@ module cz_epoch_ctrl
   logic                                                  scrub_writeback_q;
   logic                                                  scrub_dirty_q;
   logic          [   SCRUB_DATA_W-1:0]                   scrub_data_q;
-  logic                                                  scrub_credit_q;
+  logic                                                  scrub_ready;
   logic                                                  scrub_issue;
   logic                                                  scrub_store;
   logic                                                  scrub_advance;
@@ -515,7 +514,7 @@ module cz_epoch_ctrl
   // write reached the RAM after the read, or when the port is taken in the
   // write-back cycle, so a stale word never lands over newer state.
   assign scrub_allowed = scrub_enable && engine_idle && idle_now;
-  assign scrub_issue = scrub_allowed && (scrub_credit_q || scrub_tick) && scrub_pending_q == '0 &&
+  assign scrub_issue = scrub_ready && scrub_pending_q == '0 &&
                        !scrub_writeback_q && !target_access[scrub_target_q];
   assign scrub_store = scrub_writeback_q && scrub_allowed && !scrub_dirty_q &&
                        !target_access[scrub_target_q];
@@ -575,15 +574,14 @@ module cz_epoch_ctrl
   end
 
   // Hold one scrub tick until a read can take it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_credit_q <= 1'b0;
-    end else if (scrub_issue) begin
-      scrub_credit_q <= scrub_credit_q && scrub_tick;
-    end else begin
-      scrub_credit_q <= scrub_credit_q || scrub_tick;
-    end
-  end
+  cz_scrub_credit u_scrub_credit (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (scrub_allowed),
+    .scrub_tick(scrub_tick),
+    .take      (scrub_issue),
+    .ready     (scrub_ready)
+  );
 
   // Read addresses follow the data by two cycles
   always_ff @(posedge clk) begin
@@ -611,17 +609,21 @@ module cz_epoch_ctrl
     end
   end
 
+  cz_ecc_event_reg u_ecc_event (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_event   (ecc_event_next),
+    .location_load(1'b1),
+    .ecc_event    (ecc_event)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_event_q <= '0;
       fatal_q <= 1'b0;
     end else begin
-      ecc_event_q <= ecc_event_next;
       fatal_q <= fatal_q || (|target_uncorrectable);
     end
   end
-
-  assign ecc_event = ecc_event_q;
 
   // Register fatal; the engine holds its own stage 5 on a bad shadow word
   assign fatal = fatal_q;

@@ -112,11 +112,11 @@ module cz_hit_counter_bank
   logic                             valid_p0;
   operation_t                       operation_p0;
   logic       [COUNTER_INDEX_W-1:0] scrub_address_q;
-  logic                             scrub_credit_q;
+  logic                             scrub_ready;
   logic                             scrub_issue;
 
   assign request_issue = init_done_q && !hit_valid && request_pending_q;
-  assign scrub_issue = init_done_q && !hit_valid && !request_pending_q && scrub_enable && (scrub_credit_q || scrub_tick);
+  assign scrub_issue = init_done_q && !hit_valid && !request_pending_q && scrub_ready;
 
   always_comb begin
     valid_p0 = 1'b1;
@@ -149,15 +149,14 @@ module cz_hit_counter_bank
   end
 
   // Hold one scrub tick until a free cycle takes it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_credit_q <= 1'b0;
-    end else if (scrub_issue) begin
-      scrub_credit_q <= scrub_credit_q && scrub_tick;
-    end else begin
-      scrub_credit_q <= scrub_credit_q || scrub_tick;
-    end
-  end
+  cz_scrub_credit u_scrub_credit (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (scrub_enable),
+    .scrub_tick(scrub_tick),
+    .take      (scrub_issue),
+    .ready     (scrub_ready)
+  );
 
   // Operation stages
   logic       valid_p1;
@@ -391,7 +390,6 @@ module cz_hit_counter_bank
 
   // Report an error only when the word as read was used
   ecc_event_t bank_event;
-  ecc_event_t event_q;
 
   always_comb begin
     bank_event.corrected = valid_p4 && !forwarded_p4 && read_corrected_p4;
@@ -400,15 +398,13 @@ module cz_hit_counter_bank
     bank_event.address = 16'(operation_p4.index);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_q <= '0;
-    end else begin
-      event_q <= bank_event;
-    end
-  end
-
-  assign ecc_event = event_q;
+  cz_ecc_event_reg u_ecc_event (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_event   (bank_event),
+    .location_load(1'b1),
+    .ecc_event    (ecc_event)
+  );
 
   // The read flags carry their own valid
   /* verilator lint_off UNUSEDSIGNAL */

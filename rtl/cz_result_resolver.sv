@@ -178,7 +178,7 @@ module cz_result_resolver
   logic               [ACTION_ADDRESS_W-1:0] scrub_address_q;
   action_code_t                              scrub_code_q;
   logic                                      scrub_pushed_q;
-  logic                                      scrub_credit_q;
+  logic                                      scrub_ready;
   logic                                      scrub_read_issue;
   logic                                      scrub_write_issue;
   logic                                      scrub_read_s1;
@@ -213,7 +213,7 @@ module cz_result_resolver
   assign scrub_write_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_WRITE &&
                              !scrub_pushed_q && queue_empty;
   assign scrub_read_issue = init_done_q && !lookup_read_s17 && scrub_state_q == SCRUB_IDLE &&
-                            scrub_enable && (scrub_credit_q || scrub_tick) && queue_empty;
+                            scrub_ready && queue_empty;
 
   always_comb begin
     ram_enable = 1'b1;
@@ -293,15 +293,14 @@ module cz_result_resolver
   end
 
   // Hold one scrub tick until a read can take it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_credit_q <= 1'b0;
-    end else if (scrub_read_issue) begin
-      scrub_credit_q <= scrub_credit_q && scrub_tick;
-    end else begin
-      scrub_credit_q <= scrub_credit_q || scrub_tick;
-    end
-  end
+  cz_scrub_credit u_scrub_credit (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (scrub_enable),
+    .scrub_tick(scrub_tick),
+    .take      (scrub_read_issue),
+    .ready     (scrub_ready)
+  );
 
   // Scrub in free cycles. A corrected word is written back later unless a
   // write was pushed after the read. An uncorrectable word is left alone so
@@ -354,18 +353,20 @@ module cz_result_resolver
   end
 
   // Report one read error per cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_event <= '0;
-    end else begin
-      ecc_event.corrected <= ram_read_valid && ram_read_corrected;
-      ecc_event.uncorrectable <= ram_read_valid && ram_read_uncorrectable;
-      if (ram_read_corrected || ram_read_uncorrectable) begin
-        ecc_event.memory <= ACTION_MEMORY;
-        ecc_event.address <= 16'(read_address_s2);
-      end
-    end
-  end
+  ecc_event_t read_event;
+
+  assign read_event.corrected = ram_read_valid && ram_read_corrected;
+  assign read_event.uncorrectable = ram_read_valid && ram_read_uncorrectable;
+  assign read_event.memory = ACTION_MEMORY;
+  assign read_event.address = 16'(read_address_s2);
+
+  cz_ecc_event_reg u_ecc_event (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_event   (read_event),
+    .location_load(ram_read_corrected || ram_read_uncorrectable),
+    .ecc_event    (ecc_event)
+  );
 
   // Outcome of the lookup at stage 19
   logic                          valid_s19;

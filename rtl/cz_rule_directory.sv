@@ -48,7 +48,7 @@ module cz_rule_directory
   logic                             scrub_write;
   logic                             scrub_busy;
   logic                             scrub_start;
-  logic                             scrub_credit_q;
+  logic                             scrub_ready;
 
   logic                             ram_enable;
   logic                             ram_write;
@@ -79,19 +79,18 @@ module cz_rule_directory
   assign init_done = !sweep_q;
 
   // Start a scrub on a tick while the port is free
-  assign scrub_start = scrub_state_q == SCRUB_IDLE && init_done && scrub_enable &&
-                       (scrub_credit_q || scrub_tick) && scrub_allowed && !read && !write;
+  assign scrub_start = scrub_state_q == SCRUB_IDLE && init_done && scrub_ready && scrub_allowed &&
+                       !read && !write;
 
   // Hold one scrub tick until a scrub can start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_credit_q <= 1'b0;
-    end else if (scrub_start) begin
-      scrub_credit_q <= scrub_credit_q && scrub_tick;
-    end else begin
-      scrub_credit_q <= scrub_credit_q || scrub_tick;
-    end
-  end
+  cz_scrub_credit u_scrub_credit (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (scrub_enable),
+    .scrub_tick(scrub_tick),
+    .take      (scrub_start),
+    .ready     (scrub_ready)
+  );
 
   // Scrub one word at a time as an atomic read, correct and write
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,15 +224,19 @@ module cz_rule_directory
     data_address_q <= read_address_q;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_event <= '0;
-    end else begin
-      ecc_event.corrected <= ram_read_corrected;
-      ecc_event.uncorrectable <= ram_read_uncorrectable;
-      ecc_event.memory <= MEMORY;
-      ecc_event.address <= 16'(data_address_q);
-    end
-  end
+  ecc_event_t read_event;
+
+  assign read_event.corrected = ram_read_corrected;
+  assign read_event.uncorrectable = ram_read_uncorrectable;
+  assign read_event.memory = MEMORY;
+  assign read_event.address = 16'(data_address_q);
+
+  cz_ecc_event_reg u_ecc_event (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_event   (read_event),
+    .location_load(1'b1),
+    .ecc_event    (ecc_event)
+  );
 
 endmodule

@@ -7,6 +7,8 @@ rtl/cz_ecc_inject.sv
 rtl/cz_inject_once.sv
 rtl/cz_write_encode.sv
 rtl/cz_ecc_read_decode.sv
+rtl/cz_scrub_credit.sv
+rtl/cz_ecc_event_reg.sv
 rtl/cz_ecc_ram.sv
 rtl/cz_write_queue.sv
 rtl/cz_priority_tree.sv

@@ -5,6 +5,8 @@ rtl/cz_secded_encode.sv
 rtl/cz_secded_decode.sv
 rtl/cz_ecc_inject.sv
 rtl/cz_ecc_read_decode.sv
+rtl/cz_scrub_credit.sv
+rtl/cz_ecc_event_reg.sv
 rtl/cz_hit_counter_group.sv
 rtl/cz_hit_counter_bank.sv
 rtl/cz_hit_counters.sv

@@ -234,7 +234,7 @@ Each line is an open item with its reason.
 - The specification does not say whether a commit whose cleanup reads an uncorrectable batch-log record completes OK or FATAL. `fatal_batch_log` accepts either as the first FATAL completion. The design completes the commit OK, flips the epoch and stops at the next command.
 - Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The bank group meets 3.0 ns there at synthesis (`make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max`, +913.3 ps between flops), but it has not been placed.
-- The scrub credit register and the registered ECC event report are written out again in each unit that has a scrubber (bucket lane control, result resolver, hit counter bank, epoch controller), and `cz_hit_counter_bank_checker` repeats the request bound of `cz_hit_counters_checker`. One small module and one shared property would serve each.
+- `cz_hit_counter_bank_checker` repeats the request bound of `cz_hit_counters_checker`. One shared property would serve both.
 - Of the bound checkers that carry the formal properties, only `cz_write_queue_checker`, `cz_resolver_order_checker`, `cz_ring_order_checker` and `cz_update_lanes_checker` have been shown to fire on a planted fault in simulation. The last two were added with only `random_mix_min_birch` run, so the other top-level tests have not yet been run with them.
 - The ring fetch's data properties have only bounded checks, of 16 cycles from reset for the command data and 13 cycles for the completion records' place and the ring space (`make formal-open`, doc/formal.rst), which is about as long as the first command takes. k-induction with helpers on the completion side had not finished after 15 minutes, and the command side has no induction helpers for the descriptor buffer's data. Simulation checks both through `cz_ring_order_checker`.
 - Exclusive ownership of slots and overflow entries, the leaf counters and the action free list holding each index once have no formal proof, not even at a small size, because each needs a model of a RAM that the proofs cut. They rest on the top-level regression.
