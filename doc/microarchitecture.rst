@@ -162,9 +162,13 @@ Update path
 The register port is split in two. ``cz_axil_subordinate`` captures the
 AXI4-Lite channels, in either order, and hands ``cz_regs`` one write (word
 index, data, byte strobe) and one read (word index) at a time. ``cz_regs``
-holds the register bank, the idle-window counter and the interrupt logic.
-Its ``cz_ecc_log`` sums the ECC events of every unit, counts them and keeps
-the location of the last one.
+decodes the word index and holds the register bank, the idle-window counter,
+the interrupt logic and the read multiplexer. The memory protection
+registers (ECC_CORRECTED to SCRUB_INTERVAL) sit in ``cz_protection_regs``,
+which takes the decoded write strobes and returns each register's value to
+the multiplexer. It holds the injection request, the scrub interval counter
+that makes ``scrub_tick``, and ``cz_ecc_log``, which sums the ECC events of
+every unit, counts them and keeps the location of the last one.
 
 ``cz_ring_fetch`` delivers parsed ``command_t`` values to
 ``cz_update_engine`` on a valid/ready handshake and takes ``completion_t``

@@ -48,5 +48,6 @@ rtl/cz_completion_writer.sv
 rtl/cz_ring_fetch.sv
 rtl/cz_axil_subordinate.sv
 rtl/cz_ecc_log.sv
+rtl/cz_protection_regs.sv
 rtl/cz_regs.sv
 rtl/cz_acl_top.sv

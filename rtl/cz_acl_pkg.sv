@@ -505,6 +505,16 @@ package cz_acl_pkg;
 
   localparam logic [31:0] BLOCK_ID = 32'h435A_4143;
 
+  // Merge the enabled bytes of a register write into the old value
+  function automatic logic [31:0] byte_merge(input logic [31:0] old_value, input logic [31:0] new_value,
+                                             input logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int unsigned byte_index = 0; byte_index < 4; byte_index++) begin
+      merged[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8] : old_value[8*byte_index+:8];
+    end
+    return merged;
+  endfunction
+
   // Control register bits
   localparam int unsigned CONTROL_RING_ENABLE = 0;
   localparam int unsigned CONTROL_SCRUB_ENABLE = 1;

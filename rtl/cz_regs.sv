@@ -154,16 +154,6 @@ module cz_regs
     return mapped;
   endfunction
 
-  // Merge the enabled bytes of a write into a register value
-  function automatic logic [31:0] byte_merge(input logic [31:0] old_value, input logic [31:0] new_value,
-                                             input logic [3:0] strobe);
-    logic [31:0] merged;
-    for (int unsigned byte_index = 0; byte_index < 4; byte_index++) begin
-      merged[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8] : old_value[8*byte_index+:8];
-    end
-    return merged;
-  endfunction
-
   // Bus front end
   logic                      axil_write_valid;
   logic [WORD_ADDRESS_W-1:0] axil_write_word;
@@ -450,111 +440,42 @@ module cz_regs
   assign counter_request_valid = counter_request_valid_q;
   assign counter_request = counter_request_q;
 
-  // Injection request, disarmed when a memory takes it
-  logic                   inject_armed_q;
-  logic                   inject_double_q;
-  logic [MEMORY_ID_W-1:0] inject_memory_q;
-  logic [ CODE_BIT_W-1:0] inject_bit_first_q;
-  logic [ CODE_BIT_W-1:0] inject_bit_second_q;
-  logic [           31:0] inject_written;
-  logic [           31:0] inject_bits_written;
+  // Memory protection registers
+  logic [31:0] read_ecc_corrected;
+  logic [31:0] read_ecc_uncorrectable;
+  logic [31:0] read_ecc_last_memory;
+  logic [31:0] read_ecc_last_address;
+  logic [31:0] read_ecc_inject;
+  logic [31:0] read_ecc_inject_bits;
+  logic [31:0] read_scrub_interval;
+  logic        ecc_corrected_seen;
+  logic        ecc_uncorrectable_seen;
 
-  assign inject_written = byte_merge({inject_armed_q, 14'd0, inject_double_q, 3'd0, inject_memory_q},
-                                     axil_write_data, axil_write_strobe);
-  assign inject_bits_written = byte_merge({6'd0, inject_bit_second_q, 6'd0, inject_bit_first_q},
-                                          axil_write_data, axil_write_strobe);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inject_armed_q <= 1'b0;
-      inject_double_q <= 1'b0;
-      inject_memory_q <= '0;
-      inject_bit_first_q <= '0;
-      inject_bit_second_q <= '0;
-    end else begin
-      if (write_ecc_inject) begin
-        inject_armed_q <= inject_written[31];
-        inject_double_q <= inject_written[16];
-        inject_memory_q <= inject_written[MEMORY_ID_W-1:0];
-      end else if (inject_taken) begin
-        inject_armed_q <= 1'b0;
-      end
-      if (write_ecc_inject_bits) begin
-        inject_bit_first_q <= inject_bits_written[CODE_BIT_W-1:0];
-        inject_bit_second_q <= inject_bits_written[16+:CODE_BIT_W];
-      end
-    end
-  end
-
-  assign inject.armed = inject_armed_q;
-  assign inject.double_bit = inject_double_q;
-  assign inject.memory = inject_memory_q;
-  assign inject.bit_first = inject_bit_first_q;
-  assign inject.bit_second = inject_bit_second_q;
-
-  // Scrub interval and tick
-  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_q;
-  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_written;
-  logic [SCRUB_INTERVAL_W-1:0] scrub_count_q;
-  logic [SCRUB_INTERVAL_W-1:0] scrub_count_reload;
-  logic                        scrub_tick_q;
-
-  assign scrub_interval_written = SCRUB_INTERVAL_W'(byte_merge(
-      32'(scrub_interval_q), axil_write_data, axil_write_strobe
-  ));
-
-  // Reload one below the interval, so a count of 0 marks the tick cycle
-  always_comb begin
-    scrub_count_reload = scrub_interval_q - 1'b1;
-    if (scrub_interval_q == '0) begin
-      scrub_count_reload = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_interval_q <= SCRUB_INTERVAL_RESET;
-      scrub_count_q <= SCRUB_INTERVAL_RESET - 1'b1;
-      scrub_tick_q <= 1'b0;
-    end else begin
-      if (write_scrub_interval) begin
-        scrub_interval_q <= scrub_interval_written;
-        scrub_count_q <= scrub_interval_written == '0 ? '0 : scrub_interval_written - 1'b1;
-      end else if (scrub_count_q == '0) begin
-        scrub_count_q <= scrub_count_reload;
-      end else begin
-        scrub_count_q <= scrub_count_q - 1'b1;
-      end
-      scrub_tick_q <= scrub_count_q == '0;
-    end
-  end
-
-  assign scrub_tick = scrub_tick_q;
-
-  // ECC event counters
-  logic [           31:0] ecc_corrected_count;
-  logic [           31:0] ecc_uncorrectable_count;
-  logic                   ecc_last_uncorrectable;
-  logic [MEMORY_ID_W-1:0] ecc_last_memory;
-  logic [           15:0] ecc_last_address;
-  logic                   ecc_corrected_seen;
-  logic                   ecc_uncorrectable_seen;
-
-  cz_ecc_log #(
+  cz_protection_regs #(
     .ECC_SOURCES(ECC_SOURCES)
-  ) u_ecc_log (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ecc_event          (ecc_event),
-    .clear_corrected    (write_ecc_corrected && write_any_byte),
-    .clear_uncorrectable(write_ecc_uncorrectable && write_any_byte),
-    .corrected_count    (ecc_corrected_count),
-    .uncorrectable_count(ecc_uncorrectable_count),
-    .last_uncorrectable (ecc_last_uncorrectable),
-    .last_memory        (ecc_last_memory),
-    .last_address       (ecc_last_address),
-    .corrected_seen     (ecc_corrected_seen),
-    .uncorrectable_seen (ecc_uncorrectable_seen)
+  ) u_protection_regs (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .write_data             (axil_write_data),
+    .write_strobe           (axil_write_strobe),
+    .write_ecc_corrected    (write_ecc_corrected),
+    .write_ecc_uncorrectable(write_ecc_uncorrectable),
+    .write_ecc_inject       (write_ecc_inject),
+    .write_ecc_inject_bits  (write_ecc_inject_bits),
+    .write_scrub_interval   (write_scrub_interval),
+    .read_ecc_corrected     (read_ecc_corrected),
+    .read_ecc_uncorrectable (read_ecc_uncorrectable),
+    .read_ecc_last_memory   (read_ecc_last_memory),
+    .read_ecc_last_address  (read_ecc_last_address),
+    .read_ecc_inject        (read_ecc_inject),
+    .read_ecc_inject_bits   (read_ecc_inject_bits),
+    .read_scrub_interval    (read_scrub_interval),
+    .scrub_tick             (scrub_tick),
+    .inject                 (inject),
+    .inject_taken           (inject_taken),
+    .ecc_event              (ecc_event),
+    .corrected_seen         (ecc_corrected_seen),
+    .uncorrectable_seen     (ecc_uncorrectable_seen)
   );
 
   // Idle window violations, both lanes summed
@@ -706,13 +627,13 @@ module cz_regs
       word_of(REG_COUNTER_PACKETS_HI): read_value = 32'(counter_value_q.packets[PACKET_COUNT_W-1:32]);
       word_of(REG_COUNTER_BYTES_LO):   read_value = counter_value_q.bytes[31:0];
       word_of(REG_COUNTER_BYTES_HI):   read_value = 32'(counter_value_q.bytes[BYTE_COUNT_W-1:32]);
-      word_of(REG_ECC_CORRECTED):      read_value = ecc_corrected_count;
-      word_of(REG_ECC_UNCORRECTABLE):  read_value = ecc_uncorrectable_count;
-      word_of(REG_ECC_LAST_MEMORY):    read_value = {15'd0, ecc_last_uncorrectable, 3'd0, ecc_last_memory};
-      word_of(REG_ECC_LAST_ADDRESS):   read_value = 32'(ecc_last_address);
-      word_of(REG_ECC_INJECT):         read_value = {inject_armed_q, 14'd0, inject_double_q, 3'd0, inject_memory_q};
-      word_of(REG_ECC_INJECT_BITS):    read_value = {6'd0, inject_bit_second_q, 6'd0, inject_bit_first_q};
-      word_of(REG_SCRUB_INTERVAL):     read_value = 32'(scrub_interval_q);
+      word_of(REG_ECC_CORRECTED):      read_value = read_ecc_corrected;
+      word_of(REG_ECC_UNCORRECTABLE):  read_value = read_ecc_uncorrectable;
+      word_of(REG_ECC_LAST_MEMORY):    read_value = read_ecc_last_memory;
+      word_of(REG_ECC_LAST_ADDRESS):   read_value = read_ecc_last_address;
+      word_of(REG_ECC_INJECT):         read_value = read_ecc_inject;
+      word_of(REG_ECC_INJECT_BITS):    read_value = read_ecc_inject_bits;
+      word_of(REG_SCRUB_INTERVAL):     read_value = read_scrub_interval;
       word_of(REG_CUT_SELECT):         read_value = {23'd0, cut_profile_q, 5'd0, cut_tree_q};
       word_of(REG_CUT_COUNT):          read_value = 32'(cut_selected_q.count);
       word_of(REG_IRQ_STATUS):         read_value = 32'(irq_status_q);
@@ -736,10 +657,7 @@ module cz_regs
   // changes on a read
   logic unused_bits;
 
-  assign unused_bits = ^{axil_read_valid, counter_index_written[30:COUNTER_INDEX_W],
-                         inject_written[30:17], inject_written[15:MEMORY_ID_W],
-                         inject_bits_written[31:16+CODE_BIT_W],
-                         inject_bits_written[15:CODE_BIT_W], cut_select_written[31:9],
+  assign unused_bits = ^{axil_read_valid, counter_index_written[30:COUNTER_INDEX_W], cut_select_written[31:9],
                          cut_select_written[7:TREE_W], bus_error_written[31:4],
                          irq_status_written[31:IRQ_CAUSES]};
 
