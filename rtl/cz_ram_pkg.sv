@@ -58,8 +58,7 @@ package cz_ram_pkg;
   endfunction
 
   // Take the cheapest macro of the kind. On a tie the first in the table wins.
-  function automatic int unsigned pick_macro(input ram_kind_e kind, input int unsigned depth,
-                                             input int unsigned width);
+  function automatic int unsigned pick_macro(input ram_kind_e kind, input int unsigned depth, input int unsigned width);
     int unsigned best;
     logic        found;
     best = 0;
