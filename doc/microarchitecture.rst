@@ -162,9 +162,13 @@ Update path
 The register port is split in two. ``cz_axil_subordinate`` captures the
 AXI4-Lite channels, in either order, and hands ``cz_regs`` one write (word
 index, data, byte strobe) and one read (word index) at a time. ``cz_regs``
-holds the register bank, the idle-window counter and the interrupt logic.
-Its ``cz_ecc_log`` sums the ECC events of every unit, counts them and keeps
-the location of the last one.
+decodes the word index and holds the register bank, the idle-window counter,
+the interrupt logic and the read multiplexer. The memory protection
+registers (ECC_CORRECTED to SCRUB_INTERVAL) sit in ``cz_protection_regs``,
+which takes the decoded write strobes and returns each register's value to
+the multiplexer. It holds the injection request, the scrub interval counter
+that makes ``scrub_tick``, and ``cz_ecc_log``, which sums the ECC events of
+every unit, counts them and keeps the location of the last one.
 
 ``cz_ring_fetch`` delivers parsed ``command_t`` values to
 ``cz_update_engine`` on a valid/ready handshake and takes ``completion_t``
@@ -451,7 +455,10 @@ lanes, the epoch controller, the placement and the rule directory register
 ``inject_taken`` and report it one cycle after the write, masking the still
 armed injection in that cycle, so that the flag does not depend on their RAM
 port schedule.
-Each unit reports at most one ``ecc_event_t`` per cycle.
+Each unit reports at most one ``ecc_event_t`` per cycle, registered in its
+own ``cz_ecc_event_reg``. The flags are loaded every cycle. The memory and
+address are loaded on a reported error in the bucket lane control and the
+result resolver, and every cycle in the other units.
 
 After reset every unit sweeps its own RAMs with zero payload and raises
 ``init_done`` when finished. The top level ANDs them into the status bit.
@@ -463,14 +470,15 @@ The register block paces every scrubber with ``scrub_tick``, a one-cycle pulse
 every SCRUB_INTERVAL cycles from a down-counter that is reloaded on each tick
 and on a write to the register. The pulse is registered before it fans out to
 the units, and it stays high while the interval is 0 or 1. Each scrubber keeps
-one credit flop, set by ``scrub_tick`` and cleared when a scrub read issues. A
-read issues when ``scrub_enable`` is set, the port is free, and either the
-credit or ``scrub_tick`` is set in that cycle. A tick that arrives in the
-cycle a read takes the old credit is kept as the new credit. Ticks that come
-while a credit is already waiting are dropped, so a scrubber that was held off
-for a long time catches up with one read, not a burst. The write-back of a
-corrected word needs no credit. The directory scrubber takes four cycles per
-word, so an interval below 4 runs it back to back.
+one credit flop in its ``cz_scrub_credit``, set by ``scrub_tick`` and cleared
+when a scrub read issues. A read issues when ``scrub_enable`` is set, the port
+is free, and either the credit or ``scrub_tick`` is set in that cycle. A tick
+that arrives in the cycle a read takes the old credit is kept as the new
+credit. Ticks that come while a credit is already waiting are dropped, so a
+scrubber that was held off for a long time catches up with one read, not a
+burst. The write-back of a corrected word needs no credit. The directory
+scrubber takes four cycles per word, so an interval below 4 runs it back to
+back.
 
 Checkers
 --------

@@ -1,9 +1,12 @@
 rtl/cz_acl_pkg.sv
+rtl/cz_ram_pkg.sv
 rtl/cz_ram_1r1w.sv
 rtl/cz_secded_encode.sv
 rtl/cz_secded_decode.sv
 rtl/cz_ecc_inject.sv
 rtl/cz_ecc_read_decode.sv
+rtl/cz_scrub_credit.sv
+rtl/cz_ecc_event_reg.sv
 rtl/cz_hit_counter_group.sv
 rtl/cz_hit_counter_bank.sv
 rtl/cz_hit_counters.sv

@@ -232,8 +232,6 @@ Each line is an open item with its reason.
 - `fatal_free_list` needs about 16,450 modifies (230,000 cycles at the minimum build, 136 s and 254 s of wall time in two runs through `dv/run_list.sh` on the shared build machine) to reach the poisoned free-list word, because an entry freed by a cleanup goes to the back of the hand-out queue and its word is read again only for hand-out 16,640 after the push (interface specification, Action entries). The reference model gives that hand-out, and the test checks that the engine stops within the eight hand-outs before it that the read-ahead allows.
 - Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The bank group meets 3.0 ns there at synthesis (`make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max`, +913.3 ps between flops), but it has not been placed.
-- The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
-- The scrub credit register and the registered ECC event report are written out again in each unit that has a scrubber (bucket lane control, result resolver, hit counter bank, epoch controller). One small module would serve them.
 - Of the bound checkers that carry the formal properties, `cz_write_queue_checker`, `cz_resolver_order_checker`, `cz_ring_order_checker`, `cz_update_lanes_checker`, `cz_update_fifo_checker`, `cz_priority_tree_checker`, `cz_lookup_checker`, `cz_overflow_visibility_checker`, `cz_epoch_checker`, `cz_ring_read_checker`, `cz_descriptor_reader_checker` and the read side of `cz_axi_checker` have fired on a planted fault in simulation (doc/test_plan.rst, Assertion probes). `cz_epoch_commit_checker` (`epoch_commit_waits_for_log`) and `cz_tree_index_checker` (`tree_index_extra_cut_bit`) did not fire, and `random_mix_min_birch` passed on both faults, for reasons not traced. The probes of `cz_key_intake_checker` and `cz_bucket_drain_checker` have not been run, and `cz_result_resolver_checker` and `cz_overflow_checker` have no probe of their own.
 - The ring fetch's data properties have only bounded checks, of 16 cycles from reset for the command data and 13 cycles for the completion records' place and the ring space (`make formal-open`, doc/formal.rst), which is about as long as the first command takes. k-induction with helpers on the completion side had not finished after 15 minutes, and the command side has no induction helpers for the descriptor buffer's data. Simulation checks both through `cz_ring_order_checker`.
 - Exclusive ownership of slots and overflow entries, the leaf counters and the action free list holding each index once have no formal proof, not even at a small size, because each needs a model of a RAM that the proofs cut. They rest on the top-level regression.
