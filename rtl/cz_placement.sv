@@ -30,7 +30,7 @@ module cz_placement
   input  logic [TREES-1:0]             count_read,               // read one leaf counter per tree
   input  logic [TREES-1:0][LEAF_W-1:0] count_read_leaf,          // leaf to read
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic [TREES-1:0]             count_read_uncorrectable, // bad counter read by the command at stage 5
+  output logic [TREES-1:0]             count_read_uncorrectable, // bad counter read by the command at stage 4
 
   // Decision stage, three and four cycles after the counter read
   input  logic                                 decide_valid,         // start a decision
@@ -282,15 +282,15 @@ module cz_placement
 
     assign ram_read = engine_read_q || release_read_q || scrub_read_q;
 
-    // Counter write of a command at stage 5 or a release at its stage 4
+    // Counter write of a command at stage 5 or a release at its stage 4. The stage flags alone pick the
+    // address and data, and the adjust compare gates only the enable, to keep the adjust ports off the
+    // macro address pins. The engine never starts a release whose write meets a command of that tree.
     always_comb begin
-      count_write[tree] = 1'b0;
-      count_write_leaf[tree] = leaf_q[WRITE_STAGE];
-      count_write_data[tree] = count_q[WRITE_STAGE] + adjust_change[tree];
-      if (engine_q[WRITE_STAGE] && adjust_hit[tree]) begin
-        count_write[tree] = 1'b1;
-      end else if (release_q[RELEASE_STAGE]) begin
-        count_write[tree] = 1'b1;
+      count_write[tree] = (engine_q[WRITE_STAGE] && adjust_hit[tree]) || release_q[RELEASE_STAGE];
+      if (engine_q[WRITE_STAGE]) begin
+        count_write_leaf[tree] = leaf_q[WRITE_STAGE];
+        count_write_data[tree] = count_q[WRITE_STAGE] + adjust_change[tree];
+      end else begin
         count_write_leaf[tree] = leaf_q[RELEASE_STAGE];
         count_write_data[tree] = count_q[RELEASE_STAGE] - freed_q[RELEASE_STAGE];
       end
@@ -394,7 +394,7 @@ module cz_placement
 
     assign engine_data[tree] = engine_q[DATA_STAGE];
     assign data_leaf[tree] = leaf_q[DATA_STAGE];
-    assign count_read_uncorrectable[tree] = error_q[WRITE_STAGE];
+    assign count_read_uncorrectable[tree] = error_q[WRITE_STAGE-1];
     assign decide_uncorrectable[tree] = error_q[DECIDE_STAGE];
   end
 

@@ -14,6 +14,7 @@ module cz_rule_directory
   input  logic             [RULE_ID_W-1:0] read_id,     // rule ID to read
   output logic                             read_valid,  // read data valid
   output directory_entry_t                 read_entry,  // corrected entry
+  output logic                             read_uncorrectable,  // read data has an uncorrectable error
 
   // Engine update, never in a cycle with a read
   input logic                             write,       // write one rule ID
@@ -204,6 +205,7 @@ module cz_rule_directory
 
   assign read_valid = engine_read_data_q && ram_read_valid;
   assign read_entry = ram_read_data;
+  assign read_uncorrectable = engine_read_data_q && ram_read_uncorrectable;
 
   // Register the error flag to keep the SECDED decode off the engine's stage-5 path
   always_ff @(posedge clk or negedge rst_n) begin

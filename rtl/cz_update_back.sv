@@ -16,6 +16,7 @@ module cz_update_back
   // Front end
   input  logic                                            lookup_push,
   input  engine_lookup_t                                  lookup_data,
+  input  logic                                            lookup_uncorrectable,   // directory entry read with an error
   input  logic             [    TREES-1:0]                lookup_eligible,
   input  logic             [    TREES-1:0][   LEAF_W-1:0] lookup_leaf,
   output logic             [          1:0]                lookup_count,
@@ -35,7 +36,7 @@ module cz_update_back
   input  logic        [   TREES-1:0]             tree_empty,                // no occupied slot per tree
   output logic        [   TREES-1:0]             count_read,                // leaf counter read per tree
   output logic        [   TREES-1:0][LEAF_W-1:0] count_read_leaf,
-  input  logic        [   TREES-1:0]             count_read_uncorrectable,  // bad counter at stage 5
+  input  logic        [   TREES-1:0]             count_read_uncorrectable,  // bad counter at stage 4
   output logic                                   decide_valid,
   output logic                                   decide_pair,
   output logic        [   TREES-1:0]             decide_eligible,
@@ -116,9 +117,15 @@ module cz_update_back
   } back_t;
 
   // Engine state
-  logic phase_q;
-  logic fatal_q;
-  logic fatal_now;
+  logic             phase_q;
+  logic             fatal_q;
+  logic             fatal_now;
+  logic             directory_fatal_q;
+  logic             placement_fatal_q;
+  logic [TREES-1:0] counter_error_q;
+  logic [TREES-1:0] tree_empty_q;
+  logic             epoch_busy_q;
+  logic             epoch_idle_q;
 
   // Alternate read and write cycles so each control RAM sees one of each per command
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,6 +146,26 @@ module cz_update_back
 
   assign engine_fatal = fatal_q;
 
+  // Register the neighbours' flags before they reach issue, the lanes or stage 5.
+  // The counter error is taken at stage 4, so it lines up with stage 5 here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      directory_fatal_q <= 1'b0;
+      placement_fatal_q <= 1'b0;
+      counter_error_q <= '0;
+      tree_empty_q <= '1;
+      epoch_busy_q <= 1'b0;
+      epoch_idle_q <= 1'b0;
+    end else begin
+      directory_fatal_q <= directory_fatal;
+      placement_fatal_q <= placement_fatal;
+      counter_error_q <= count_read_uncorrectable;
+      tree_empty_q <= tree_empty;
+      epoch_busy_q <= epoch_busy;
+      epoch_idle_q <= epoch_idle;
+    end
+  end
+
   // Commands wait here with their directory entry until issue takes them
   logic                                                             lookup_tail;
   logic                                                             lookup_pop;
@@ -146,6 +173,7 @@ module cz_update_back
   engine_lookup_t [ENGINE_LOOKUP_DEPTH-1:0]                         lookup_q;
   logic           [ENGINE_LOOKUP_DEPTH-1:0][ TREES-1:0]             lookup_eligible_q;
   logic           [ENGINE_LOOKUP_DEPTH-1:0][ TREES-1:0][LEAF_W-1:0] lookup_leaf_q;
+  logic           [ENGINE_LOOKUP_DEPTH-1:0]                         lookup_uncorrectable_q;
   logic                                                             lookup_head_q;
   logic                                                             lookup_valid;
   engine_lookup_t                                                   lookup_head;
@@ -180,6 +208,7 @@ module cz_update_back
       lookup_q[lookup_tail] <= lookup_data;
       lookup_eligible_q[lookup_tail] <= lookup_eligible;
       lookup_leaf_q[lookup_tail] <= lookup_leaf;
+      lookup_uncorrectable_q[lookup_tail] <= lookup_uncorrectable;
     end
   end
 
@@ -223,14 +252,14 @@ module cz_update_back
     .rst_n             (rst_n),
     .phase             (phase_q),
     .fatal             (fatal_q),
-    .directory_fatal   (directory_fatal),
     .lookup_valid      (lookup_valid),
     .lookup_head       (lookup_head),
     .lookup_eligible   (lookup_head_eligible),
     .lookup_leaf       (lookup_head_leaf),
+    .lookup_uncorrectable(lookup_uncorrectable_q[lookup_head_q]),
     .lookup_pop        (lookup_pop),
     .payload_head      (payload_head),
-    .tree_empty        (tree_empty),
+    .tree_empty        (tree_empty_q),
     .lane_count        (lane_count),
     .lane_empty        (lane_empty),
     .action_count      (action_count),
@@ -238,8 +267,8 @@ module cz_update_back
     .free_count        (free_count),
     .completion_count  (completion_count),
     .overflow_pending  (overflow_pending),
-    .epoch_busy        (epoch_busy),
-    .epoch_idle        (epoch_idle),
+    .epoch_busy        (epoch_busy_q),
+    .epoch_idle        (epoch_idle_q),
     .commit_done       (commit_done),
     .commit_request    (commit_request),
     .shadow_read_data  (shadow_read_data),
@@ -273,10 +302,10 @@ module cz_update_back
     end
   end
 
-  // Stop on a bad shadow word or leaf counter at its own stage 5, whatever the other units' flag timing.
-  // The epoch controller's flag enters through fatal_q only, one cycle late, to keep the input port off the
-  // stage-5 write enables, so a command at stage 5 in the cycle the flag rises still completes.
-  assign fatal_now = fatal_q || directory_fatal || placement_fatal || count_read_uncorrectable != '0 ||
+  // Stop on a bad shadow word or leaf counter at its own stage 5. The other units' flags, the epoch
+  // controller's too, reach the stage-5 write enables one cycle after they rise, so a command at stage 5 in
+  // that cycle still completes. None of these flags belongs to that command.
+  assign fatal_now = fatal_q || directory_fatal_q || placement_fatal_q || counter_error_q != '0 ||
                      (write_valid && write_stage.word_error);
 
   // Leaf counter reads at entry and the decision inputs at stage 3
@@ -353,17 +382,24 @@ module cz_update_back
     .completion_empty     (completion_empty)
   );
 
-  // Shadow RAM ports: reads at pipeline entry, writes at stage 5, never in one cycle
+  // Shadow RAM ports: reads at pipeline entry, writes at stage 5, never in one cycle. Stage 5 falls in the
+  // other phase from entry, so its flag picks the leaf and the decision input stays off the address.
   always_comb begin
     for (int unsigned tree = 0; tree < TREES; tree++) begin
       shadow_read[tree] = back_enter && back_entry.read_tree[tree];
       shadow_write[tree] = tree_word_write[tree];
-      shadow_leaf[tree] = tree_word_write[tree] ? write_stage.read_leaf[tree] : back_entry.read_leaf[tree];
+      shadow_leaf[tree] = write_valid ? write_stage.read_leaf[tree] : back_entry.read_leaf[tree];
       shadow_write_data[tree] = VIS_W'(tree_word[tree]);
     end
   end
 
-  // Lane write queues, action entries and free action indices
+  // Lane write queues, action entries and free action indices. The cleanup starts with commit_done, while
+  // the commit still holds issue and the queues are empty, so the registered flag is in time. The commit also
+  // holds the free-list prefetch for that first cycle.
+  logic lane_hold;
+
+  assign lane_hold = epoch_busy_q || commit_active;
+
   cz_update_lanes #(
     .TREES     (TREES),
     .FREE_DEPTH(FREE_DEPTH)
@@ -371,7 +407,7 @@ module cz_update_back
     .clk               (clk),
     .rst_n             (rst_n),
     .init_done         (init_done),
-    .epoch_busy        (epoch_busy),
+    .epoch_busy        (lane_hold),
     .lane_push         (lane_push),
     .lane_write        (lane_write),
     .lane_count        (lane_count),

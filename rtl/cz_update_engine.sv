@@ -79,6 +79,7 @@ module cz_update_engine
   // Front end to back end
   logic                                            lookup_push;
   engine_lookup_t                                  lookup_data;
+  logic                                            lookup_uncorrectable;
   logic             [    TREES-1:0]                lookup_eligible;
   logic             [    TREES-1:0][   LEAF_W-1:0] lookup_leaf;
   logic             [          1:0]                lookup_count;
@@ -148,6 +149,7 @@ module cz_update_engine
     .rule_leaf             (rule_leaf),
     .lookup_push           (lookup_push),
     .lookup_data           (lookup_data),
+    .lookup_uncorrectable  (lookup_uncorrectable),
     .lookup_eligible       (lookup_eligible),
     .lookup_leaf           (lookup_leaf),
     .lookup_count          (lookup_count),
@@ -229,6 +231,7 @@ module cz_update_engine
     .init_done                (init_done),
     .lookup_push              (lookup_push),
     .lookup_data              (lookup_data),
+    .lookup_uncorrectable     (lookup_uncorrectable),
     .lookup_eligible          (lookup_eligible),
     .lookup_leaf              (lookup_leaf),
     .lookup_count             (lookup_count),

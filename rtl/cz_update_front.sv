@@ -32,6 +32,7 @@ module cz_update_front
   // Commands with their directory entry, to the queue ahead of issue
   output logic                                   lookup_push,
   output engine_lookup_t                         lookup_data,
+  output logic                                   lookup_uncorrectable,  // directory entry read with an error
   output logic           [TREES-1:0]             lookup_eligible,  // eligible trees
   output logic           [TREES-1:0][LEAF_W-1:0] lookup_leaf,      // leaf per tree
   input  logic           [      1:0]             lookup_count,     // commands in the queue
@@ -103,9 +104,10 @@ module cz_update_front
     .rule    (decode_rule)
   );
 
-  // Hold younger commands while a tree-cut is ahead, so they gather with the new cuts
-  assign decode_advance = decode_valid_q && (!front_valid_q || front_advance) && !payload_full &&
-                          cut_pending_q == '0;
+  // Hold younger commands while a tree-cut is ahead, so they gather with the new cuts. Decode moves only
+  // into an empty front stage, to keep the busy IDs and the directory port off command_ready and
+  // rule_valid. Issue takes at most one command in two cycles, which this rate matches.
+  assign decode_advance = decode_valid_q && !front_valid_q && !payload_full && cut_pending_q == '0;
   assign command_ready = init_done && (!decode_valid_q || decode_advance);
   assign rule_valid = decode_advance;
   assign rule_profile = decode_rule.profile;
@@ -158,6 +160,7 @@ module cz_update_front
   logic                                     front_idle;
   logic                                     directory_read;
   logic                                     directory_read_valid;
+  logic                                     directory_read_uncorrectable;
   directory_entry_t                         directory_read_entry;
   logic                                     read_valid_q;
   logic                                     read_data_valid_q;
@@ -258,6 +261,7 @@ module cz_update_front
     .read_id      (front_q.rule_id),
     .read_valid   (directory_read_valid),
     .read_entry   (directory_read_entry),
+    .read_uncorrectable(directory_read_uncorrectable),
     .write        (directory_write),
     .write_id     (directory_write_id),
     .write_entry  (directory_write_entry),
@@ -275,6 +279,7 @@ module cz_update_front
   // Hand the command and its directory entry to the queue ahead of issue
   assign lookup_push = read_data_valid_q;
   assign lookup_data = '{front: read_data_q, entry: directory_read_valid ? directory_read_entry : '0};
+  assign lookup_uncorrectable = directory_read_uncorrectable;
   assign lookup_eligible = read_data_eligible_q;
   assign lookup_leaf = read_data_leaf_q;
 

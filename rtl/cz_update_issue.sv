@@ -14,21 +14,21 @@ module cz_update_issue
 ) (
   input logic clk,
   input logic rst_n,
-  input logic phase,           // write cycle of the control RAMs
-  input logic fatal,           // engine stopped
-  input logic directory_fatal, // directory error, one cycle before fatal
+  input logic phase,  // write cycle of the control RAMs
+  input logic fatal,  // engine stopped
 
   // Oldest command from the front end
   input  logic                                   lookup_valid,
   input  engine_lookup_t                         lookup_head,
   input  logic           [TREES-1:0]             lookup_eligible,
   input  logic           [TREES-1:0][LEAF_W-1:0] lookup_leaf,
+  input  logic                                   lookup_uncorrectable,  // its directory entry had an error
   output logic                                   lookup_pop,
   // Only the tree-cut fields of the payload are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input  command_t                               payload_head,     // payload of the oldest command
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic           [TREES-1:0]             tree_empty,       // no occupied slot per tree
+  input  logic           [TREES-1:0]             tree_empty,       // no occupied slot per tree, a cycle old
 
   // Queue occupancy for the issue credits
   input logic [                 TREES-1:0][1:0] lane_count,
@@ -39,7 +39,7 @@ module cz_update_issue
   input logic [$clog2(COMPLETION_DEPTH):0]      completion_count,
   input logic                                   overflow_pending,  // an overflow clear still to write
 
-  // Epoch controller
+  // Epoch controller, flags a cycle old
   input  logic                        epoch_busy,
   input  logic                        epoch_idle,
   input  logic                        commit_done,
@@ -75,6 +75,7 @@ module cz_update_issue
   logic        [    BACK_STAGES:1]             back_valid_q;
   back_t       [    BACK_STAGES:1]             back_q;
   logic                                        clear_pending_q;
+  logic                                        back_busy_q;
   back_t                                       clear_pass_q;
   logic                                        commit_active_q;
   logic                                        commit_epoch_q;
@@ -140,10 +141,9 @@ module cz_update_issue
 
     count_after = lookup_head.front.counted && batch_count_q != BATCH_COUNT_MAX ? batch_count_q + 1'b1 :
                                                                                   batch_count_q;
-    issue_batch_count = fatal || directory_fatal ? batch_count_q : count_after;
+    issue_batch_count = fatal || lookup_uncorrectable ? batch_count_q : count_after;
 
-    // The registered directory error arrives while the bad entry may be at the head
-    if (fatal || directory_fatal) begin
+    if (fatal || lookup_uncorrectable) begin
       issue_status = STATUS_FATAL;
     end else if (lookup_head.front.counted && batch_count_q >= BATCH_COUNT_W'(BATCH_MAX)) begin
       issue_status = STATUS_BATCH_FULL;
@@ -226,14 +226,23 @@ module cz_update_issue
     end
   end
 
-  // Barriers wait for an empty pipeline, and commit also for every push
+  // Barriers wait for an empty pipeline, and commit also for every push. A tree-cut waits one cycle more,
+  // because the tree_empty flags show the counts of the cycle before.
   always_comb begin
     issue_barrier_wait = 1'b0;
     if (lookup_head.front.commit && issue_status == STATUS_OK) begin
       issue_barrier_wait = back_busy || !(&lane_empty) || !action_empty;
     end
     if (lookup_head.front.tree_cut && !lookup_head.front.bad && !fatal) begin
-      issue_barrier_wait = back_busy || !epoch_idle || epoch_busy;
+      issue_barrier_wait = back_busy || back_busy_q || !epoch_idle || epoch_busy;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_busy_q <= 1'b1;
+    end else begin
+      back_busy_q <= back_busy;
     end
   end
 

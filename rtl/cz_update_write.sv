@@ -81,6 +81,9 @@ module cz_update_write
   logic            [       RULE_ID_W:0] live_q;
   logic                                 new_parity;
   logic                                 old_parity;
+  status_e                              stage_status;
+  logic                                 fill_needed;
+  logic                                 decision_ok;
   status_e                              write_status;
   logic                                 write_ok;
   logic                                 write_effect;
@@ -101,20 +104,21 @@ module cz_update_write
   assign fill_action = free_head;
   assign live_rules = live_q;
 
-  // Final status
+  // Final status. The decision comes from the placement late in the cycle, so it enters last.
   always_comb begin
-    write_status = write_stage.status;
+    stage_status = write_stage.status;
     if (fatal && !write_stage.clear_pass) begin
-      write_status = STATUS_FATAL;
+      stage_status = STATUS_FATAL;
     end else if (write_stage.active && write_stage.front.insert && live_q >= (RULE_ID_W + 1)'(RULES)) begin
-      write_status = STATUS_FULL;
-    end else if (write_stage.active && !write_stage.clear_pass &&
-                 (write_stage.front.insert || write_stage.front.modify) && (!decision_valid || decision_full)) begin
-      write_status = STATUS_FULL;
+      stage_status = STATUS_FULL;
     end
-    write_ok = write_valid && write_status == STATUS_OK;
+    fill_needed = write_stage.active && !write_stage.clear_pass &&
+                  (write_stage.front.insert || write_stage.front.modify);
+    decision_ok = decision_valid && !decision_full;
+    write_status = stage_status == STATUS_OK && fill_needed && !decision_ok ? STATUS_FULL : stage_status;
+    write_ok = write_valid && stage_status == STATUS_OK && (!fill_needed || decision_ok);
     write_effect = write_ok && write_stage.active && !write_stage.clear_pass;
-    fill_ok = write_effect && (write_stage.front.insert || write_stage.front.modify);
+    fill_ok = write_valid && stage_status == STATUS_OK && fill_needed && decision_ok;
   end
 
   // Slot words of the rule
@@ -304,25 +308,30 @@ module cz_update_write
   assign overflow_write_valid = overflow_fill || overflow_clear || overflow_pending_q;
   assign overflow_write = overflow_fill ? overflow_fill_write : overflow_clear_write;
 
-  // Apply the overflow writes still in flight to the decision's view
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [OVERFLOW-1:0][1:0] apply_overflow_write(input logic [OVERFLOW-1:0][1:0] visibility,
-                                                                    input logic valid, input overflow_write_t write);
-    logic [OVERFLOW-1:0][1:0] result;
-    result = visibility;
-    if (valid) begin
-      result[write.entry[ENTRY_BITS-1:0]] = write.visibility_low;
-      if (write.pair) begin
-        result[write.entry[ENTRY_BITS-1:0]|ENTRY_BITS'(1)] = write.visibility_high;
+  // Apply the overflow writes of this cycle to the decision's view, a clear over a fill. A pending clear
+  // never meets a fill, because stage 5 holds a command only every other cycle. Each entry is decoded on its
+  // own, so the decision's location reaches the output through one compare and one select.
+  logic                  overflow_clear_now;
+  logic [ENTRY_BITS-1:0] clear_entry;
+  logic [ENTRY_BITS-1:0] fill_entry;
+
+  assign overflow_clear_now = overflow_clear || overflow_pending_q;
+  assign clear_entry = overflow_clear_write.entry[ENTRY_BITS-1:0];
+  assign fill_entry = fill_location.slot[ENTRY_BITS-1:0];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
+      decide_visibility[entry] = overflow_visibility[entry];
+      if (overflow_fill && (fill_entry == ENTRY_BITS'(entry) ||
+                            (fill_location.pair && (fill_entry | ENTRY_BITS'(1)) == ENTRY_BITS'(entry)))) begin
+        decide_visibility[entry] = parity_bit(new_parity);
+      end
+      if (overflow_clear_now && (clear_entry == ENTRY_BITS'(entry) ||
+                                 (overflow_clear_write.pair && (clear_entry | ENTRY_BITS'(1)) == ENTRY_BITS'(entry)))) begin
+        decide_visibility[entry] = overflow_visibility[entry] & ~parity_bit(new_parity);
       end
     end
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign decide_visibility = apply_overflow_write(apply_overflow_write(overflow_visibility, overflow_write_valid,
-                                                                      overflow_write),
-                                                 overflow_fill && overflow_clear, overflow_clear_write);
+  end
 
   // Action entry of the filled rule
   assign action_push = fill_ok;

@@ -36,6 +36,10 @@ module cz_update_checker
   input logic                               commit_request,
   input logic                               commit_done,
   input logic                               epoch_busy,
+  input logic                               commit_active,
+  input logic                               tree_cut_issue,
+  input logic [TREES-1:0]                   tree_empty,
+  input logic [TREES-1:0]                   tree_empty_seen,
   input logic                               release_valid,
   input logic [TREE_W-1:0]                  release_tree,
   input logic [LEAF_W-1:0]                  release_leaf,
@@ -129,6 +133,15 @@ module cz_update_checker
     epoch_busy |-> match_push == '0 && !resolver_push && shadow_read == '0 && shadow_write == '0 &&
                    !log_push && !overflow_write_valid && !free_pop)
     else $error("engine touched shared state while epoch_busy");
+
+  // The engine sees epoch_busy a cycle late. The cleanup must start while a commit holds issue and the
+  // lane queues, so nothing starts in that cycle.
+  assert_cleanup_starts_in_commit: assert property ($rose(epoch_busy) |-> commit_active)
+    else $error("epoch_busy rose outside a commit");
+
+  // A tree-cut reads the registered tree_empty flags, which must equal the live ones when it leaves
+  assert_tree_cut_sees_counts: assert property (tree_cut_issue |-> tree_empty_seen == tree_empty)
+    else $error("tree-cut issued on stale tree_empty flags %b, live %b", tree_empty_seen, tree_empty);
 
   assert_live_rules_limit: assert property (live_rules <= (RULE_ID_W + 1)'(RULES))
     else $error("live rules above the limit");
@@ -299,6 +312,10 @@ bind cz_update_engine cz_update_checker #(
   .commit_request      (commit_request),
   .commit_done         (commit_done),
   .epoch_busy          (epoch_busy),
+  .commit_active       (u_back.commit_active),
+  .tree_cut_issue      (tree_cut_issue),
+  .tree_empty          (tree_empty),
+  .tree_empty_seen     (u_back.tree_empty_q),
   .release_valid       (release_valid),
   .release_tree        (release_tree),
   .release_leaf        (release_leaf),
