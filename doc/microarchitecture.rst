@@ -274,9 +274,41 @@ The front end hands each command to the back end's queue as an
 eligible trees and the leaf per tree beside it. Issue therefore starts from
 flops of its own part, and the back end reports the rule IDs in its queue to
 the front end's interlock with those of its pipeline. The payload FIFO stays in the front end, and its head
-(``payload_head``) is a port of both parts. Every signal between the parts is
-the same signal, in the same cycle, as before the split, so the split changes
-no behaviour at the engine's ports.
+(``payload_head``) is a port of both parts.
+
+Each part is timed against the block's port budgets, which leave about 550 ps
+for a path from an input to an output. A flag from a neighbouring part that
+gates an output is therefore registered in the receiving part first, and
+the pipeline waits where the extra cycle could matter:
+
+==============================  ============================================
+flag                            registered use
+==============================  ============================================
+directory error                 each command carries its own entry's error
+                                from the front end (``lookup_uncorrectable``)
+                                and issues FATAL, the back end's copy of
+                                ``directory_fatal`` stops the engine one
+                                cycle later
+``placement_fatal``             stops the engine one cycle later
+leaf counter error              taken from the placement at stage 4
+                                and registered, so it stops the command at
+                                its own stage 5 as before
+``tree_empty``                  a tree-cut also waits one cycle after the
+                                back pipeline drains
+``epoch_busy``, ``epoch_idle``  issue, the lane queues and the free index
+                                prefetch see them one cycle late, and the
+                                prefetch also stops while a commit waits
+==============================  ============================================
+
+The cleanup starts in the cycle of ``commit_done``, while the commit still
+holds issue and every lane queue is empty, so nothing starts in the cycle
+before the engine sees ``epoch_busy``. The update checker asserts this and
+that a tree-cut issues on current ``tree_empty`` flags. The front end moves a
+command from decode into its front stage only when that stage is empty, so
+``command_ready`` and ``rule_valid`` come from its own flops. That is one
+command in two cycles, the rate at which issue takes them. Stage 5 takes the
+placement decision last in its status, and picks the shadow RAM leaf by the
+stage-5 flag, because entry and stage 5 fall in different cycles.
 
 The engine pushes one tree's lane write per cycle. The tree is picked by a
 rotating priority: a one-hot priority register selects the first ready tree
@@ -315,8 +347,8 @@ counter and writes it four cycles later. The request is registered before it
 reaches the RAM, so the read address pins of a tree's macros (32 at the
 maximum build) hang on one flop and not on the engine's issue logic or the
 release port. The counter data therefore comes at stage 3, and a bad counter
-read by a command is carried to its stage 5 inside the placement
-(``count_read_uncorrectable``). The port inputs never collide, because a
+read by a command is carried to its stage 4 inside the placement
+(``count_read_uncorrectable``) and registered by the back end. The port inputs never collide, because a
 release comes only while ``epoch_busy`` is set, the engine starts no
 state-changing command then, and the commit before it waited for an empty
 pipeline. A write in the request cycle lands before the RAM read, and every
@@ -340,15 +372,15 @@ An uncorrectable error in the directory, in a leaf counter or in any RAM of
 the epoch controller stops the engine (``engine_fatal``). A command that reads
 an uncorrectable counter carries the error to its stage 5 like a bad shadow
 word, and a counter read by a release or the scrubber raises the placement's
-registered ``fatal`` one cycle after the data. A command at stage 5 in the
-cycle the error is reported, or later, completes FATAL with no effect, and so
-does every command behind it. Its completion reports the batch count of the
+registered ``fatal`` one cycle after the data. A command at stage 5 one
+cycle after the error is reported, or later, completes FATAL with no effect,
+and so does every command behind it. Its completion reports the batch count of the
 commands that took effect before it. The epoch controller's ``epoch_fatal``
-is the exception. It enters the engine only through the engine's own fatal
-flop, so that the input port stays off the stage-5 write enables, and a
-command at stage 5 in the cycle ``epoch_fatal`` rises completes with its own
-status and effect. A bad shadow word read by a command does not depend on
-that flag, because the command carries the error to its own stage 5.
+enters the engine through the engine's own fatal flop in the same way, so
+that no input port drives the stage-5 write enables, and a command at stage 5
+in the cycle a flag rises completes with its own status and effect. A bad
+shadow word or leaf counter read by a command does not depend on these flags,
+because the command carries the error to its own stage 5.
 
 A commit is a barrier. When the engine pipeline is empty and every earlier
 command has pushed its writes, the engine raises ``commit_request`` and holds

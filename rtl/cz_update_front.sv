@@ -188,6 +188,35 @@ module cz_update_front
     front_next.bad = decode_bad;
   end
 
+  // Register the back end's busy IDs and queue count, to keep its ports off the directory read. A rule ID
+  // reaches that list only from the lookup push, so the list of the last cycle and the command pushed in it
+  // cover every ID held now, and the last count plus that push bounds the queue.
+  logic [BUSY_IDS-1:0]                busy_valid_q;
+  logic [BUSY_IDS-1:0][RULE_ID_W-1:0] busy_rule_id_q;
+  logic [         1:0]                lookup_count_q;
+  logic                               pushed_q;
+  logic                               pushed_counted_q;
+  logic [RULE_ID_W-1:0]               pushed_rule_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_valid_q <= '0;
+      lookup_count_q <= '0;
+      pushed_q <= 1'b0;
+      pushed_counted_q <= 1'b0;
+    end else begin
+      busy_valid_q <= busy_valid;
+      lookup_count_q <= lookup_count;
+      pushed_q <= read_data_valid_q;
+      pushed_counted_q <= read_data_valid_q && read_data_q.counted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    busy_rule_id_q <= busy_rule_id;
+    pushed_rule_id_q <= read_data_q.rule_id;
+  end
+
   // Hold a command whose rule ID is in flight behind the directory read
   always_comb begin
     front_id_conflict = 1'b0;
@@ -197,8 +226,11 @@ module cz_update_front
     if (read_data_valid_q && read_data_q.counted && read_data_q.rule_id == front_q.rule_id) begin
       front_id_conflict = 1'b1;
     end
+    if (pushed_counted_q && pushed_rule_id_q == front_q.rule_id) begin
+      front_id_conflict = 1'b1;
+    end
     for (int unsigned index = 0; index < BUSY_IDS; index++) begin
-      if (busy_valid[index] && busy_rule_id[index] == front_q.rule_id) begin
+      if (busy_valid_q[index] && busy_rule_id_q[index] == front_q.rule_id) begin
         front_id_conflict = 1'b1;
       end
     end
@@ -206,7 +238,8 @@ module cz_update_front
 
   assign directory_read = front_valid_q && front_q.counted && !front_q.bad && !fatal;
   assign front_advance = front_valid_q &&
-                         32'(lookup_count) + 32'(read_valid_q) + 32'(read_data_valid_q) < ENGINE_LOOKUP_DEPTH &&
+                         32'(lookup_count_q) + 32'(pushed_q) + 32'(read_valid_q) + 32'(read_data_valid_q) <
+                         ENGINE_LOOKUP_DEPTH &&
                          (!directory_read || (directory_read_ready && !front_id_conflict));
 
   always_ff @(posedge clk or negedge rst_n) begin
