@@ -42,6 +42,8 @@ module cz_placement
   output logic                                 decision_valid,       // result of the decision started two cycles ago
   output logic                                 decision_full,        // no leaf and no overflow room
   output location_t                            decision_location,    // tree leaf and slot, or overflow entry
+  output logic      [   TREES-1:0][SLOTS-1:0]  decision_fill,        // slots filled per tree, zero unless placed
+  output logic      [OVERFLOW-1:0]             decision_overflow_fill,  // overflow entries filled, zero unless placed
 
   // Leaf counter updates, five cycles after the counter read of the leaf
   input  logic [ADJUST_PORTS-1:0]             adjust_valid,   // add a signed change to the leaf read in a tree
@@ -596,6 +598,30 @@ module cz_placement
     if (decide_valid_q) begin
       decision_full <= !best_found && !overflow_room_q;
       decision_location <= best_found || overflow_room_q ? best_location : '0;
+    end
+  end
+
+  // Decode the filled slots and entries here, so the engine's stage 5 sets its words from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_fill <= '0;
+      decision_overflow_fill <= '0;
+    end else begin
+      decision_fill <= '0;
+      decision_overflow_fill <= '0;
+      if (decide_valid_q && best_found) begin
+        for (int unsigned tree = 0; tree < TREES; tree++) begin
+          for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+            decision_fill[tree][slot] <= best_tree[tree] && (32'(tree_slot_q[tree]) == slot ||
+                                         (decide_pair_q && 32'(tree_slot_q[tree]) + 1 == slot));
+          end
+        end
+      end else if (decide_valid_q && overflow_room_q) begin
+        for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
+          decision_overflow_fill[entry] <= 32'(overflow_entry_q) == entry ||
+                                           (decide_pair_q && 32'(overflow_entry_q) + 1 == entry);
+        end
+      end
     end
   end
 

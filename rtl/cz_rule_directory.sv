@@ -121,7 +121,8 @@ module cz_rule_directory
   assign scrub_write = scrub_state_q == SCRUB_CHECK && ram_read_corrected;
   assign read_ready = init_done && !scrub_busy && !write;
 
-  // Port select: sweep, then scrub, then engine
+  // Port select: sweep, then scrub, then engine. An idle port still carries the engine's read ID, so the
+  // engine's read request gates only the enable and stays off the address pins of the 32 macros.
   always_comb begin
     ram_enable = 1'b1;
     ram_write = 1'b0;
@@ -140,10 +141,9 @@ module cz_rule_directory
       ram_write = 1'b1;
       ram_address = write_id;
       ram_write_data = write_entry;
-    end else if (read && read_ready) begin
-      ram_address = read_id;
     end else begin
-      ram_enable = 1'b0;
+      ram_enable = read && read_ready;
+      ram_address = read_id;
     end
   end
 

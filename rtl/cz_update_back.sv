@@ -46,6 +46,8 @@ module cz_update_back
   input  logic                                   decision_valid,
   input  logic                                   decision_full,
   input  location_t                              decision_location,
+  input  logic        [   TREES-1:0][ SLOTS-1:0] decision_fill,             // slots filled per tree
+  input  logic        [OVERFLOW-1:0]             decision_overflow_fill,    // overflow entries filled
   output logic        [         1:0]             adjust_valid,
   output logic        [         1:0][TREE_W-1:0] adjust_tree,
   output logic        [         1:0][       2:0] adjust_delta,
@@ -126,6 +128,7 @@ module cz_update_back
   logic [TREES-1:0] tree_empty_q;
   logic             epoch_busy_q;
   logic             epoch_idle_q;
+  logic [EPOCH_W-1:0] epoch_q;
 
   // Alternate read and write cycles so each control RAM sees one of each per command
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,7 +150,9 @@ module cz_update_back
   assign engine_fatal = fatal_q;
 
   // Register the neighbours' flags before they reach issue, the lanes or stage 5.
-  // The counter error is taken at stage 4, so it lines up with stage 5 here.
+  // The counter error is taken at stage 4, so it lines up with stage 5 here. The
+  // epoch changes only while a commit holds the pipeline empty, so stage 5 and
+  // the completions see the current epoch.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       directory_fatal_q <= 1'b0;
@@ -156,6 +161,7 @@ module cz_update_back
       tree_empty_q <= '1;
       epoch_busy_q <= 1'b0;
       epoch_idle_q <= 1'b0;
+      epoch_q <= '0;
     end else begin
       directory_fatal_q <= directory_fatal;
       placement_fatal_q <= placement_fatal;
@@ -163,6 +169,7 @@ module cz_update_back
       tree_empty_q <= tree_empty;
       epoch_busy_q <= epoch_busy;
       epoch_idle_q <= epoch_idle;
+      epoch_q <= epoch;
     end
   end
 
@@ -342,12 +349,14 @@ module cz_update_back
     .clk                  (clk),
     .rst_n                (rst_n),
     .fatal                (fatal_now),
-    .epoch                (epoch),
+    .epoch                (epoch_q),
     .write_valid          (write_valid),
     .write_stage          (write_stage),
     .decision_valid       (decision_valid),
     .decision_full        (decision_full),
     .decision_location    (decision_location),
+    .decision_fill        (decision_fill),
+    .decision_overflow_fill(decision_overflow_fill),
     .payload_head         (payload_head),
     .free_head            (free_head),
     .payload_pop          (payload_pop),
@@ -396,9 +405,23 @@ module cz_update_back
   // Lane write queues, action entries and free action indices. The cleanup starts with commit_done, while
   // the commit still holds issue and the queues are empty, so the registered flag is in time. The commit also
   // holds the free-list prefetch for that first cycle.
-  logic lane_hold;
+  logic             lane_hold;
+  logic [TREES-1:0] match_full_q;
+  logic [TREES-1:0] match_pushed_q;
 
   assign lane_hold = epoch_busy_q || commit_active;
+
+  // Take a tree's full flag from the last cycle, and skip a tree pushed in it. A lane queue fills only
+  // from these pushes, or from the cleanup's while the lanes are held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_full_q <= '1;
+      match_pushed_q <= '0;
+    end else begin
+      match_full_q <= match_push_full;
+      match_pushed_q <= match_push;
+    end
+  end
 
   cz_update_lanes #(
     .TREES     (TREES),
@@ -421,7 +444,7 @@ module cz_update_back
     .free_count        (free_count),
     .match_push        (match_push),
     .match_write       (match_write),
-    .match_push_full   (match_push_full),
+    .match_push_full   (match_full_q | match_pushed_q),
     .resolver_push     (resolver_push),
     .resolver_write    (resolver_write),
     .resolver_push_full(resolver_push_full),

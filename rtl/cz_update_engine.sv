@@ -120,6 +120,8 @@ module cz_update_engine
   logic                                            decision_valid;
   logic                                            decision_full;
   location_t                                       decision_location;
+  logic             [    TREES-1:0][    SLOTS-1:0] decision_fill;
+  logic             [ OVERFLOW-1:0]                decision_overflow_fill;
   logic             [          1:0]                adjust_valid;
   logic             [          1:0][   TREE_W-1:0] adjust_tree;
   logic             [          1:0][          2:0] adjust_delta;
@@ -203,6 +205,8 @@ module cz_update_engine
     .decision_valid          (decision_valid),
     .decision_full           (decision_full),
     .decision_location       (decision_location),
+    .decision_fill           (decision_fill),
+    .decision_overflow_fill  (decision_overflow_fill),
     .adjust_valid            (adjust_valid),
     .adjust_tree             (adjust_tree),
     .adjust_delta            (adjust_delta),
@@ -259,6 +263,8 @@ module cz_update_engine
     .decision_valid           (decision_valid),
     .decision_full            (decision_full),
     .decision_location        (decision_location),
+    .decision_fill            (decision_fill),
+    .decision_overflow_fill   (decision_overflow_fill),
     .adjust_valid             (adjust_valid),
     .adjust_tree              (adjust_tree),
     .adjust_delta             (adjust_delta),

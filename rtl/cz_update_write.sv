@@ -23,6 +23,8 @@ module cz_update_write
   input  logic                           decision_valid,
   input  logic                           decision_full,
   input  location_t                      decision_location,
+  input  logic      [   TREES-1:0][SLOTS-1:0] decision_fill,          // slots the decision fills per tree
+  input  logic      [OVERFLOW-1:0]            decision_overflow_fill, // overflow entries the decision fills
   input  command_t                       payload_head,       // payload of the oldest command
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic      [ACTION_INDEX_W-1:0] free_head,          // next free action index
@@ -83,6 +85,9 @@ module cz_update_write
   logic                                 old_parity;
   status_e                              stage_status;
   logic                                 fill_needed;
+  logic                                 fill_ready;
+  logic                                 effect_ready;
+  logic                                 clear_take;
   logic                                 decision_ok;
   status_e                              write_status;
   logic                                 write_ok;
@@ -118,7 +123,10 @@ module cz_update_write
     write_status = stage_status == STATUS_OK && fill_needed && !decision_ok ? STATUS_FULL : stage_status;
     write_ok = write_valid && stage_status == STATUS_OK && (!fill_needed || decision_ok);
     write_effect = write_ok && write_stage.active && !write_stage.clear_pass;
-    fill_ok = write_valid && stage_status == STATUS_OK && fill_needed && decision_ok;
+    fill_ready = write_valid && stage_status == STATUS_OK && fill_needed;
+    fill_ok = fill_ready && decision_ok;
+    effect_ready = write_valid && stage_status == STATUS_OK && write_stage.active && !write_stage.clear_pass;
+    clear_take = !(write_stage.front.modify && !write_stage.clear_pass) || decision_ok;
   end
 
   // Slot words of the rule
@@ -154,9 +162,11 @@ module cz_update_write
       lane_write[tree].leaf = write_stage.read_leaf[tree];
     end
 
-    // Clear the old copy, in its own pass for a move between leaves of one tree
-    if ((write_effect && write_stage.front.remove) ||
-        (write_effect && write_stage.front.modify && !write_stage.dual) ||
+    // Clear the old copy, in its own pass for a move between leaves of one tree. The word is cleared before
+    // the decision is known, and only a modify's write enables wait for it, to keep the placement's ports
+    // off the shadow data.
+    if ((effect_ready && write_stage.front.remove) ||
+        (effect_ready && write_stage.front.modify && !write_stage.dual) ||
         (write_valid && write_stage.clear_pass && clear_pass_ok_q && !fatal)) begin
       if (!old_location.overflow) begin
         slot = old_location.slot[SLOT_W-1:0];
@@ -168,35 +178,36 @@ module cz_update_write
               tree_word[tree][32'(new_parity) * SLOTS + 32'(slot) + 1] = 1'b0;
               freed[1] = !write_stage.word[tree][32'(old_parity) * SLOTS + 32'(slot) + 1];
             end
-            tree_word_write[tree] = 1'b1;
-            lane_push[tree] = 1'b1;
+            tree_word_write[tree] = clear_take;
+            lane_push[tree] = clear_take;
           end
         end
         freed_delta = 3'(freed[0]) + 3'(freed[1]);
-        adjust_valid[1] = 1'b1;
+        adjust_valid[1] = clear_take;
         adjust_tree[1] = old_location.tree;
         adjust_delta[1] = -freed_delta;
       end
     end
 
-    // Fill the new location
-    if (fill_ok && !fill_location.overflow) begin
-      slot = fill_location.slot[SLOT_W-1:0];
-      for (int unsigned tree = 0; tree < TREES; tree++) begin
-        if (fill_location.tree == TREE_W'(tree)) begin
-          tree_word[tree][32'(new_parity)*SLOTS+32'(slot)] = 1'b1;
-          if (fill_location.pair) begin
-            tree_word[tree][32'(new_parity)*SLOTS+32'(slot)+1] = 1'b1;
+    // Fill the new location from the placement's decoded slots, which are zero unless the rule was placed
+    for (int unsigned tree = 0; tree < TREES; tree++) begin
+      if (fill_ready && decision_fill[tree] != '0) begin
+        for (int unsigned fill_slot = 0; fill_slot < SLOTS; fill_slot++) begin
+          if (decision_fill[tree][fill_slot]) begin
+            tree_word[tree][32'(new_parity)*SLOTS+fill_slot] = 1'b1;
           end
-          tree_word_write[tree] = 1'b1;
-          lane_push[tree] = 1'b1;
-          lane_write[tree].slot = slot;
-          lane_write[tree].slot_write = 1'b1;
-          lane_write[tree].pair = fill_location.pair;
-          lane_write[tree].word_low = word_low;
-          lane_write[tree].word_high = word_high;
         end
+        tree_word_write[tree] = 1'b1;
+        lane_push[tree] = 1'b1;
+        lane_write[tree].slot = fill_location.slot[SLOT_W-1:0];
+        lane_write[tree].slot_write = 1'b1;
+        lane_write[tree].pair = fill_location.pair;
+        lane_write[tree].word_low = word_low;
+        lane_write[tree].word_high = word_high;
       end
+    end
+
+    if (fill_ok && !fill_location.overflow) begin
       fill_delta = fill_location.pair ? 3'd2 : 3'd1;
       adjust_valid[0] = 1'b1;
       adjust_tree[0] = fill_location.tree;
@@ -309,21 +320,25 @@ module cz_update_write
   assign overflow_write = overflow_fill ? overflow_fill_write : overflow_clear_write;
 
   // Apply the overflow writes of this cycle to the decision's view, a clear over a fill. A pending clear
-  // never meets a fill, because stage 5 holds a command only every other cycle. Each entry is decoded on its
-  // own, so the decision's location reaches the output through one compare and one select.
+  // never meets a fill, because stage 5 holds a command only every other cycle. The fill comes decoded from
+  // the placement, and only a modify's clear waits for the decision, so the placement's ports reach the
+  // output through a few gates.
+  logic                  clear_ready;
+  logic                  move_ready;
   logic                  overflow_clear_now;
   logic [ENTRY_BITS-1:0] clear_entry;
-  logic [ENTRY_BITS-1:0] fill_entry;
 
-  assign overflow_clear_now = overflow_clear || overflow_pending_q;
+  assign clear_ready = write_valid && stage_status == STATUS_OK && write_stage.active && !write_stage.clear_pass &&
+                       old_location.overflow;
+  assign move_ready = clear_ready && write_stage.front.modify;
+  assign overflow_clear_now = overflow_pending_q || (clear_ready && write_stage.front.remove) ||
+                              (move_ready && decision_ok);
   assign clear_entry = overflow_clear_write.entry[ENTRY_BITS-1:0];
-  assign fill_entry = fill_location.slot[ENTRY_BITS-1:0];
 
   always_comb begin
     for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
       decide_visibility[entry] = overflow_visibility[entry];
-      if (overflow_fill && (fill_entry == ENTRY_BITS'(entry) ||
-                            (fill_location.pair && (fill_entry | ENTRY_BITS'(1)) == ENTRY_BITS'(entry)))) begin
+      if (fill_ready && decision_overflow_fill[entry]) begin
         decide_visibility[entry] = parity_bit(new_parity);
       end
       if (overflow_clear_now && (clear_entry == ENTRY_BITS'(entry) ||

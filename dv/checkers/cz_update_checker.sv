@@ -40,6 +40,9 @@ module cz_update_checker
   input logic                               tree_cut_issue,
   input logic [TREES-1:0]                   tree_empty,
   input logic [TREES-1:0]                   tree_empty_seen,
+  input logic [EPOCH_W-1:0]                 epoch,
+  input logic [EPOCH_W-1:0]                 epoch_seen,
+  input logic                               commit_complete,
   input logic                               release_valid,
   input logic [TREE_W-1:0]                  release_tree,
   input logic [LEAF_W-1:0]                  release_leaf,
@@ -142,6 +145,10 @@ module cz_update_checker
   // A tree-cut reads the registered tree_empty flags, which must equal the live ones when it leaves
   assert_tree_cut_sees_counts: assert property (tree_cut_issue |-> tree_empty_seen == tree_empty)
     else $error("tree-cut issued on stale tree_empty flags %b, live %b", tree_empty_seen, tree_empty);
+
+  // Stage 5 and the completions use the epoch a cycle late, so it must not change under them
+  assert_epoch_seen_in_time: assert property (epoch != epoch_seen |-> back_valid == '0 && !commit_complete)
+    else $error("epoch changed while the back pipeline or a commit completion used it");
 
   assert_live_rules_limit: assert property (live_rules <= (RULE_ID_W + 1)'(RULES))
     else $error("live rules above the limit");
@@ -316,6 +323,9 @@ bind cz_update_engine cz_update_checker #(
   .tree_cut_issue      (tree_cut_issue),
   .tree_empty          (tree_empty),
   .tree_empty_seen     (u_back.tree_empty_q),
+  .epoch               (epoch),
+  .epoch_seen          (u_back.epoch_q),
+  .commit_complete     (u_back.commit_complete),
   .release_valid       (release_valid),
   .release_tree        (release_tree),
   .release_leaf        (release_leaf),
