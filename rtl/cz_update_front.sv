@@ -286,6 +286,26 @@ module cz_update_front
     end
   end
 
+  // Register the back end's directory writes, so its stage 5 stays off the directory RAM and the read
+  // grant. The write lands a cycle late, which the busy IDs cover, because they hold the rule ID one cycle
+  // after its stage 5 here.
+  logic                             directory_write_q;
+  logic             [RULE_ID_W-1:0] directory_write_id_q;
+  directory_entry_t                 directory_write_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      directory_write_q <= 1'b0;
+    end else begin
+      directory_write_q <= directory_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    directory_write_id_q <= directory_write_id;
+    directory_write_entry_q <= directory_write_entry;
+  end
+
   cz_rule_directory u_directory (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -295,9 +315,9 @@ module cz_update_front
     .read_valid   (directory_read_valid),
     .read_entry   (directory_read_entry),
     .read_uncorrectable(directory_read_uncorrectable),
-    .write        (directory_write),
-    .write_id     (directory_write_id),
-    .write_entry  (directory_write_entry),
+    .write        (directory_write_q),
+    .write_id     (directory_write_id_q),
+    .write_entry  (directory_write_entry_q),
     .init_done    (directory_init_done),
     .scrub_enable (scrub_enable),
     .scrub_tick   (scrub_tick),
