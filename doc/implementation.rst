@@ -197,7 +197,9 @@ laid out as its three parts: the front end (``cz_update_front``, decode,
 payload FIFO and rule directory), the placement (``cz_placement``) and the
 back end (``cz_update_back``, the queue ahead of issue, the back pipeline,
 stage 5, the completion FIFO and the lane write queues). None of the splits
-changes the behaviour or the stage of any result.
+changes the behaviour or the stage of any result, except that the update
+engine's parts register the flags that pass between them, which moves some
+of the engine's events by a cycle (Microarchitecture, Update path).
 
 The release layout tops are listed below in the order ``make pnr-release``
 runs them. Cells are the standard cells and macros after synthesis at
@@ -217,9 +219,9 @@ top                        unit covered                                    cells
 ``cz_regs``                registers, ECC event log and AXI4-Lite port     5,680
 ``cz_result_resolver``     result resolver with its action table           8,968 (27)
 ``cz_epoch_ctrl``          epoch controller, free list, cleanup            22,475 (12)
-``cz_update_front``        update engine front end with the directory      44,636 (32)
-``cz_placement``           update engine placement                         24,633
-``cz_update_back``         update engine back end                          26,606
+``cz_update_front``        update engine front end with the directory      44,729 (32)
+``cz_placement``           update engine placement                         25,725
+``cz_update_back``         update engine back end                          29,667
 ``cz_hit_counter_bank``    hit counters, one lane's bank                   40,062 (256)
 =========================  ==============================================  ========================
 
@@ -265,48 +267,45 @@ cz_regs                  default  4d1d36e   6,382                     865       
 cz_ring_fetch            any      42c7d94   57,136 (13)               9,970        +1445.3 ps      +187.9 ps
 cz_completion_writer     any      42c7d94   12,751                    2,262        +1883.1 ps      +741.7 ps
 cz_descriptor_reader     any      42c7d94   44,578 (13)               7,709        +1612.9 ps      +44.8 ps
-cz_placement             min      9dce8ca   24,633                    1,741        +2066.2 ps      +930.7 ps
+cz_placement             min      49d4f2b   25,725                    1,788        +2066.6 ps      +952.8 ps
 cz_placement             default  9b92701   52,865 (16)               657          +1784.4 ps      +39.6 ps
-cz_placement             max      105adf7   132,772 (256)             1,422        +1118.0 ps      -15.8 ps
+cz_placement             max      49d4f2b   137,035 (256)             1,926        +1115.7 ps      +105.4 ps
 cz_update_engine         default  375f59f   143,161 (48)              18,724       +754.9 ps       -135.8 ps
-cz_update_front          min      9dce8ca   44,636 (32)               8,373        +790.3 ps       -3.4 ps
-cz_update_front          default  9dce8ca   44,774 (32)               8,425        +868.8 ps       -546.8 ps
-cz_update_back           min      9dce8ca   26,606                    5,671        +1984.6 ps      -85.9 ps
-cz_update_back           default  9dce8ca   47,736                    9,803        +1849.2 ps      -230.1 ps
+cz_update_front          min      fbb40ce   44,729 (32)               8,579        +233.4 ps       +185.2 ps
+cz_update_front          default  fbb40ce   44,912 (32)               8,631        +818.4 ps       +185.2 ps
+cz_update_back           min      49d4f2b   29,667                    5,702        +1947.5 ps      +69.4 ps
+cz_update_back           default  49d4f2b   51,922                    9,842        +1923.1 ps      +101.0 ps
 =======================  =======  ========  ========================  ===========  ==============  ==============
 
-Every unit meets 3.0 ns between flops and into and out of its macros. Port
-paths miss their budgets in two units. The update engine at ``default``
-misses the 550 ps feedthrough budget from ``epoch_busy`` to three outputs:
-``match_write`` (-135.8 ps) and ``match_push`` (-93.6 ps) through the lane
-queues' ready flags and rotating grant, and ``shadow_read`` (-63.6 ps)
-through the issue decision. Its paths from the inputs to flops and macros
-meet with +642.9 ps and from flops to the outputs with +693.6 ps. These
-per-port figures were read from the netlist of that run with OpenSTA, because
-the report's port groups overlap. The placement at ``max`` misses by 15.8 ps
-from ``adjust_tree`` to the counter RAMs' write address, which one gate
-drives to the 32 macros of a tree (1046.8 ps), because the write address is
-picked between the command and the release with the adjust compare. Its read
-address now comes from a flop (+2537.9 ps at the macro pins), and its
-forwarding flags meet with +887.0 ps. The update engine was not synthesized
-at ``max``, nor at ``min`` after its last change. Both ends of these port
-paths are inside the block, so their real budget is set by the neighbouring
-unit, and they were not timed at the top level.
+Every unit meets 3.0 ns between flops and into and out of its macros. The
+whole update engine at ``default`` missed the 550 ps feedthrough budget from
+``epoch_busy`` to three outputs: ``match_write`` (-135.8 ps) and
+``match_push`` (-93.6 ps) through the lane queues' ready flags and rotating
+grant, and ``shadow_read`` (-63.6 ps) through the issue decision. Its paths
+from the inputs to flops and macros met with +642.9 ps and from flops to the
+outputs with +693.6 ps. These per-port figures were read from the netlist of
+that run with OpenSTA, because the report's port groups overlap. The back end
+now registers ``epoch_busy`` before issue and the lane queues, and the whole
+engine was not synthesized again. It was never synthesized at ``max``.
 
-The parts of the update engine meet 3.0 ns between flops, but paths that
-were inside the engine before the split now pass through a part's ports and
-are timed against the port budgets. In ``cz_update_back`` the worst at
-``min`` run from ``placement_fatal`` through the stage-5 overflow write to
-``decide_visibility`` (-85.9 ps against the 550 ps feedthrough budget) and
-from ``directory_fatal`` through issue to ``shadow_read`` (-85.5 ps). In
-``cz_update_front`` the rule-ID interlock takes ``busy_rule_id`` to
-``command_ready`` (-3.4 ps). At ``default`` the back end's worst is from ``tree_empty``
-through the tree-cut status to ``shadow_read`` (-230.1 ps), and the front
-end's is from ``directory_write`` to ``inject_taken`` (-546.8 ps), which the
-directory raised combinationally from its write in that run and has
-registered since. Each of these paths starts at a flop of the
-neighbouring part, so at the top level it has about 1.1 ns more than the
-budget assumes, but a layout of one part is timed against the budget.
+The three parts of the update engine meet their port budgets at ``min`` and
+``default``, and the placement at ``max``. Paths that were inside the
+engine before the split pass through a part's ports and are timed against
+the budgets, so every flag from a neighbouring part that gates an output is
+registered first (the fatal flags, ``tree_empty``, ``epoch_busy``,
+``epoch_idle``, the lane queues' full flags, the busy rule IDs, the epoch and
+the directory write),
+and the placement decodes its decision into registered fill masks for stage
+5. The remaining feedthroughs run from the placement decision through stage
+5 to the shadow, overflow, directory and log writes of ``cz_update_back``.
+The front end writes the directory from its own registers one cycle after
+stage 5, so its only feedthroughs are the merged ECC event, injection and
+status flags. The placement picks the counter RAM write address
+between a command and a release by its stage flags alone. ``adjust_tree``
+still selects a scrub write-back against a counter write, and that path to
+the write address pins of a tree's 32 macros is the placement's worst port
+path at ``max``. The worst path per port was read from each netlist with
+OpenSTA.
 
 The descriptor reader's worst port path (+44.8 ps) runs from RVALID through
 the descriptor buffer's RAM write enable to ``inject_taken``, which the

@@ -298,6 +298,13 @@ leaf counter error              taken from the placement at stage 4
 ``epoch_busy``, ``epoch_idle``  issue, the lane queues and the free index
                                 prefetch see them one cycle late, and the
                                 prefetch also stops while a commit waits
+``match_push_full``             a tree pushed in the last cycle is skipped
+``epoch``                       stage 5 and the completions, because the
+                                epoch changes only while a commit holds the
+                                pipeline empty
+``directory_write``             the front end writes the directory a cycle
+                                after stage 5, and its busy IDs hold the rule
+                                ID for that cycle
 ==============================  ============================================
 
 The cleanup starts in the cycle of ``commit_done``, while the commit still
@@ -306,9 +313,16 @@ before the engine sees ``epoch_busy``. The update checker asserts this and
 that a tree-cut issues on current ``tree_empty`` flags. The front end moves a
 command from decode into its front stage only when that stage is empty, so
 ``command_ready`` and ``rule_valid`` come from its own flops. That is one
-command in two cycles, the rate at which issue takes them. Stage 5 takes the
-placement decision last in its status, and picks the shadow RAM leaf by the
-stage-5 flag, because entry and stage 5 fall in different cycles.
+command in two cycles, the rate at which issue takes them. The front end also
+registers the back end's busy rule IDs and queue count for its interlock, and
+adds the command it pushed in the last cycle to both, because a rule ID enters
+that list only through that push. Stage 5 takes the
+placement decision last in its status, sets the filled slots from masks the
+placement decodes and registers with its decision (``decision_fill`` and
+``decision_overflow_fill``), and clears a modify's old slot in the word before
+the decision is known, so that only the write enables wait for it. It picks
+the shadow RAM leaf by the stage-5 flag, because entry and stage 5 fall in
+different cycles.
 
 The engine pushes one tree's lane write per cycle. The tree is picked by a
 rotating priority: a one-hot priority register selects the first ready tree
@@ -316,7 +330,8 @@ at or after it, found with a find-first-set over the ready vector written
 twice side by side (so the search wraps), and the priority moves to the tree
 after the one granted. A tree whose queue is full or empty is skipped, so no
 tree waits behind a full one, and a ready tree is granted within ``TREES``
-grants.
+grants. The full flags are a cycle old, so a tree pushed in the last cycle is
+skipped as well.
 
 A command takes its tree-lane queue entries and its free action index as
 credits at issue, so stage 5 never waits. Credits are taken in every tree the
@@ -346,7 +361,9 @@ stage 5 with its shadow word. A release from the cleanup requests its
 counter and writes it four cycles later. The request is registered before it
 reaches the RAM, so the read address pins of a tree's macros (32 at the
 maximum build) hang on one flop and not on the engine's issue logic or the
-release port. The counter data therefore comes at stage 3, and a bad counter
+release port. The write address and data are picked by the stage flags
+alone, and the adjust compare gates only the write enable, so the adjust
+ports stay off the write address pins. The counter data therefore comes at stage 3, and a bad counter
 read by a command is carried to its stage 4 inside the placement
 (``count_read_uncorrectable``) and registered by the back end. The port inputs never collide, because a
 release comes only while ``epoch_busy`` is set, the engine starts no

@@ -190,7 +190,7 @@ their figures.
 
 Synthesis at full size (`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`, and
 `max` for the units that grow with the parameters) meets 3.0 ns between flops
-in every unit, see doc/implementation.rst for the table. Feedthrough paths from `epoch_busy` in the update engine and the counter write address at the placement's maximum build miss their unit budgets, see the known issues.
+in every unit, see doc/implementation.rst for the table. The update engine's three layout parts also meet their port budgets there.
 
 ## Known issues
 
@@ -208,11 +208,11 @@ Each line is an open item with its reason.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
 - The bucket match at the default build meets 3.0 ns before placement (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`, +546.7 ps between flops, +1163.1 ps on port paths), but the per-bank copies of the RAM port registers do not survive flat synthesis. Yosys merges them (18 address flops for the 288 address bits of both lanes), so the worst path is one write-enable flop that drives 68 macro pins through one unbuffered inverter (2,184 ps). The copies stay apart only where each bank group is synthesized or laid out as its own top.
 - `make synth` of the whole design at full size has not been run, because it would not finish on the build machine (see doc/implementation.rst, "Whole design at full size"). Timing figures exist only for the units listed there.
-- The update engine was not synthesized at the maximum build, and not at the minimum build since `epoch_fatal` was taken off its stage-5 writes. The engine's figures are at the default build (`make synth SYNTH_TOP=cz_update_engine`, +754.9 ps between flops) and the placement's at the maximum build (`make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max`, +1118.0 ps). The whole overflow array at the maximum build (about 850,000 cells) was synthesized only as its group and reduction tree.
+- Of the update engine, only the placement was synthesized at the maximum build (`make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max`, +1115.7 ps between flops, +105.4 ps on port paths). The whole overflow array at the maximum build (about 850,000 cells) was synthesized only as its group and reduction tree.
 - Of the layout tops, `cz_tree_index`, `cz_key_intake`, `cz_priority_tree`, `cz_regs` and `cz_bucket_control` have passed `make pnr-check` (routed, 0 DRC, no negative slack at WC or BC). `cz_epoch_ctrl` (first run, in its first detailed routing pass) and `cz_overflow_group` (second run, in global routing) were running when this was written. `cz_result_resolver`, `cz_bucket_bank_group`, `cz_hit_counter_bank` and `cz_update_back` have no routed layout (their lines below), and `cz_update_front`, `cz_placement`, `cz_descriptor_reader` and `cz_completion_writer` have not been laid out. Detailed routing takes 8 to 9 GB a top on this machine, so no more than two run beside other builds. Every layout run is listed in doc/implementation.rst, "Layout results".
 - `cz_bucket_bank_group` has no routed layout after three runs (`make pnr PNR_TOP=cz_bucket_bank_group`). The first stopped in clock tree hold repair at the resizer's buffer limit (-36.8 ps on a slot RAM address pin), and the second was stopped by hand in detailed routing. The third met setup (+116.0 ps) and hold (+20.2 ps) after global routing with no overflow, and was then killed by the kernel for lack of memory at 8.8 GB, halfway through the first detailed routing pass, on the shared 23 GiB machine. It needs about 9 GB to itself for detailed routing.
 - `cz_result_resolver` has no routed layout after three runs (`make pnr PNR_TOP=cz_result_resolver`). Its best figures, from the third run after global routing with no overflow, are setup +165.4 ps and hold +20.1 ps with 521 hold buffers. The first run stopped in clock tree hold repair at -463.1 ps with the RAMs placed by the macro placer, the second lost its detailed routing to the kernel's memory limit, and the third was stopped by hand at 10% of its first detailed routing pass after 17 minutes at 8.7 GB, a rate at which it would not have finished in the machine time left.
-- `cz_hit_counter_bank` (first run, 256 register files in four bands of the macro array) and `cz_update_back` (first run) ended when the shells that started them ended, in global placement and in clock tree setup repair. The back end's run had worst setup -118.5 ps on the `shadow_leaf[7]` output with 1,654 failing endpoints, in line with the port budget misses of its synthesis (below).
+- `cz_hit_counter_bank` (first run, 256 register files in four bands of the macro array) and `cz_update_back` (first run) ended when the shells that started them ended, in global placement and in clock tree setup repair. The back end's run, on commit `9dce8ca`, had worst setup -118.5 ps on the `shadow_leaf[7]` output with 1,654 failing endpoints, in line with the port budget misses of its synthesis then. Its port paths have met their budgets at synthesis since, and it has not been laid out again.
 - The clock tree options do not buffer macro clock pins like flop clusters. `-macro_clustering_size 1` stops OpenROAD 26Q2 clock tree synthesis with a segmentation fault, and a size of two or a diameter limit gave a larger macro to flop skew than the defaults (doc/implementation.rst, "Constraints"). The flow keeps the default options, and the macro to flop skew of the tops with many RAMs is set by the macro array placement instead.
 - The gate-level random mix has not been run, and the X-start reset check has passed only on an older netlist. `make gate-reset` passed on the netlist of commit `f26bedb` (842,927 cells at the minimum build, `make gate-synth` 5,444 s; Icarus build 173 s at 6.2 GiB, run 79 s, every control output known for 200 cycles after reset from X). The ring fetch and update engine splits and the engine retiming came after that commit, and the netlist was not synthesized again (about 1.5 hours). `make gate-test` (Verilator on the netlist, estimated at about 10 GiB and several hours of compiling from one unit) was not started, because the build machine never had the 14 GiB free that it is started with beside the layout runs.
 - It is not known whether a plain and a coverage build of the same run now agree. Before this fix `r3_barriers_default_harbor` differed between them by a few cycles. The testbench threads now run at fixed steps after each falling edge (the port loop, then the completion poller, then the test, then a forked command producer), and each seeds its own random stream from the run seed, because Verilator seeds a forked thread from the thread that ran last. At the minimum build, two plain builds that start the port loop and the completion poller in opposite orders then give the same run of `r3_barriers` (seed 8808, initialization done after 32,813 cycles, end at cycle 34,163), which they did not with the fixed steps alone. With the fixed steps alone, the default run still differed between the plain build (initialization done after 32,817 cycles, end at 35,297) and the coverage build (32,807 and 35,367, the same with `+verilator+seed+1`). The coverage build was not run again after the seeding, because it did not fit in the memory of the shared build machine beside the layout runs. The plain default build now ends at cycle 35,283 (`make test-top-r3_barriers`). Every result is checked against the model either way, but a failure seen in one build may not repeat in the other.
@@ -224,9 +224,8 @@ Each line is an open item with its reason.
 - Up to four free action entries sit in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to four.
 - Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
 - The ring fetch is split into two layout tops, `cz_completion_writer` (12,751 cells) and `cz_descriptor_reader` (44,578 cells, 13 of them macros), neither of which has been laid out. The reader's worst port path meets its budget by only 44.8 ps at synthesis (`make synth SYNTH_TOP=cz_descriptor_reader`): it runs from RVALID through the descriptor buffer's RAM write enable to `inject_taken`, which the buffer raises in the cycle of the write. Registering that flag as the other units do would move `inject_taken` one cycle later at the ring fetch's port, so it has not been done.
-- The update engine is laid out as three parts, each under the 50,000 cells of a layout top at the minimum build: `cz_update_front` (44,636 cells, 32 of them directory macros), `cz_placement` (24,633) and `cz_update_back` (26,606) (`make synth SYNTH_TOP=<top> SYNTH_BUILD=min`). Some paths that were inside the engine now cross a part's ports and miss the port budgets of a layout top: in `cz_update_back` from `placement_fatal` to `decide_visibility` (-85.9 ps) and from `directory_fatal` to `shadow_read` (-85.5 ps), and in `cz_update_front` from `busy_rule_id` to `command_ready` (-3.4 ps). At the default build the worst are -230.1 ps from `tree_empty` to `shadow_read` in the back end and -546.8 ps from `directory_write` to the directory's combinational `inject_taken` in the front end. Each starts at a flop of the neighbouring part, where the SDC's input delay assumes an arrival 1.2 ns into the cycle, so at the top level they have about 1.1 ns more than the budget, but a layout of one part is timed against the budget. They were not timed at the top level.
-- `cz_update_engine` at the default build misses the 550 ps feedthrough budget (input to output) on three outputs, all from `epoch_busy`: -135.8 ps to `match_write` and -93.6 ps to `match_push` through the lane queues' ready flags and rotating grant, and -63.6 ps to `shadow_read` through the issue decision (`make synth SYNTH_TOP=cz_update_engine SYNTH_BUILD=default` on the engine before its split into three layout tops, per-port worst paths read from its netlist with OpenSTA). Paths from the inputs to flops and macros meet with +642.9 ps, from flops to the outputs with +693.6 ps, and between flops with +754.9 ps. At the top level `epoch_busy` leaves a flop of the epoch controller, so these paths have about 1.2 ns more than the port budget assumes, but a layout of the engine alone would fail them. The paths from `epoch_fatal`, which missed by up to 1127.0 ps before, now end at the engine's fatal flop (+1691.0 ps). The engine has not been synthesized at the minimum build since then.
-- The placement at the maximum build misses the unit's input budget by 15.8 ps from `adjust_tree` to the write address pins of a tree's counter RAMs (`make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max`). The write address is picked between a command's and a release's leaf with the adjust compare, and one AO21 drives it to the tree's 32 `fakeregfile_128x64` macros (1,046.8 ps). Picking it from the registered stage flags alone, with the adjust compare left on the write enable, would take the input off that net. It has not been done. The read address, which missed by 123.1 ps before, now comes from a flop (+2,537.9 ps at the macro pins).
+- The update engine's back end still carries feedthroughs, which meet their budgets but are thin. In `cz_update_back` the placement decision enters stage 5 and reaches the shadow, overflow, directory, batch log and leaf counter writes in the same cycle (worst +69.4 ps at the minimum build from `decision_fill` to `shadow_write`, +101.0 ps at the default build from `decision_location` to `overflow_write`, `make synth SYNTH_TOP=cz_update_back`). Registering the decision would move the state writes to a sixth stage and change the leaf interlock and the counter forwarding, so it has not been done. These paths start at flops of the placement, where the SDC's input delay assumes an arrival 1.2 ns into the cycle, and they were not timed at the top level.
+- The whole update engine (`make synth SYNTH_TOP=cz_update_engine`) was last synthesized at the default build before its split into three layout tops, where it missed the 550 ps feedthrough budget from `epoch_busy` to `match_write` (-135.8 ps), `match_push` (-93.6 ps) and `shadow_read` (-63.6 ps). The back end now registers `epoch_busy`, and the whole engine has not been synthesized again, nor ever at the minimum or maximum build. It is not a layout top.
 - Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis merges the bucket match's key copies. In `make synth SYNTH_TOP=cz_bucket_control SYNTH_BUILD=default` the two copies of each lane's key halves come out as one set of 160 flops per half, so each key bit drives the compare of every slot of the lane. A `keep` attribute on the copy registers did not stop Yosys from merging them in a small trial.
