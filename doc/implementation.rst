@@ -268,7 +268,7 @@ cz_ring_fetch            any      42c7d94   57,136 (13)               9,970     
 cz_completion_writer     any      42c7d94   12,751                    2,262        +1883.1 ps      +741.7 ps
 cz_descriptor_reader     any      42c7d94   44,578 (13)               7,709        +1612.9 ps      +44.8 ps
 cz_placement             min      49d4f2b   25,725                    1,788        +2066.6 ps      +952.8 ps
-cz_placement             default  9b92701   52,865 (16)               657          +1784.4 ps      +39.6 ps
+cz_placement             default  49d4f2b   49,752 (16)               841          +2060.3 ps      +897.1 ps
 cz_placement             max      49d4f2b   137,035 (256)             1,926        +1115.7 ps      +105.4 ps
 cz_update_engine         default  375f59f   143,161 (48)              18,724       +754.9 ps       -135.8 ps
 cz_update_front          min      fbb40ce   44,729 (32)               8,579        +233.4 ps       +185.2 ps
