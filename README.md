@@ -136,10 +136,10 @@ unit regression of this landing. The targets are the requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 124,192 lookups in 66,227 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
-| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 16.6 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 124,711 lookups in 66,504 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
+| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 16.24 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
 | sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 18.0 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
-| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 41, mean 26.4 cycles over 31 batches | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 43, mean 25.0 cycles over 31 batches | `make test-top-update_rate_mix` |
 | batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | missed: worst 151, mean 29.4 cycles over 29 batches, one batch over 64 (a listed known failure) | `make test-top-update_rate_mix_latency` |
 | batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 64 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
@@ -223,7 +223,7 @@ Each line is an open item with its reason.
 - Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
 - The ring fetch is split into two layout tops, `cz_completion_writer` (12,751 cells) and `cz_descriptor_reader` (44,578 cells, 13 of them macros), neither of which has been laid out. The reader's worst port path meets its budget by only 44.8 ps at synthesis (`make synth SYNTH_TOP=cz_descriptor_reader`): it runs from RVALID through the descriptor buffer's RAM write enable to `inject_taken`, which the buffer raises in the cycle of the write. Registering that flag as the other units do would move `inject_taken` one cycle later at the ring fetch's port, so it has not been done.
 - The update engine's back end still carries feedthroughs, which meet their budgets but are thin. In `cz_update_back` the placement decision enters stage 5 and reaches the shadow, overflow, directory, batch log and leaf counter writes in the same cycle (worst +69.4 ps at the minimum build from `decision_fill` to `shadow_write`, +101.0 ps at the default build from `decision_location` to `overflow_write`, `make synth SYNTH_TOP=cz_update_back`). Registering the decision would move the state writes to a sixth stage and change the leaf interlock and the counter forwarding, so it has not been done. These paths start at flops of the placement, where the SDC's input delay assumes an arrival 1.2 ns into the cycle, and they were not timed at the top level.
-- The batch visibility and update rate at 300 cycles of host memory latency (`update_rate_mix_latency_default_fathom`) were not measured again after the update engine's parts registered the flags between them. That change moves some engine events by a cycle: the front end takes at most one command in two cycles, a tree-cut waits one cycle more, and no lane queue takes two pushes in a row. At 1 to 6 cycles of latency the worst batch visibility rose from 41 to 53 cycles (`make test-top-update_rate_mix`, run before the merge that added the front end's directory write register).
+- The batch visibility and update rate at 300 cycles of host memory latency (`update_rate_mix_latency_default_fathom`) were not measured again after the update engine's parts registered the flags between them. That change moves some engine events by a cycle: the front end takes at most one command in two cycles, a tree-cut waits one cycle more, and no lane queue takes two pushes in a row. At 1 to 6 cycles of latency the worst batch visibility went from 41 to 43 cycles (`make test-top-update_rate_mix`), so the latency run's figures in the table above are from before this change.
 - The whole update engine (`make synth SYNTH_TOP=cz_update_engine`) was last synthesized at the default build before its split into three layout tops, where it missed the 550 ps feedthrough budget from `epoch_busy` to `match_write` (-135.8 ps), `match_push` (-93.6 ps) and `shadow_read` (-63.6 ps). The back end now registers `epoch_busy`, and the whole engine has not been synthesized again, nor ever at the minimum or maximum build. It is not a layout top.
 - Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
