@@ -14,6 +14,7 @@ module cz_rule_directory
   input  logic             [RULE_ID_W-1:0] read_id,     // rule ID to read
   output logic                             read_valid,  // read data valid
   output directory_entry_t                 read_entry,  // corrected entry
+  output logic                             read_uncorrectable,  // read data has an uncorrectable error
 
   // Engine update, never in a cycle with a read
   input logic                             write,       // write one rule ID
@@ -119,7 +120,8 @@ module cz_rule_directory
   assign scrub_write = scrub_state_q == SCRUB_CHECK && ram_read_corrected;
   assign read_ready = init_done && !scrub_busy && !write;
 
-  // Port select: sweep, then scrub, then engine
+  // Port select: sweep, then scrub, then engine. An idle port still carries the engine's read ID, so the
+  // engine's read request gates only the enable and stays off the address pins of the 32 macros.
   always_comb begin
     ram_enable = 1'b1;
     ram_write = 1'b0;
@@ -138,10 +140,9 @@ module cz_rule_directory
       ram_write = 1'b1;
       ram_address = write_id;
       ram_write_data = write_entry;
-    end else if (read && read_ready) begin
-      ram_address = read_id;
     end else begin
-      ram_enable = 1'b0;
+      ram_enable = read && read_ready;
+      ram_address = read_id;
     end
   end
 
@@ -203,6 +204,7 @@ module cz_rule_directory
 
   assign read_valid = engine_read_data_q && ram_read_valid;
   assign read_entry = ram_read_data;
+  assign read_uncorrectable = engine_read_data_q && ram_read_uncorrectable;
 
   // Register the error flag to keep the SECDED decode off the engine's stage-5 path
   always_ff @(posedge clk or negedge rst_n) begin

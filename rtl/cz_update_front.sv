@@ -32,6 +32,7 @@ module cz_update_front
   // Commands with their directory entry, to the queue ahead of issue
   output logic                                   lookup_push,
   output engine_lookup_t                         lookup_data,
+  output logic                                   lookup_uncorrectable,  // directory entry read with an error
   output logic           [TREES-1:0]             lookup_eligible,  // eligible trees
   output logic           [TREES-1:0][LEAF_W-1:0] lookup_leaf,      // leaf per tree
   input  logic           [      1:0]             lookup_count,     // commands in the queue
@@ -103,9 +104,10 @@ module cz_update_front
     .rule    (decode_rule)
   );
 
-  // Hold younger commands while a tree-cut is ahead, so they gather with the new cuts
-  assign decode_advance = decode_valid_q && (!front_valid_q || front_advance) && !payload_full &&
-                          cut_pending_q == '0;
+  // Hold younger commands while a tree-cut is ahead, so they gather with the new cuts. Decode moves only
+  // into an empty front stage, to keep the busy IDs and the directory port off command_ready and
+  // rule_valid. Issue takes at most one command in two cycles, which this rate matches.
+  assign decode_advance = decode_valid_q && !front_valid_q && !payload_full && cut_pending_q == '0;
   assign command_ready = init_done && (!decode_valid_q || decode_advance);
   assign rule_valid = decode_advance;
   assign rule_profile = decode_rule.profile;
@@ -158,6 +160,7 @@ module cz_update_front
   logic                                     front_idle;
   logic                                     directory_read;
   logic                                     directory_read_valid;
+  logic                                     directory_read_uncorrectable;
   directory_entry_t                         directory_read_entry;
   logic                                     read_valid_q;
   logic                                     read_data_valid_q;
@@ -185,6 +188,35 @@ module cz_update_front
     front_next.bad = decode_bad;
   end
 
+  // Register the back end's busy IDs and queue count, to keep its ports off the directory read. A rule ID
+  // reaches that list only from the lookup push, so the list of the last cycle and the command pushed in it
+  // cover every ID held now, and the last count plus that push bounds the queue.
+  logic [BUSY_IDS-1:0]                busy_valid_q;
+  logic [BUSY_IDS-1:0][RULE_ID_W-1:0] busy_rule_id_q;
+  logic [         1:0]                lookup_count_q;
+  logic                               pushed_q;
+  logic                               pushed_counted_q;
+  logic [RULE_ID_W-1:0]               pushed_rule_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_valid_q <= '0;
+      lookup_count_q <= '0;
+      pushed_q <= 1'b0;
+      pushed_counted_q <= 1'b0;
+    end else begin
+      busy_valid_q <= busy_valid;
+      lookup_count_q <= lookup_count;
+      pushed_q <= read_data_valid_q;
+      pushed_counted_q <= read_data_valid_q && read_data_q.counted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    busy_rule_id_q <= busy_rule_id;
+    pushed_rule_id_q <= read_data_q.rule_id;
+  end
+
   // Hold a command whose rule ID is in flight behind the directory read
   always_comb begin
     front_id_conflict = 1'b0;
@@ -194,8 +226,11 @@ module cz_update_front
     if (read_data_valid_q && read_data_q.counted && read_data_q.rule_id == front_q.rule_id) begin
       front_id_conflict = 1'b1;
     end
+    if (pushed_counted_q && pushed_rule_id_q == front_q.rule_id) begin
+      front_id_conflict = 1'b1;
+    end
     for (int unsigned index = 0; index < BUSY_IDS; index++) begin
-      if (busy_valid[index] && busy_rule_id[index] == front_q.rule_id) begin
+      if (busy_valid_q[index] && busy_rule_id_q[index] == front_q.rule_id) begin
         front_id_conflict = 1'b1;
       end
     end
@@ -203,7 +238,8 @@ module cz_update_front
 
   assign directory_read = front_valid_q && front_q.counted && !front_q.bad && !fatal;
   assign front_advance = front_valid_q &&
-                         32'(lookup_count) + 32'(read_valid_q) + 32'(read_data_valid_q) < ENGINE_LOOKUP_DEPTH &&
+                         32'(lookup_count_q) + 32'(pushed_q) + 32'(read_valid_q) + 32'(read_data_valid_q) <
+                         ENGINE_LOOKUP_DEPTH &&
                          (!directory_read || (directory_read_ready && !front_id_conflict));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,6 +286,26 @@ module cz_update_front
     end
   end
 
+  // Register the back end's directory writes, so its stage 5 stays off the directory RAM and the read
+  // grant. The write lands a cycle late, which the busy IDs cover, because they hold the rule ID one cycle
+  // after its stage 5 here.
+  logic                             directory_write_q;
+  logic             [RULE_ID_W-1:0] directory_write_id_q;
+  directory_entry_t                 directory_write_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      directory_write_q <= 1'b0;
+    end else begin
+      directory_write_q <= directory_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    directory_write_id_q <= directory_write_id;
+    directory_write_entry_q <= directory_write_entry;
+  end
+
   cz_rule_directory u_directory (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -258,9 +314,10 @@ module cz_update_front
     .read_id      (front_q.rule_id),
     .read_valid   (directory_read_valid),
     .read_entry   (directory_read_entry),
-    .write        (directory_write),
-    .write_id     (directory_write_id),
-    .write_entry  (directory_write_entry),
+    .read_uncorrectable(directory_read_uncorrectable),
+    .write        (directory_write_q),
+    .write_id     (directory_write_id_q),
+    .write_entry  (directory_write_entry_q),
     .init_done    (directory_init_done),
     .scrub_enable (scrub_enable),
     .scrub_tick   (scrub_tick),
@@ -275,6 +332,7 @@ module cz_update_front
   // Hand the command and its directory entry to the queue ahead of issue
   assign lookup_push = read_data_valid_q;
   assign lookup_data = '{front: read_data_q, entry: directory_read_valid ? directory_read_entry : '0};
+  assign lookup_uncorrectable = directory_read_uncorrectable;
   assign lookup_eligible = read_data_eligible_q;
   assign lookup_leaf = read_data_leaf_q;
 
