@@ -162,9 +162,13 @@ Update path
 The register port is split in two. ``cz_axil_subordinate`` captures the
 AXI4-Lite channels, in either order, and hands ``cz_regs`` one write (word
 index, data, byte strobe) and one read (word index) at a time. ``cz_regs``
-holds the register bank, the idle-window counter and the interrupt logic.
-Its ``cz_ecc_log`` sums the ECC events of every unit, counts them and keeps
-the location of the last one.
+decodes the word index and holds the register bank, the idle-window counter,
+the interrupt logic and the read multiplexer. The memory protection
+registers (ECC_CORRECTED to SCRUB_INTERVAL) sit in ``cz_protection_regs``,
+which takes the decoded write strobes and returns each register's value to
+the multiplexer. It holds the injection request, the scrub interval counter
+that makes ``scrub_tick``, and ``cz_ecc_log``, which sums the ECC events of
+every unit, counts them and keeps the location of the last one.
 
 ``cz_ring_fetch`` delivers parsed ``command_t`` values to
 ``cz_update_engine`` on a valid/ready handshake and takes ``completion_t``
@@ -190,7 +194,7 @@ opens its own ports one cycle after reset.
 
 The parts keep their transfers in three ``cz_update_fifo`` queues of flops
 and in the descriptor buffer (``cz_descriptor_buffer``), a queue in a
-SECDED-protected 1R1W RAM of 32 words. The RAM answers two cycles after a
+SECDED-protected 1R1W RAM of 128 words. The RAM answers two cycles after a
 read, so the buffer reads ahead into a head queue of four flop entries and
 hands the engine one descriptor per cycle.
 
@@ -199,7 +203,7 @@ queue                    part      entries  contents
 =======================  ========  =======  ====================================
 ``u_read_bursts``        reader    32       address of each read burst in
                                             flight, for BUS_ERROR_ADDR
-``u_descriptor_buffer``  reader    32       beats 0 to 5 of each descriptor and
+``u_descriptor_buffer``  reader    128      beats 0 to 5 of each descriptor and
                                             one flag that ORs beats 6 and 7
                                             (RAM)
 ``u_record_buffer``      writer    16       packed completion records waiting
@@ -210,16 +214,22 @@ queue                    part      entries  contents
 =======================  ========  =======  ====================================
 
 A read burst of up to four descriptors is issued when the descriptors it
-covers, those already requested and those in the buffer fit in 32 entries,
-so read data always has a place and RREADY stays high. At 300 cycles of read
-latency 32 entries keep the fetch ahead of the engine, so a batch's commit is
-already buffered when its last command finishes. With 16 entries the fetch
-fell behind the engine at that latency, and a late commit pushed the batch
-visibility past 64 cycles in the latency run of the update-rate test.
+covers, those already requested and those in the buffer fit in 128 entries,
+and the descriptors requested and not yet received stay within 32, so read
+data always has a place and RREADY stays high. The 32 in flight set the
+steady fetch rate, about one descriptor every 11 cycles at 300 cycles of read
+latency. The rest of the buffer matters after the engine has waited for a
+long cleanup. The buffer is full by then, and the next read returns only one
+latency after the engine starts taking descriptors again. The engine issues
+at most one command every two cycles, so 128 buffered descriptors last at
+least 256 cycles, and a commit just past them arrives within 64 cycles of the
+batch's last write. With 32 entries the engine ran out after about 170
+cycles, and the commit of the next batch arrived 108 cycles after that
+batch's last write in the latency run of the update-rate test.
 
 Beats 6 and 7 of a descriptor are reserved in every layout, so only their OR
 is kept. The descriptor is parsed from the buffer head into a command
-register, which keeps the 32-to-1 buffer mux and the parse off the engine's
+register, which keeps the head queue mux and the parse off the engine's
 input paths.
 After a stop the buffer is emptied one entry per cycle, and a restart waits
 until it is empty and every requested descriptor has returned.
@@ -274,9 +284,55 @@ The front end hands each command to the back end's queue as an
 eligible trees and the leaf per tree beside it. Issue therefore starts from
 flops of its own part, and the back end reports the rule IDs in its queue to
 the front end's interlock with those of its pipeline. The payload FIFO stays in the front end, and its head
-(``payload_head``) is a port of both parts. Every signal between the parts is
-the same signal, in the same cycle, as before the split, so the split changes
-no behaviour at the engine's ports.
+(``payload_head``) is a port of both parts.
+
+Each part is timed against the block's port budgets, which leave about 550 ps
+for a path from an input to an output. A flag from a neighbouring part that
+gates an output is therefore registered in the receiving part first, and
+the pipeline waits where the extra cycle could matter:
+
+==============================  ============================================
+flag                            registered use
+==============================  ============================================
+directory error                 each command carries its own entry's error
+                                from the front end (``lookup_uncorrectable``)
+                                and issues FATAL, the back end's copy of
+                                ``directory_fatal`` stops the engine one
+                                cycle later
+``placement_fatal``             stops the engine one cycle later
+leaf counter error              taken from the placement at stage 4
+                                and registered, so it stops the command at
+                                its own stage 5 as before
+``tree_empty``                  a tree-cut also waits one cycle after the
+                                back pipeline drains
+``epoch_busy``, ``epoch_idle``  issue, the lane queues and the free index
+                                prefetch see them one cycle late, and the
+                                prefetch also stops while a commit waits
+``match_push_full``             a tree pushed in the last cycle is skipped
+``epoch``                       stage 5 and the completions, because the
+                                epoch changes only while a commit holds the
+                                pipeline empty
+``directory_write``             the front end writes the directory a cycle
+                                after stage 5, and its busy IDs hold the rule
+                                ID for that cycle
+==============================  ============================================
+
+The cleanup starts in the cycle of ``commit_done``, while the commit still
+holds issue and every lane queue is empty, so nothing starts in the cycle
+before the engine sees ``epoch_busy``. The update checker asserts this and
+that a tree-cut issues on current ``tree_empty`` flags. The front end moves a
+command from decode into its front stage only when that stage is empty, so
+``command_ready`` and ``rule_valid`` come from its own flops. That is one
+command in two cycles, the rate at which issue takes them. The front end also
+registers the back end's busy rule IDs and queue count for its interlock, and
+adds the command it pushed in the last cycle to both, because a rule ID enters
+that list only through that push. Stage 5 takes the
+placement decision last in its status, sets the filled slots from masks the
+placement decodes and registers with its decision (``decision_fill`` and
+``decision_overflow_fill``), and clears a modify's old slot in the word before
+the decision is known, so that only the write enables wait for it. It picks
+the shadow RAM leaf by the stage-5 flag, because entry and stage 5 fall in
+different cycles.
 
 The engine pushes one tree's lane write per cycle. The tree is picked by a
 rotating priority: a one-hot priority register selects the first ready tree
@@ -284,7 +340,8 @@ at or after it, found with a find-first-set over the ready vector written
 twice side by side (so the search wraps), and the priority moves to the tree
 after the one granted. A tree whose queue is full or empty is skipped, so no
 tree waits behind a full one, and a ready tree is granted within ``TREES``
-grants.
+grants. The full flags are a cycle old, so a tree pushed in the last cycle is
+skipped as well.
 
 A command takes its tree-lane queue entries and its free action index as
 credits at issue, so stage 5 never waits. Credits are taken in every tree the
@@ -314,9 +371,11 @@ stage 5 with its shadow word. A release from the cleanup requests its
 counter and writes it four cycles later. The request is registered before it
 reaches the RAM, so the read address pins of a tree's macros (32 at the
 maximum build) hang on one flop and not on the engine's issue logic or the
-release port. The counter data therefore comes at stage 3, and a bad counter
-read by a command is carried to its stage 5 inside the placement
-(``count_read_uncorrectable``). The port inputs never collide, because a
+release port. The write address and data are picked by the stage flags
+alone, and the adjust compare gates only the write enable, so the adjust
+ports stay off the write address pins. The counter data therefore comes at stage 3, and a bad counter
+read by a command is carried to its stage 4 inside the placement
+(``count_read_uncorrectable``) and registered by the back end. The port inputs never collide, because a
 release comes only while ``epoch_busy`` is set, the engine starts no
 state-changing command then, and the commit before it waited for an empty
 pipeline. A write in the request cycle lands before the RAM read, and every
@@ -340,15 +399,15 @@ An uncorrectable error in the directory, in a leaf counter or in any RAM of
 the epoch controller stops the engine (``engine_fatal``). A command that reads
 an uncorrectable counter carries the error to its stage 5 like a bad shadow
 word, and a counter read by a release or the scrubber raises the placement's
-registered ``fatal`` one cycle after the data. A command at stage 5 in the
-cycle the error is reported, or later, completes FATAL with no effect, and so
-does every command behind it. Its completion reports the batch count of the
+registered ``fatal`` one cycle after the data. A command at stage 5 one
+cycle after the error is reported, or later, completes FATAL with no effect,
+and so does every command behind it. Its completion reports the batch count of the
 commands that took effect before it. The epoch controller's ``epoch_fatal``
-is the exception. It enters the engine only through the engine's own fatal
-flop, so that the input port stays off the stage-5 write enables, and a
-command at stage 5 in the cycle ``epoch_fatal`` rises completes with its own
-status and effect. A bad shadow word read by a command does not depend on
-that flag, because the command carries the error to its own stage 5.
+enters the engine through the engine's own fatal flop in the same way, so
+that no input port drives the stage-5 write enables, and a command at stage 5
+in the cycle a flag rises completes with its own status and effect. A bad
+shadow word or leaf counter read by a command does not depend on these flags,
+because the command carries the error to its own stage 5.
 
 A commit is a barrier. When the engine pipeline is empty and every earlier
 command has pushed its writes, the engine raises ``commit_request`` and holds
@@ -445,7 +504,10 @@ lanes, the epoch controller, the placement and the rule directory register
 ``inject_taken`` and report it one cycle after the write, masking the still
 armed injection in that cycle, so that the flag does not depend on their RAM
 port schedule.
-Each unit reports at most one ``ecc_event_t`` per cycle.
+Each unit reports at most one ``ecc_event_t`` per cycle, registered in its
+own ``cz_ecc_event_reg``. The flags are loaded every cycle. The memory and
+address are loaded on a reported error in the bucket lane control and the
+result resolver, and every cycle in the other units.
 
 After reset every unit sweeps its own RAMs with zero payload and raises
 ``init_done`` when finished. The top level ANDs them into the status bit.
@@ -457,14 +519,15 @@ The register block paces every scrubber with ``scrub_tick``, a one-cycle pulse
 every SCRUB_INTERVAL cycles from a down-counter that is reloaded on each tick
 and on a write to the register. The pulse is registered before it fans out to
 the units, and it stays high while the interval is 0 or 1. Each scrubber keeps
-one credit flop, set by ``scrub_tick`` and cleared when a scrub read issues. A
-read issues when ``scrub_enable`` is set, the port is free, and either the
-credit or ``scrub_tick`` is set in that cycle. A tick that arrives in the
-cycle a read takes the old credit is kept as the new credit. Ticks that come
-while a credit is already waiting are dropped, so a scrubber that was held off
-for a long time catches up with one read, not a burst. The write-back of a
-corrected word needs no credit. The directory scrubber takes four cycles per
-word, so an interval below 4 runs it back to back.
+one credit flop in its ``cz_scrub_credit``, set by ``scrub_tick`` and cleared
+when a scrub read issues. A read issues when ``scrub_enable`` is set, the port
+is free, and either the credit or ``scrub_tick`` is set in that cycle. A tick
+that arrives in the cycle a read takes the old credit is kept as the new
+credit. Ticks that come while a credit is already waiting are dropped, so a
+scrubber that was held off for a long time catches up with one read, not a
+burst. The write-back of a corrected word needs no credit. The directory
+scrubber takes four cycles per word, so an interval below 4 runs it back to
+back.
 
 Checkers
 --------

@@ -1,5 +1,6 @@
 rtl/cz_acl_pkg.sv
 rtl/cz_ring_pkg.sv
+rtl/cz_ram_pkg.sv
 rtl/cz_ram_1p.sv
 rtl/cz_ram_1r1w.sv
 rtl/cz_secded_encode.sv
@@ -11,6 +12,8 @@ rtl/cz_ecc_read_decode.sv
 rtl/cz_ecc_ram.sv
 rtl/cz_ecc_ram_1r1w.sv
 rtl/cz_reset_sync.sv
+rtl/cz_scrub_credit.sv
+rtl/cz_ecc_event_reg.sv
 rtl/cz_write_queue.sv
 rtl/cz_priority_tree.sv
 rtl/cz_key_intake.sv
@@ -45,5 +48,6 @@ rtl/cz_completion_writer.sv
 rtl/cz_ring_fetch.sv
 rtl/cz_axil_subordinate.sv
 rtl/cz_ecc_log.sv
+rtl/cz_protection_regs.sv
 rtl/cz_regs.sv
 rtl/cz_acl_top.sv

@@ -30,7 +30,7 @@ module cz_placement
   input  logic [TREES-1:0]             count_read,               // read one leaf counter per tree
   input  logic [TREES-1:0][LEAF_W-1:0] count_read_leaf,          // leaf to read
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic [TREES-1:0]             count_read_uncorrectable, // bad counter read by the command at stage 5
+  output logic [TREES-1:0]             count_read_uncorrectable, // bad counter read by the command at stage 4
 
   // Decision stage, three and four cycles after the counter read
   input  logic                                 decide_valid,         // start a decision
@@ -42,6 +42,8 @@ module cz_placement
   output logic                                 decision_valid,       // result of the decision started two cycles ago
   output logic                                 decision_full,        // no leaf and no overflow room
   output location_t                            decision_location,    // tree leaf and slot, or overflow entry
+  output logic      [   TREES-1:0][SLOTS-1:0]  decision_fill,        // slots filled per tree, zero unless placed
+  output logic      [OVERFLOW-1:0]             decision_overflow_fill,  // overflow entries filled, zero unless placed
 
   // Leaf counter updates, five cycles after the counter read of the leaf
   input  logic [ADJUST_PORTS-1:0]             adjust_valid,   // add a signed change to the leaf read in a tree
@@ -282,15 +284,15 @@ module cz_placement
 
     assign ram_read = engine_read_q || release_read_q || scrub_read_q;
 
-    // Counter write of a command at stage 5 or a release at its stage 4
+    // Counter write of a command at stage 5 or a release at its stage 4. The stage flags alone pick the
+    // address and data, and the adjust compare gates only the enable, to keep the adjust ports off the
+    // macro address pins. The engine never starts a release whose write meets a command of that tree.
     always_comb begin
-      count_write[tree] = 1'b0;
-      count_write_leaf[tree] = leaf_q[WRITE_STAGE];
-      count_write_data[tree] = count_q[WRITE_STAGE] + adjust_change[tree];
-      if (engine_q[WRITE_STAGE] && adjust_hit[tree]) begin
-        count_write[tree] = 1'b1;
-      end else if (release_q[RELEASE_STAGE]) begin
-        count_write[tree] = 1'b1;
+      count_write[tree] = (engine_q[WRITE_STAGE] && adjust_hit[tree]) || release_q[RELEASE_STAGE];
+      if (engine_q[WRITE_STAGE]) begin
+        count_write_leaf[tree] = leaf_q[WRITE_STAGE];
+        count_write_data[tree] = count_q[WRITE_STAGE] + adjust_change[tree];
+      end else begin
         count_write_leaf[tree] = leaf_q[RELEASE_STAGE];
         count_write_data[tree] = count_q[RELEASE_STAGE] - freed_q[RELEASE_STAGE];
       end
@@ -394,7 +396,7 @@ module cz_placement
 
     assign engine_data[tree] = engine_q[DATA_STAGE];
     assign data_leaf[tree] = leaf_q[DATA_STAGE];
-    assign count_read_uncorrectable[tree] = error_q[WRITE_STAGE];
+    assign count_read_uncorrectable[tree] = error_q[WRITE_STAGE-1];
     assign decide_uncorrectable[tree] = error_q[DECIDE_STAGE];
   end
 
@@ -596,6 +598,30 @@ module cz_placement
     if (decide_valid_q) begin
       decision_full <= !best_found && !overflow_room_q;
       decision_location <= best_found || overflow_room_q ? best_location : '0;
+    end
+  end
+
+  // Decode the filled slots and entries here, so the engine's stage 5 sets its words from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_fill <= '0;
+      decision_overflow_fill <= '0;
+    end else begin
+      decision_fill <= '0;
+      decision_overflow_fill <= '0;
+      if (decide_valid_q && best_found) begin
+        for (int unsigned tree = 0; tree < TREES; tree++) begin
+          for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+            decision_fill[tree][slot] <= best_tree[tree] && (32'(tree_slot_q[tree]) == slot ||
+                                         (decide_pair_q && 32'(tree_slot_q[tree]) + 1 == slot));
+          end
+        end
+      end else if (decide_valid_q && overflow_room_q) begin
+        for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
+          decision_overflow_fill[entry] <= 32'(overflow_entry_q) == entry ||
+                                           (decide_pair_q && 32'(overflow_entry_q) + 1 == entry);
+        end
+      end
     end
   end
 

@@ -14,6 +14,7 @@ module cz_rule_directory
   input  logic             [RULE_ID_W-1:0] read_id,     // rule ID to read
   output logic                             read_valid,  // read data valid
   output directory_entry_t                 read_entry,  // corrected entry
+  output logic                             read_uncorrectable,  // read data has an uncorrectable error
 
   // Engine update, never in a cycle with a read
   input logic                             write,       // write one rule ID
@@ -48,7 +49,7 @@ module cz_rule_directory
   logic                             scrub_write;
   logic                             scrub_busy;
   logic                             scrub_start;
-  logic                             scrub_credit_q;
+  logic                             scrub_ready;
 
   logic                             ram_enable;
   logic                             ram_write;
@@ -79,19 +80,18 @@ module cz_rule_directory
   assign init_done = !sweep_q;
 
   // Start a scrub on a tick while the port is free
-  assign scrub_start = scrub_state_q == SCRUB_IDLE && init_done && scrub_enable &&
-                       (scrub_credit_q || scrub_tick) && scrub_allowed && !read && !write;
+  assign scrub_start = scrub_state_q == SCRUB_IDLE && init_done && scrub_ready && scrub_allowed &&
+                       !read && !write;
 
   // Hold one scrub tick until a scrub can start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_credit_q <= 1'b0;
-    end else if (scrub_start) begin
-      scrub_credit_q <= scrub_credit_q && scrub_tick;
-    end else begin
-      scrub_credit_q <= scrub_credit_q || scrub_tick;
-    end
-  end
+  cz_scrub_credit u_scrub_credit (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (scrub_enable),
+    .scrub_tick(scrub_tick),
+    .take      (scrub_start),
+    .ready     (scrub_ready)
+  );
 
   // Scrub one word at a time as an atomic read, correct and write
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,7 +120,8 @@ module cz_rule_directory
   assign scrub_write = scrub_state_q == SCRUB_CHECK && ram_read_corrected;
   assign read_ready = init_done && !scrub_busy && !write;
 
-  // Port select: sweep, then scrub, then engine
+  // Port select: sweep, then scrub, then engine. An idle port still carries the engine's read ID, so the
+  // engine's read request gates only the enable and stays off the address pins of the 32 macros.
   always_comb begin
     ram_enable = 1'b1;
     ram_write = 1'b0;
@@ -139,10 +140,9 @@ module cz_rule_directory
       ram_write = 1'b1;
       ram_address = write_id;
       ram_write_data = write_entry;
-    end else if (read && read_ready) begin
-      ram_address = read_id;
     end else begin
-      ram_enable = 1'b0;
+      ram_enable = read && read_ready;
+      ram_address = read_id;
     end
   end
 
@@ -204,6 +204,7 @@ module cz_rule_directory
 
   assign read_valid = engine_read_data_q && ram_read_valid;
   assign read_entry = ram_read_data;
+  assign read_uncorrectable = engine_read_data_q && ram_read_uncorrectable;
 
   // Register the error flag to keep the SECDED decode off the engine's stage-5 path
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,15 +226,19 @@ module cz_rule_directory
     data_address_q <= read_address_q;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_event <= '0;
-    end else begin
-      ecc_event.corrected <= ram_read_corrected;
-      ecc_event.uncorrectable <= ram_read_uncorrectable;
-      ecc_event.memory <= MEMORY;
-      ecc_event.address <= 16'(data_address_q);
-    end
-  end
+  ecc_event_t read_event;
+
+  assign read_event.corrected = ram_read_corrected;
+  assign read_event.uncorrectable = ram_read_uncorrectable;
+  assign read_event.memory = MEMORY;
+  assign read_event.address = 16'(data_address_q);
+
+  cz_ecc_event_reg u_ecc_event (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_event   (read_event),
+    .location_load(1'b1),
+    .ecc_event    (ecc_event)
+  );
 
 endmodule

@@ -79,6 +79,7 @@ module cz_update_engine
   // Front end to back end
   logic                                            lookup_push;
   engine_lookup_t                                  lookup_data;
+  logic                                            lookup_uncorrectable;
   logic             [    TREES-1:0]                lookup_eligible;
   logic             [    TREES-1:0][   LEAF_W-1:0] lookup_leaf;
   logic             [          1:0]                lookup_count;
@@ -119,6 +120,8 @@ module cz_update_engine
   logic                                            decision_valid;
   logic                                            decision_full;
   location_t                                       decision_location;
+  logic             [    TREES-1:0][    SLOTS-1:0] decision_fill;
+  logic             [ OVERFLOW-1:0]                decision_overflow_fill;
   logic             [          1:0]                adjust_valid;
   logic             [          1:0][   TREE_W-1:0] adjust_tree;
   logic             [          1:0][          2:0] adjust_delta;
@@ -148,6 +151,7 @@ module cz_update_engine
     .rule_leaf             (rule_leaf),
     .lookup_push           (lookup_push),
     .lookup_data           (lookup_data),
+    .lookup_uncorrectable  (lookup_uncorrectable),
     .lookup_eligible       (lookup_eligible),
     .lookup_leaf           (lookup_leaf),
     .lookup_count          (lookup_count),
@@ -201,6 +205,8 @@ module cz_update_engine
     .decision_valid          (decision_valid),
     .decision_full           (decision_full),
     .decision_location       (decision_location),
+    .decision_fill           (decision_fill),
+    .decision_overflow_fill  (decision_overflow_fill),
     .adjust_valid            (adjust_valid),
     .adjust_tree             (adjust_tree),
     .adjust_delta            (adjust_delta),
@@ -229,6 +235,7 @@ module cz_update_engine
     .init_done                (init_done),
     .lookup_push              (lookup_push),
     .lookup_data              (lookup_data),
+    .lookup_uncorrectable     (lookup_uncorrectable),
     .lookup_eligible          (lookup_eligible),
     .lookup_leaf              (lookup_leaf),
     .lookup_count             (lookup_count),
@@ -256,6 +263,8 @@ module cz_update_engine
     .decision_valid           (decision_valid),
     .decision_full            (decision_full),
     .decision_location        (decision_location),
+    .decision_fill            (decision_fill),
+    .decision_overflow_fill   (decision_overflow_fill),
     .adjust_valid             (adjust_valid),
     .adjust_tree              (adjust_tree),
     .adjust_delta             (adjust_delta),

@@ -111,6 +111,7 @@ installs when missing.
 | `format` | Verible formatting of the RTL |
 | `formal` | SymbiYosys proofs at small sizes, see [doc/formal.rst](doc/formal.rst) |
 | `formal-faults` | the planted faults of the formal proofs, each of which must make its proof fail |
+| `probes` | the planted faults of `dv/checkers/probes.tsv`, each applied to a copy of the RTL, whose test must stop on one of the bound checker assertions named for it (outside CI), see [doc/test_plan.rst](doc/test_plan.rst) |
 | `mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, see [doc/mutants.rst](doc/mutants.rst) |
 
 ## Layout
@@ -120,7 +121,7 @@ installs when missing.
 | `rtl/` | the design, one module per file, file list `rtl/cz_acl.f` |
 | `dv/tb/` | the class-based top-level testbench, reference model and rule generator |
 | `dv/unit/` | unit testbenches: bucket match, placement, SECDED wrapper, reference model, register header |
-| `dv/checkers/` | bound checker modules with the concurrent assertions |
+| `dv/checkers/` | bound checker modules with the concurrent assertions, the shared start, hold and response checkers they instantiate, and the assertion probe table and runner |
 | `dv/formal/` | SymbiYosys proof harnesses and files, and the list of planted faults |
 | `dv/mutants/` | the mutant table, the script that drew it, the runner and the equivalence proofs |
 | `dv/tests/cases/` | the top-level test list with named seeds |
@@ -136,17 +137,17 @@ unit regression of this landing. The targets are the requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 124,192 lookups in 66,227 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
-| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 16.6 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
-| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 18.0 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
-| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 41, mean 26.4 cycles over 31 batches | `make test-top-update_rate_mix` |
-| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | missed: worst 151, mean 29.4 cycles over 29 batches, one batch over 64 (a listed known failure) | `make test-top-update_rate_mix_latency` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 118,575 lookups in 63,229 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
+| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 15.4 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
+| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 15.6 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
+| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 44, mean 30.9 cycles over 31 batches | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 44, mean 30.9 cycles over 29 batches | `make test-top-update_rate_mix_latency` |
 | batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 64 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
 
-Other figures, with no target: single-command batches run at 48.3 cycles per
-update with a worst visibility of 42 cycles (`make test-top-r6_single_batches`,
+Other figures, with no target: single-command batches run at 47.9 cycles per
+update with a worst visibility of 41 cycles (`make test-top-r6_single_batches`,
 design review finding R6). Corrected-error interrupts from planted errors in
 consecutive hit counter words come exactly one scrub interval apart at 256
 (the reset value), 37 and 0 (one word per cycle) cycles
@@ -190,15 +191,14 @@ their figures.
 
 Synthesis at full size (`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`, and
 `max` for the units that grow with the parameters) meets 3.0 ns between flops
-in every unit, see doc/implementation.rst for the table. Feedthrough paths from `epoch_busy` in the update engine and the counter write address at the placement's maximum build miss their unit budgets, see the known issues.
+in every unit, see doc/implementation.rst for the table. The update engine's three layout parts also meet their port budgets there.
 
 ## Known issues
 
 Each line is an open item with its reason.
 
-- `.ci/run` was not run in one piece on the landed tree. On a clean clone with an empty HOME (commit `c58c066`, 8 cores shared with two layout runs, `JOBS=5`), lint, elab, formal and the coverage regression took 44 minutes and stopped on `update_rate_mix_latency_default_fathom` (listed below). The coverage report, run again on that data after three wiring-only files were waived as files without coverage points, passed, and `make mutants JOBS=4` on the same clone killed 28, with 1 proved equivalent, 1 waived and none surviving, in about 26 minutes. That is past the half-hour aim of the six targets and the ten-minute aim of lint, test and elab.
+- `.ci/run` was not run in one piece on the landed tree. On a clean clone with an empty HOME (commit `c58c066`, 8 cores shared with two layout runs, `JOBS=5`), lint, elab, formal and the coverage regression took 44 minutes and stopped on `update_rate_mix_latency_default_fathom`, then a listed known failure that now passes. The coverage report, run again on that data after three wiring-only files were waived as files without coverage points, passed, and `make mutants JOBS=4` on the same clone killed 28, with 1 proved equivalent, 1 waived and none surviving, in about 26 minutes. That is past the half-hour aim of the six targets and the ten-minute aim of lint, test and elab.
 - `make elab-max` (Yosys on the maximum build) had not finished after 58 minutes (peak 5.9 GiB) and was stopped in the structural check after `proc`, so the maximum build is linted by Verilator and slang but not elaborated by Yosys. It is not part of `make elab`.
-- The batch visibility target is missed at 300 cycles of host memory latency: in `update_rate_mix_latency_default_fathom` one batch of 29 became visible 151 cycles after its last lane write (mean 29.4 cycles, update rate 18.0 cycles per command, which meets its target), so the run is listed as a known failure. It passed (worst 40 cycles) before every testbench thread seeded its own random stream, which changed the command mix. The cause has not been traced. By reading the design, a likely one is a commit that waits for the cleanup of the previous batch, whose length grows with that batch's size, which the 64-cycle bound does not cover (doc/formal.rst, Not proved). This has not been shown in a run.
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on a read as well as a write) survives and is waived: no test places a free-list read between a control-memory scrub read and its write-back. `free_list_scrub` did not kill it either (applied to a copy with `dv/mutants/run.sh`, the run printed the same reports as on the unchanged RTL). Its planted errors land in the word a cleanup pushes, which is read again only after a full pass of pops (about 16,600 at the minimum build), and the control memories are scrubbed only while the engine and the epoch controller are idle (design review R10). By that reasoning, not shown in a run, the only pops that can meet a scrub read are those that refill the engine's prefetch buffer as a cleanup ends, and one of them would have to read the planted word.
 - `free_list_scrub` checks the list position of every report against the reference model but accepts one or two reports of each planted error. The interface specification (Memory protection) gives the order and the fastest pace of the control memory scrubbers, not the cycle at which one reaches a word, so the model cannot tell whether a cleanup write drops the first write-back. The test checks that its busy phase is shorter than one scrub pass, so that at most one write-back can be dropped. In its run at the minimum build through `dv/run_list.sh` each of the four errors was reported once. Two runs took 388 s and 716 s of wall time (161 s and 186 s of CPU) on the shared build machine.
 - The mutant draw classifies a line as control or datapath by the names it assigns, so m01 (`port_open_q`) and m09 (`record_head_q`), which hold control state, count among the 15 datapath rows.
@@ -206,33 +206,32 @@ Each line is an open item with its reason.
 - Verilator 5.052 covergroup counts were checked only in small probes outside the regression. A covergroup in a class declared inside a module gave garbage counts there, so the testbench declares covergroups only in package classes and in a bound module, and the coverage report cannot tell a wrong count from a right one.
 - The bucket match at the default build meets 3.0 ns before placement (`make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default`, +546.7 ps between flops, +1163.1 ps on port paths), but the per-bank copies of the RAM port registers do not survive flat synthesis. Yosys merges them (18 address flops for the 288 address bits of both lanes), so the worst path is one write-enable flop that drives 68 macro pins through one unbuffered inverter (2,184 ps). The copies stay apart only where each bank group is synthesized or laid out as its own top.
 - `make synth` of the whole design at full size has not been run, because it would not finish on the build machine (see doc/implementation.rst, "Whole design at full size"). Timing figures exist only for the units listed there.
-- The update engine was not synthesized at the maximum build, and not at the minimum build since `epoch_fatal` was taken off its stage-5 writes. The engine's figures are at the default build (`make synth SYNTH_TOP=cz_update_engine`, +754.9 ps between flops) and the placement's at the maximum build (`make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max`, +1118.0 ps). The whole overflow array at the maximum build (about 850,000 cells) was synthesized only as its group and reduction tree.
+- Of the update engine, only the placement was synthesized at the maximum build (`make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max`, +1115.7 ps between flops, +105.4 ps on port paths). The whole overflow array at the maximum build (about 850,000 cells) was synthesized only as its group and reduction tree.
 - Of the layout tops, `cz_tree_index`, `cz_key_intake`, `cz_priority_tree`, `cz_regs` and `cz_bucket_control` have passed `make pnr-check` (routed, 0 DRC, no negative slack at WC or BC). `cz_epoch_ctrl` (first run, in its first detailed routing pass) and `cz_overflow_group` (second run, in global routing) were running when this was written. `cz_result_resolver`, `cz_bucket_bank_group`, `cz_hit_counter_bank` and `cz_update_back` have no routed layout (their lines below), and `cz_update_front`, `cz_placement`, `cz_descriptor_reader` and `cz_completion_writer` have not been laid out. Detailed routing takes 8 to 9 GB a top on this machine, so no more than two run beside other builds. Every layout run is listed in doc/implementation.rst, "Layout results".
 - `cz_bucket_bank_group` has no routed layout after three runs (`make pnr PNR_TOP=cz_bucket_bank_group`). The first stopped in clock tree hold repair at the resizer's buffer limit (-36.8 ps on a slot RAM address pin), and the second was stopped by hand in detailed routing. The third met setup (+116.0 ps) and hold (+20.2 ps) after global routing with no overflow, and was then killed by the kernel for lack of memory at 8.8 GB, halfway through the first detailed routing pass, on the shared 23 GiB machine. It needs about 9 GB to itself for detailed routing.
 - `cz_result_resolver` has no routed layout after three runs (`make pnr PNR_TOP=cz_result_resolver`). Its best figures, from the third run after global routing with no overflow, are setup +165.4 ps and hold +20.1 ps with 521 hold buffers. The first run stopped in clock tree hold repair at -463.1 ps with the RAMs placed by the macro placer, the second lost its detailed routing to the kernel's memory limit, and the third was stopped by hand at 10% of its first detailed routing pass after 17 minutes at 8.7 GB, a rate at which it would not have finished in the machine time left.
-- `cz_hit_counter_bank` (first run, 256 register files in four bands of the macro array) and `cz_update_back` (first run) ended when the shells that started them ended, in global placement and in clock tree setup repair. The back end's run had worst setup -118.5 ps on the `shadow_leaf[7]` output with 1,654 failing endpoints, in line with the port budget misses of its synthesis (below).
+- `cz_hit_counter_bank` (first run, 256 register files in four bands of the macro array) and `cz_update_back` (first run) ended when the shells that started them ended, in global placement and in clock tree setup repair. The back end's run, on commit `9dce8ca`, had worst setup -118.5 ps on the `shadow_leaf[7]` output with 1,654 failing endpoints, in line with the port budget misses of its synthesis then. Its port paths have met their budgets at synthesis since, and it has not been laid out again.
 - The clock tree options do not buffer macro clock pins like flop clusters. `-macro_clustering_size 1` stops OpenROAD 26Q2 clock tree synthesis with a segmentation fault, and a size of two or a diameter limit gave a larger macro to flop skew than the defaults (doc/implementation.rst, "Constraints"). The flow keeps the default options, and the macro to flop skew of the tops with many RAMs is set by the macro array placement instead.
-- The gate-level random mix has not been run. `make gate-reset` passed on the netlist of commit `751a87e` (845,997 cells, `make gate-synth` 4,604 s at 2.7 GiB; Icarus build 152 s at 6.2 GiB, run 67 s, every control output known for 200 cycles after reset from X). `make gate-test` now compiles the generated C++ at -O0 under a 12 GiB limit a process, and Verilator is expected to need about 10 GiB for the whole netlist, scaled from a build of the ring fetch alone, but it was not started, because 11 GiB were never free beside the layout runs on the shared build machine. The descriptor reader and the update decode have changed since `751a87e`, so the reset pass covers that commit (doc/implementation.rst, "Gate-level checks").
-- It is not known whether a plain and a coverage build of the same run now agree. Before this fix `r3_barriers_default_harbor` differed between them by a few cycles. The testbench threads now run at fixed steps after each falling edge (the port loop, then the completion poller, then the test, then a forked command producer), and each seeds its own random stream from the run seed, because Verilator seeds a forked thread from the thread that ran last. At the minimum build, two plain builds that start the port loop and the completion poller in opposite orders then give the same run of `r3_barriers` (seed 8808, initialization done after 32,813 cycles, end at cycle 34,163), which they did not with the fixed steps alone. With the fixed steps alone, the default run still differed between the plain build (initialization done after 32,817 cycles, end at 35,297) and the coverage build (32,807 and 35,367, the same with `+verilator+seed+1`). The coverage build was not run again after the seeding, because it did not fit in the memory of the shared build machine beside the layout runs. The plain default build now ends at cycle 35,283 (`make test-top-r3_barriers`). Every result is checked against the model either way, but a failure seen in one build may not repeat in the other.
+- The gate-level random mix has not been run. `make gate-reset` passed on the netlist of commit `751a87e` (845,997 cells, `make gate-synth` 4,604 s at 2.7 GiB; Icarus build 152 s at 6.2 GiB, run 67 s, every control output known for 200 cycles after reset from X). `make gate-test` now compiles the generated C++ at -O0 under a 12 GiB limit a process, and Verilator is expected to need about 10 GiB for the whole netlist, scaled from a build of the ring fetch alone, but it was not started, because 11 GiB were never free beside the layout runs on the shared build machine. The RTL has changed since `751a87e` (among others the update front end's registered directory writes and the 128-entry descriptor buffer), so the reset pass covers that commit (doc/implementation.rst, "Gate-level checks").
+- It is not known whether a plain and a coverage build of the same run now agree. Before this fix `r3_barriers_default_harbor` differed between them by a few cycles. The testbench threads now run at fixed steps after each falling edge (the port loop, then the completion poller, then the test, then a forked command producer), and each seeds its own random stream from the run seed, because Verilator seeds a forked thread from the thread that ran last. At the minimum build, two plain builds that start the port loop and the completion poller in opposite orders then give the same run of `r3_barriers` (seed 8808, initialization done after 32,813 cycles, end at cycle 34,163), which they did not with the fixed steps alone. With the fixed steps alone, the default run still differed between the plain build (initialization done after 32,817 cycles, end at 35,297) and the coverage build (32,807 and 35,367, the same with `+verilator+seed+1`). The coverage build was not run again after the seeding, because it did not fit in the memory of the shared build machine beside the layout runs. The plain default build now ends at cycle 35,294 (`make test-top-r3_barriers`). Every result is checked against the model either way, but a failure seen in one build may not repeat in the other.
 - Hit counter saturation of the summed read is covered only by the unit bench, with banks preloaded through the RAM model, because 2^40 hits cannot be reached in simulation.
 - Each unit reports one ECC event per cycle, so two errors in different RAMs of one unit in one cycle are counted once (the bucket match holds one event over).
 - The result resolver's scrubber never rewrites an uncorrectable action entry, so lookups that hit that rule keep returning the fail action until the rule is modified.
-- The update checker's assertion that a ready tree is pushed within TREES grants did not fire against a deliberately planted fixed-priority arbiter, applied to a copy, in `random_mix_min_birch`, `random_mix_default_amber` or `update_rate_mix_default_delta`, and `lane_fairness` has not been run against that fault. `lane_fairness` keeps several trees ready at once, but at the default build at most 3 of the 4 trees were ready together and the longest wait was 2 cycles, one short of the bound of 3 (`make test-top-lane_fairness`). At the minimum build both trees were ready together and the wait reached the bound of 1.
+- The lane push bound (`assert_lane_wait` of `cz_update_lanes_checker` and `assert_lane_grant_within_trees` of `cz_update_checker`) does not catch a fixed-priority arbiter. With the arbiter's priority held at tree 0 in a copy of the RTL (a deliberate test bug, probes `lanes_fixed_priority_min` and `lanes_fixed_priority_default` of `dv/checkers/probes.tsv`), `lane_fairness_min_otter` and `lane_fairness_default_nutmeg` passed, as `random_mix_min_birch`, `random_mix_default_amber` and `update_rate_mix_default_delta` did before. A lane queue holds two writes and refills more slowly than the lanes are granted, so the first tree seldom stays ready for two grants in a row. The longest wait was the same as on the unchanged RTL (1 grant at the minimum build against a bound of 1, 2 grants at the default build against 3), and only the tree-cycles spent ready without a push grew at the minimum build (188 against 130). A test would need a tree whose queue stays ready while another tree waits, which the engine's push rate does not give.
 - Credits for lane queue entries are taken in every tree a rule is eligible for, so one full lane queue can hold back an insert that another tree could take.
 - Up to eight free action entries are held outside the free list, four read ahead by the epoch controller and four in the update engine's prefetch buffer, so a count of the free list after cleanup reads lower by up to eight.
-- Only one planted fault per AXI checker was shown to fire. Of the assertions added with the burst fetch, two were shown to fire on a deliberately faulty copy of the ring fetch (a read burst past CMD_TAIL, a completion taken into a full record buffer); the burst-length and outstanding-limit assertions and the other queue assertions have not been probed.
+- Several assertions of the ring fetch and AXI checkers have not been shown to fire (doc/test_plan.rst, Assertion probes, which lists every probe run). In `random_mix_min_birch` the planted faults fired `assert_ar_length`, `assert_descriptors_open` of `cz_ring_read_checker`, the descriptor buffer's `assert_buffer_push` and `assert_buffer_pop`, `assert_write_bursts_pop`, the AR and R hold checks, `assert_r_code` and `assert_b_follows`. `assert_descriptors_limit` of `cz_axi_checker` checks the same limit as `assert_descriptors_open` and the reader's `assert_read_bursts_push` and `assert_read_bursts_pop` the same rules as the queue's own `cz_update_fifo_checker`, which fail first in the same cycle, and Verilator stops at the first failure, so these three were not seen. An early WLAST stopped on `assert_w_count` before `assert_w_last`. `assert_aw_form` (a write burst of 9 records), `assert_writes_limit` (a write burst queue of 16), `assert_records_push` and `assert_write_bursts_push` did not fire, because at the memory latencies of `random_mix_min_birch` (2 to 24 cycles) the record buffer and the write burst queue never fill, and no run with a long write latency was made against these faults. The probes of `assert_records_pop`, the AW, B and command hold checks, `assert_r_requested` and `assert_w_full_strobe` have not been run.
+- The descriptor reader and the whole ring fetch have not been synthesized since the descriptor buffer grew from 32 to 128 entries, so their figures in doc/implementation.rst are from the 32-entry buffer (commit `42c7d94`). By the RAM wrapper's cost function the buffer moves from 13 `fakeregfile_64x64` to 13 `fakeregfile_128x64`; this was worked out from the wrapper's code, not read from a netlist.
 - The ring fetch is split into two layout tops, `cz_completion_writer` (12,751 cells) and `cz_descriptor_reader` (44,578 cells, 13 of them macros), neither of which has been laid out. The reader's worst port path meets its budget by only 44.8 ps at synthesis (`make synth SYNTH_TOP=cz_descriptor_reader`): it runs from RVALID through the descriptor buffer's RAM write enable to `inject_taken`, which the buffer raises in the cycle of the write. Registering that flag as the other units do would move `inject_taken` one cycle later at the ring fetch's port, so it has not been done.
-- The update engine is laid out as three parts, each under the 50,000 cells of a layout top at the minimum build: `cz_update_front` (44,636 cells, 32 of them directory macros), `cz_placement` (24,633) and `cz_update_back` (26,606) (`make synth SYNTH_TOP=<top> SYNTH_BUILD=min`). Some paths that were inside the engine now cross a part's ports and miss the port budgets of a layout top: in `cz_update_back` from `placement_fatal` to `decide_visibility` (-85.9 ps) and from `directory_fatal` to `shadow_read` (-85.5 ps), and in `cz_update_front` from `busy_rule_id` to `command_ready` (-3.4 ps). At the default build the worst are -230.1 ps from `tree_empty` to `shadow_read` in the back end and -546.8 ps from `directory_write` to the directory's combinational `inject_taken` in the front end. Each starts at a flop of the neighbouring part, where the SDC's input delay assumes an arrival 1.2 ns into the cycle, so at the top level they have about 1.1 ns more than the budget, but a layout of one part is timed against the budget. They were not timed at the top level.
-- `cz_update_engine` at the default build misses the 550 ps feedthrough budget (input to output) on three outputs, all from `epoch_busy`: -135.8 ps to `match_write` and -93.6 ps to `match_push` through the lane queues' ready flags and rotating grant, and -63.6 ps to `shadow_read` through the issue decision (`make synth SYNTH_TOP=cz_update_engine SYNTH_BUILD=default` on the engine before its split into three layout tops, per-port worst paths read from its netlist with OpenSTA). Paths from the inputs to flops and macros meet with +642.9 ps, from flops to the outputs with +693.6 ps, and between flops with +754.9 ps. At the top level `epoch_busy` leaves a flop of the epoch controller, so these paths have about 1.2 ns more than the port budget assumes, but a layout of the engine alone would fail them. The paths from `epoch_fatal`, which missed by up to 1127.0 ps before, now end at the engine's fatal flop (+1691.0 ps). The engine has not been synthesized at the minimum build since then.
-- The placement at the maximum build misses the unit's input budget by 15.8 ps from `adjust_tree` to the write address pins of a tree's counter RAMs (`make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max`). The write address is picked between a command's and a release's leaf with the adjust compare, and one AO21 drives it to the tree's 32 `fakeregfile_128x64` macros (1,046.8 ps). Picking it from the registered stage flags alone, with the adjust compare left on the write enable, would take the input off that net. It has not been done. The read address, which missed by 123.1 ps before, now comes from a flop (+2,537.9 ps at the macro pins).
+- The update engine's back end still carries feedthroughs, which meet their budgets but are thin. In `cz_update_back` the placement decision enters stage 5 and reaches the shadow, overflow, directory, batch log and leaf counter writes in the same cycle (worst +69.4 ps at the minimum build from `decision_fill` to `shadow_write`, +101.0 ps at the default build from `decision_location` to `overflow_write`, `make synth SYNTH_TOP=cz_update_back`). Registering the decision would move the state writes to a sixth stage and change the leaf interlock and the counter forwarding, so it has not been done. These paths start at flops of the placement, where the SDC's input delay assumes an arrival 1.2 ns into the cycle, and they were not timed at the top level.
+- The batch visibility and update rate at 300 cycles of host memory latency (`update_rate_mix_latency_default_fathom`) were not measured again after the update engine's parts registered the flags between them. That change moves some engine events by a cycle: the front end takes at most one command in two cycles, a tree-cut waits one cycle more, and no lane queue takes two pushes in a row. At 1 to 6 cycles of latency the worst batch visibility went from 41 to 43 cycles (`make test-top-update_rate_mix`), so the latency run's figures in the table above are from before this change.
+- The whole update engine (`make synth SYNTH_TOP=cz_update_engine`) was last synthesized at the default build before its split into three layout tops, where it missed the 550 ps feedthrough budget from `epoch_busy` to `match_write` (-135.8 ps), `match_push` (-93.6 ps) and `shadow_read` (-63.6 ps). The back end now registers `epoch_busy`, and the whole engine has not been synthesized again, nor ever at the minimum or maximum build. It is not a layout top.
 - Each leaf counter equals the occupied slots of the shadow word that every command reads beside it, so the counter RAMs duplicate state. Counting the shadow word's slots at stage 3 would remove them and their forwarding.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions, not figures from a neighbouring block.
 - Synthesis merges the bucket match's key copies. In `make synth SYNTH_TOP=cz_bucket_control SYNTH_BUILD=default` the two copies of each lane's key halves come out as one set of 160 flops per half, so each key bit drives the compare of every slot of the lane. A `keep` attribute on the copy registers did not stop Yosys from merging them in a small trial.
 - `fatal_free_list` needs about 16,450 modifies (230,000 cycles at the minimum build, 136 s and 254 s of wall time in two runs through `dv/run_list.sh` on the shared build machine) to reach the poisoned free-list word, because an entry freed by a cleanup goes to the back of the hand-out queue and its word is read again only for hand-out 16,640 after the push (interface specification, Action entries). The reference model gives that hand-out, and the test checks that the engine stops within the eight hand-outs before it that the read-ahead allows.
 - Simulation time goes to the design model, not the testbench. In `random_mix_default_amber`, perf puts 75% of the samples in the 128 slot-RAM wrapper instances, 17% in the rest of the design and 2% in the testbench classes (1.5% at the maximum build with 3,000 live rules).
 - At the maximum build a slot bank is tiled onto 20 `fakeram7_2048x39` macros, so each bank's address register drives 20 macro pins, above the 16 aimed at. The bank group meets 3.0 ns there at synthesis (`make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max`, +913.3 ps between flops), but it has not been placed.
-- The macro tiling code of the two RAM wrappers repeats its cost function with different macro tables; one shared function would serve both.
-- The scrub credit register and the registered ECC event report are written out again in each unit that has a scrubber (bucket lane control, result resolver, hit counter bank, epoch controller), and `cz_hit_counter_bank_checker` repeats the request bound of `cz_hit_counters_checker`. One small module and one shared property would serve each.
-- Of the bound checkers that carry the formal properties, only `cz_write_queue_checker`, `cz_resolver_order_checker`, `cz_ring_order_checker` and `cz_update_lanes_checker` have been shown to fire on a planted fault in simulation. The last two were added with only `random_mix_min_birch` run, so the other top-level tests have not yet been run with them.
+- Of the bound checkers that carry the formal properties, `cz_write_queue_checker`, `cz_resolver_order_checker`, `cz_ring_order_checker`, `cz_update_lanes_checker`, `cz_update_fifo_checker`, `cz_priority_tree_checker`, `cz_lookup_checker`, `cz_overflow_visibility_checker`, `cz_epoch_checker`, `cz_ring_read_checker`, `cz_descriptor_reader_checker` and the read side of `cz_axi_checker` have fired on a planted fault in simulation (doc/test_plan.rst, Assertion probes). `cz_epoch_commit_checker` (`epoch_commit_waits_for_log`) and `cz_tree_index_checker` (`tree_index_extra_cut_bit`) did not fire, and `random_mix_min_birch` passed on both faults, for reasons not traced. The probes of `cz_key_intake_checker` and `cz_bucket_drain_checker` have not been run, and `cz_result_resolver_checker` and `cz_overflow_checker` have no probe of their own.
 - The ring fetch's data properties have only bounded checks, of 16 cycles from reset for the command data and 13 cycles for the completion records' place and the ring space (`make formal-open`, doc/formal.rst), which is about as long as the first command takes. k-induction with helpers on the completion side had not finished after 15 minutes, and the command side has no induction helpers for the descriptor buffer's data. Simulation checks both through `cz_ring_order_checker`.
 - Exclusive ownership of slots and overflow entries, the leaf counters and the action free list holding each index once have no formal proof, not even at a small size, because each needs a model of a RAM that the proofs cut. They rest on the top-level regression.
