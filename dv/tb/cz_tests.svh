@@ -1582,10 +1582,16 @@ class cz_test_control_fatal extends cz_test;
   // Every later command, of every kind, completes FATAL and changes nothing
   task check_later_commands();
     command_t    commands[$];
+    command_t    unknown;
     int unsigned fatal_before;
     logic [31:0] value;
     random_batch(30, commands);
     commands.push_back(env.stimulus.default_cut(0, PROFILE_IPV4));
+
+    // Add an unknown opcode, which FATAL takes ahead of BAD_COMMAND
+    unknown = cz_tb_stimulus::commit_command();
+    unknown.opcode = 8'h06;
+    commands.push_back(unknown);
     commands.push_back(cz_tb_stimulus::commit_command());
     fatal_before = env.host.status_count[STATUS_FATAL];
     env.run(commands, "commands after the stop");
