@@ -433,7 +433,8 @@ cell expansion                  585 s     0.5 GiB     286 modules, 141 MB of Ver
 ``make gate-reset`` build       152 s     6.2 GiB     Icarus build of the expanded netlist
 ``make gate-reset`` run         67 s      1.7 GiB     pass: every control output known on each
                                                       of the 200 cycles after reset
-``make gate-test``                                    not run, see below
+``make gate-test`` build        3,024 s   9.2 GiB     killed by the kernel in verilation for
+                                                      lack of machine memory, see below
 ==============================  ========  ==========  ===========================================
 
 ``make gate-reset`` passed on this netlist, started from X. The RTL has
@@ -442,9 +443,12 @@ directory writes and the 128-entry descriptor buffer), so the pass covers
 that commit. The Icarus build needs about 8 GiB free, and two
 earlier attempts were stopped, at 4.6 and 6.2 GiB, when a layout run in
 detailed routing (14 GB) had left the shared build machine with 2 GiB
-free. ``make gate-test`` was not started. It was to be started with 11 GiB
-free (about 10 GiB for Verilator, by the ring fetch figures above), and
-that much was never free beside the layout run. The same
+free. ``make gate-test`` was started once, on the same netlist with the
+testbench of commit ``076556c``, when 22 GiB were free. Verilator held
+9.0 GiB for most of 50 minutes, within its 12 GiB limit, and was then
+killed by the kernel when a coverage build and a layout in detailed routing
+had taken the rest of the machine's memory. So no gate-level random mix has
+run, and verilation alone takes more than 50 minutes. The same
 random mix on the RTL (seed 2202, 200 commands, ``min`` build, run by hand
 through ``dv/run_list.sh``) passes and ends at cycle 37,976, which gives
 the length that a gate-level run has to reach.
@@ -525,14 +529,41 @@ top                         attempt  commit    die (um)     wall      memory    
                                                                                 the clock tree, then the flow was killed
                                                                                 in global routing when the shell that
                                                                                 started it ended
-``cz_epoch_ctrl``           1        b494288   192 x 370                        in its first detailed routing pass when
-                                                                                this was written
-``cz_overflow_group``       2        b494288   99.4 sq.                         in global routing when this was written
+``cz_epoch_ctrl``           1        b494288   192 x 370                        first detailed routing pass ended with
+                                                                                5,134 violations, then the flow ended in
+                                                                                the second pass when the shell that
+                                                                                started it ended, no figures
+``cz_overflow_group``       2        b494288   99.4 sq.                         ended at 50% of its first detailed routing
+                                                                                pass (1,740 violations) when the shell
+                                                                                that started it ended, no figures
 ``cz_update_back``          1        9dce8ca   102.2 sq.                        worst setup -118.5 ps at the
                                                                                 ``shadow_leaf[7]`` output with 1,654
                                                                                 failing endpoints in clock tree setup
                                                                                 repair, then ended there when the shell
                                                                                 that started it ended, no figures
+``cz_completion_writer``    1        751a87e   67.7 x 67.7  1:12:23   4.99 GB   pass: routed, 0 DRC, WC setup +330.4 ps,
+                                                                                WC hold +82.8 ps, BC setup +1089.0 ps, BC
+                                                                                hold +25.3 ps
+``cz_update_back``          2        e653a4b                                    worst setup -42.3 ps at the
+                                                                                ``match_write[379]`` output after clock
+                                                                                tree setup repair (566 failing endpoints),
+                                                                                then stopped by hand in global routing so
+                                                                                that the back end of ``c88f127`` could be
+                                                                                laid out, no figures
+``cz_epoch_ctrl``           2        751a87e   192 x 370                        setup +52.3 ps and hold +21.2 ps after
+                                                                                global route (no overflow, 3.9% of the
+                                                                                routing resources, 91 hold buffers), first
+                                                                                detailed routing pass ended with 5,134
+                                                                                violations after 85 minutes at 13.4 GB,
+                                                                                then stopped by hand in the second pass to
+                                                                                free memory for the gate-level test, no
+                                                                                figures
+``cz_update_back``          3        c88f127                                    33 hold buffers after the clock tree,
+                                                                                setup +6.0 ps and hold +20.2 ps after
+                                                                                global route (no overflow, 18.2% of the
+                                                                                routing resources), 1,037 violations left
+                                                                                after the second detailed routing pass, in
+                                                                                its third pass when this was written
 ==========================  =======  ========  ===========  ========  ========  ==========================================
 
 The small tops first stopped because a direct flop-to-flop step has about
@@ -551,9 +582,8 @@ The earlier bucket bank group run used the module's default LEAVES, because
 
 The setup and hold figures of an unfinished run are the worst slacks of the
 ORFS global route report (``5_global_route.rpt``), taken after hold repair
-to its 20 ps margin. ``cz_bucket_bank_group`` (its fourth run),
-``cz_epoch_ctrl`` and ``cz_overflow_group`` were queued behind these runs
-when this was written.
+to its 20 ps margin. No fourth run of ``cz_bucket_bank_group`` and no
+third run of ``cz_overflow_group`` has been made.
 
 Detailed routing takes far more memory than the earlier stages. The third
 bucket bank group run (18,835 cells) grew from 1.1 GB to 8.8 GB during the
@@ -562,6 +592,9 @@ used 14.5% of the routing resources. It was killed by the kernel when the
 other layouts and builds on the 23 GiB machine took the rest, so a top of
 this size must have about 9 GB to itself for detailed routing.
 
-The two parts of the ring fetch (``cz_completion_writer`` and
-``cz_descriptor_reader``) and the update engine's ``cz_update_front`` and
-``cz_placement`` have not been laid out.
+The descriptor reader (``cz_descriptor_reader``, with its 128-entry
+buffer) and the update engine's ``cz_update_front`` and ``cz_placement``
+have not been laid out. The runs on ``751a87e`` and later shared the build
+machine with seven builds and two layouts at a time (load average 25 to 30),
+which made detailed routing about three times slower than in the runs on
+``b494288``.
