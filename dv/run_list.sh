@@ -76,6 +76,18 @@ key_of() {
   if instrumented "$1"; then echo "obj_${key:-plain}_coverage"; else echo "obj_${key:-plain}"; fi
 }
 
+# Print a step's wall time and CPU seconds from its time file
+report_time() {
+  local wall user system
+  read -r wall user system < "$2"
+  echo "$name: $1 in $wall s, CPU $(echo "$user $system" | awk '{ printf "%.1f", $1 + $2 }') s"
+}
+
+# Add up the CPU seconds of a set of time files
+cpu_total() {
+  cat "$@" 2>/dev/null | awk '{ total += $2 + $3 } END { printf "%.0f", total }'
+}
+
 # Collect the parameter sets, each built once
 declare -A build_params
 build_keys=()
@@ -85,7 +97,8 @@ for index in "${!run_names[@]}"; do
     build_params[$key]=${run_params[$index]}
     build_keys+=("$key")
   fi
-  rm -f "$log_dir/${run_names[$index]}.status" "$coverage_dir/${run_names[$index]}.dat"
+  rm -f "$log_dir/${run_names[$index]}.status" "$log_dir/${run_names[$index]}.time" \
+    "$coverage_dir/${run_names[$index]}.dat"
 done
 builds=${#build_keys[@]}
 build_jobs=$(( jobs / builds > 0 ? jobs / builds : 1 ))
@@ -93,7 +106,7 @@ build_jobs=$(( jobs / builds > 0 ? jobs / builds : 1 ))
 # Start every build, each with its share of the jobs
 for key in "${build_keys[@]}"; do
   params=${build_params[$key]}
-  rm -f "$log_dir/build_$key.status"
+  rm -f "$log_dir/build_$key.status" "$log_dir/build_$key.time"
   flags=("${build_flags[@]}")
   if instrumented "$params"; then
     flags+=("${coverage_flags[@]}")
@@ -101,10 +114,11 @@ for key in "${build_keys[@]}"; do
   else
     echo "$name: building $top ${params:-with default parameters}"
   fi
-  ( TIMEFORMAT="$name: built ${params:-default parameters} in %R s, CPU %U s user %S s system"
-    time { verilator "${flags[@]}" -j "$build_jobs" \
+  ( TIMEFORMAT="%R %U %S"
+    { time { verilator "${flags[@]}" -j "$build_jobs" \
       --top-module "$top" dv/sim.vlt -f "$files" $params --Mdir "$build/$key" \
-      > "$log_dir/build_$key.log" 2>&1; echo $? > "$log_dir/build_$key.code"; }
+      > "$log_dir/build_$key.log" 2>&1; echo $? > "$log_dir/build_$key.code"; } ; } 2> "$log_dir/build_$key.time"
+    report_time "built ${params:-default parameters}" "$log_dir/build_$key.time"
     mv "$log_dir/build_$key.code" "$log_dir/build_$key.status" ) &
 done
 
@@ -148,9 +162,10 @@ while [ $pending -gt 0 ]; do
     seed_args=(+verilator+seed+"$(initial_seed "${run_plusargs[$index]}")")
     [[ "${run_plusargs[$index]}" == *+verilator+seed+* ]] && seed_args=()
     echo "$name: starting $run${seed_args[0]:+, initial state ${seed_args[0]}}"
-    ( TIMEFORMAT="$name: ran $run in %R s, CPU %U s user %S s system"
-      time { "$build/$key/V$top" "${seed_args[@]}" ${run_plusargs[$index]} +verilator+rand+reset+2 \
-        "${coverage_args[@]}" > "$log_dir/$run.log" 2>&1; echo $? > "$log_dir/$run.code"; }
+    ( TIMEFORMAT="%R %U %S"
+      { time { "$build/$key/V$top" "${seed_args[@]}" ${run_plusargs[$index]} +verilator+rand+reset+2 \
+        "${coverage_args[@]}" > "$log_dir/$run.log" 2>&1; echo $? > "$log_dir/$run.code"; } ; } 2> "$log_dir/$run.time"
+      report_time "ran $run" "$log_dir/$run.time"
       mv "$log_dir/$run.code" "$log_dir/$run.status" ) &
     started[$index]=1
     pending=$((pending - 1))
@@ -209,5 +224,9 @@ for index in "${!run_names[@]}"; do
   fi
 done
 
+build_times=() run_times=()
+for key in "${build_keys[@]}"; do build_times+=("$log_dir/build_$key.time"); done
+for run in "${run_names[@]}"; do run_times+=("$log_dir/$run.time"); done
+echo "$name: CPU seconds, $(cpu_total "${build_times[@]}") in builds (${#build_keys[@]}), $(cpu_total "${run_times[@]}") in runs (${#run_names[@]})"
 echo "$name: $passed passed, $failed failed, $known listed known failures"
 [ $failed -eq 0 ]
