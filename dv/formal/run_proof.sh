@@ -16,8 +16,9 @@ command -v sby >/dev/null 2>&1 || { echo "formal: $name: FAIL, sby is not instal
 mkdir -p "$(dirname "$prefix")"
 
 echo "formal: $name: starting"
-start=$(date +%s)
-( cd "$(dirname "$sby_file")" && sby -f --prefix "$prefix" "$(basename "$sby_file")" ) > "$prefix.log" 2>&1
+TIMEFORMAT="%R %U %S"
+{ time { ( cd "$(dirname "$sby_file")" && sby -f --prefix "$prefix" "$(basename "$sby_file")" ) > "$prefix.log" 2>&1; } ; } \
+  2> "$prefix.time"
 status=$?
 
 # Collect each task's final line
@@ -32,7 +33,7 @@ while read -r work result; do
   echo "formal: $task: $result"
   [ "$result" = PASS ] || failed=1
 done <<< "$results"
-echo "formal: $name: $(( $(date +%s) - start )) s"
+echo "formal: $name: $(awk '{ printf "%.0f s, CPU %.0f s", $1, $2 + $3 }' "$prefix.time")"
 if [ $status -ne 0 ] || [ $failed -ne 0 ]; then
   echo "formal: $name: FAIL, see $prefix.log"
   exit 1
