@@ -85,6 +85,13 @@ reuse_objects() {
 # a link source/dv. With a baseline object folder, unchanged objects are
 # reused. Returns non-zero on a build error.
 build() {
+  local TIMEFORMAT="%R %U %S" status
+  { time { build_steps "$@"; } ; } 2> "$2/build.time"
+  status=$?
+  return $status
+}
+
+build_steps() {
   local test=$1 out=$2 base=${3:-} fields
   mapfile -t fields < <(describe "$test")
   (cd "$out/source" && verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -115,9 +122,10 @@ run() {
 
   # Draw the initial state from the run's own seed, as dv/run_list.sh does
   seed=$(echo "${fields[3]}" | grep -oE '\+(CZ_SEED|seed)=[0-9]+' | head -1 | cut -d= -f2)
-  (cd "$source" && timeout "$limit" "$obj/V${fields[0]}" +verilator+seed+"${seed:-1}" ${fields[3]} $extra \
+  TIMEFORMAT="%R %U %S"
+  { time { (cd "$source" && timeout "$limit" "$obj/V${fields[0]}" +verilator+seed+"${seed:-1}" ${fields[3]} $extra \
      +verilator+rand+reset+2) \
-    > "$out/run.log" 2>&1
+    > "$out/run.log" 2>&1; } ; } 2> "$out/run.time"
   status=$?
   echo $(( $(date +%s) - start )) > "$out/seconds"
   if [ $status = 124 ]; then
@@ -154,6 +162,11 @@ make_source() {
   mkdir -p "$1/source"
   cp -r rtl "$1/source/rtl"
   ln -s "$root/dv" "$1/source/dv"
+}
+
+# Print the CPU seconds of a time file, or of a set of them added up
+cpu_of() {
+  cat "$@" 2>/dev/null | awk '{ total += $2 + $3 } END { printf "%.0f", total }'
 }
 
 wait_for_slot() {
@@ -203,6 +216,7 @@ for key in "${!build_test[@]}"; do
     echo "mutants: FAIL, ${build_test[$key]%%/*} bench does not build on the unchanged RTL, see $work/base/$key/build.log"
     exit 1
   fi
+  echo "mutants: built ${build_test[$key]%%/*} bench on the unchanged RTL, CPU $(cpu_of "$work/base/$key/build.time") s"
 done
 for test in "${baseline_tests[@]}"; do
   wait_for_slot
@@ -230,7 +244,7 @@ for test in "${baseline_tests[@]}"; do
     cycles=$(grep -o '^\[[0-9]*\]' "$out/run.log" | tail -1 | tr -d '[]')
     watchdog[$test]="+CZ_WATCHDOG=$(( 3 * ${cycles:-0} + 10000 ))"
   fi
-  echo "mutants: baseline $test passed in $seconds s, mutant limit ${limit[$test]} s ${watchdog[$test]}"
+  echo "mutants: baseline $test passed in $seconds s, CPU $(cpu_of "$out/run.time") s, mutant limit ${limit[$test]} s ${watchdog[$test]}"
 done
 
 # Apply each fault to a copy and run its test
@@ -277,7 +291,8 @@ for index in "${!ids[@]}"; do
       echo build-error > "$out/result"
     fi
     [ "${KEEP:-0}" = 1 ] || rm -rf "$out/obj"
-    echo "mutants: $id done, $(cat "$out/result"), $(head -1 "$out/reuse" 2>/dev/null || echo 0) objects reused" ) &
+    echo "mutants: $id done, $(cat "$out/result"), $(head -1 "$out/reuse" 2>/dev/null || echo 0) objects reused," \
+      "CPU $(cpu_of "$out/build.time") s to build and $(cpu_of "$out/run.time") s to run" ) &
 done
 wait
 
@@ -318,6 +333,11 @@ for index in "${!ids[@]}"; do
   esac
 done
 
+row_builds=() row_runs=()
+for id in "${ids[@]}"; do row_builds+=("$work/$id/build.time") row_runs+=("$work/$id/run.time"); done
+echo "mutants: CPU seconds, $(cpu_of "$work"/base/*/build.time) in baseline builds," \
+  "$(cpu_of "$work"/base/*/run.time) in baseline runs, $(cpu_of "${row_builds[@]}") in mutant builds," \
+  "$(cpu_of "${row_runs[@]}") in mutant runs"
 echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $waived waived, $not_run not run, of ${#ids[@]}"
 if [ $waived_rows -gt 2 ]; then
   echo "mutants: FAIL, $waived_rows rows carry a waiver, at most 2 may"
