@@ -22,12 +22,20 @@ VERILATOR_BUILD_FLAGS := -O2 --x-assign unique --x-initial unique -CFLAGS -O1
 
 all: lint elab test
 
-# The per-landing checks, each target's independent parts in parallel
+# The per-landing checks. The five targets share no files, so they start
+# together and keep every core busy while one of them waits on its longest
+# build or run. The longest, coverage and mutants, start first.
+CI_TARGETS := coverage mutants formal elab lint
+CI_SLOTS := $(shell echo $$(( $(words $(CI_TARGETS)) + $(JOBS) )))
+
+.PHONY: $(addprefix ci-,$(CI_TARGETS))
+
 ci:
-	$(MAKE) -j4 lint
-	$(MAKE) -j4 elab formal
-	$(MAKE) -j3 coverage
-	$(MAKE) mutants JOBS=4
+	$(MAKE) -k -j$(CI_SLOTS) $(addprefix ci-,$(CI_TARGETS)) JOBS=$(JOBS)
+
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	@echo "ci: $* starting"
+	@TIMEFORMAT="ci: $* took %R s, CPU %U s user %S s system"; time $(MAKE) $* || { echo "ci: $* FAILED"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
