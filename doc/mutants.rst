@@ -39,7 +39,9 @@ subset, and ``KEEP=1`` to keep the object folders under
    runs the test. A top-level run gets the testbench's cycle watchdog set to
    three times the cycles of its baseline run plus 10,000, because a
    top-level test that keeps checking lookups while its commands hang never
-   trips its stall watchdog.
+   trips its stall watchdog. ``make mutants`` also stops a top-level run at
+   its first error (``ERROR_LIMIT=1``, passed to the testbench as
+   ``+CZ_ERROR_LIMIT``), because the first error already kills the mutant.
 
 A row whose waiver field begins with ``equivalent:`` is not simulated. Its
 fault is proved equivalent by eqy with ``dv/mutants/equivalence/<id>.eqy``,

@@ -7,6 +7,7 @@
 # run. Every test named in the table first runs once on the unchanged RTL and
 # must pass. JOBS rows run at a time. ONLY, when set, keeps the rows whose id
 # or unit contains one of its words. KEEP=1 keeps the object folders.
+# ERROR_LIMIT, when set, stops a top-level test at that many errors.
 set -uo pipefail
 
 table=$1
@@ -242,7 +243,7 @@ for test in "${baseline_tests[@]}"; do
   watchdog[$test]=""
   if [ "${test%%/*}" = top ]; then
     cycles=$(grep -o '^\[[0-9]*\]' "$out/run.log" | tail -1 | tr -d '[]')
-    watchdog[$test]="+CZ_WATCHDOG=$(( 3 * ${cycles:-0} + 10000 ))"
+    watchdog[$test]="+CZ_WATCHDOG=$(( 3 * ${cycles:-0} + 10000 ))${ERROR_LIMIT:+ +CZ_ERROR_LIMIT=$ERROR_LIMIT}"
   fi
   echo "mutants: baseline $test passed in $seconds s, CPU $(cpu_of "$out/run.time") s, mutant limit ${limit[$test]} s ${watchdog[$test]}"
 done

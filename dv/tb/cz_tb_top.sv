@@ -129,6 +129,7 @@ module cz_tb_top;
   initial begin
     string     name;
     int        seed;
+    int        error_limit;
     cz_tb_env  env;
     cz_test    test;
 
@@ -142,6 +143,11 @@ module cz_tb_top;
     process::self().srandom(seed);
     cz_tb_log::seed = seed;
     cz_tb_log::test_name = name;
+
+    // Stop at an earlier error count when asked
+    if ($value$plusargs("CZ_ERROR_LIMIT=%d", error_limit) && error_limit > 0) begin
+      cz_tb_log::error_limit = error_limit;
+    end
     $display("%s: build TREES %0d LEAVES %0d SLOTS %0d OVERFLOW %0d", name, TREES, LEAVES, SLOTS, OVERFLOW);
     env = new(tb_if, lookup_if, axil_if, axi_if, TREES, LEAVES, SLOTS, OVERFLOW);
     test = create_test(name, env);
