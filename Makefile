@@ -26,6 +26,11 @@ all: lint elab test
 # together and keep every core busy while one of them waits on its longest
 # build or run. The longest, coverage and mutants, start first.
 CI_TARGETS := coverage mutants formal elab lint
+
+# Run coverage and mutants at a lower priority. Two ring fetch proofs carry
+# a wall-clock limit of ten minutes, and on two cores they time out when
+# they share the cores evenly with the builds.
+CI_NICE := coverage mutants
 CI_SLOTS := $(shell echo $$(( $(words $(CI_TARGETS)) + $(JOBS) )))
 
 .PHONY: $(addprefix ci-,$(CI_TARGETS))
@@ -35,7 +40,8 @@ ci:
 
 $(addprefix ci-,$(CI_TARGETS)): ci-%:
 	@echo "ci: $* starting"
-	@TIMEFORMAT="ci: $* took %R s, CPU %U s user %S s system"; time $(MAKE) $* || { echo "ci: $* FAILED"; exit 1; }
+	@TIMEFORMAT="ci: $* took %R s, CPU %U s user %S s system"; time $(if $(filter $*,$(CI_NICE)),nice -n 10) $(MAKE) $* \
+	  || { echo "ci: $* FAILED"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
