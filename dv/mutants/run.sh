@@ -96,7 +96,7 @@ build_steps() {
   local test=$1 out=$2 base=${3:-} fields
   mapfile -t fields < <(describe "$test")
   (cd "$out/source" && verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -O2 --x-assign unique --x-initial unique -CFLAGS -O1 --output-groups 0 \
+      -O2 --x-assign unique --x-initial unique --output-groups 0 \
       --top-module "${fields[0]}" dv/sim.vlt -f "${fields[1]}" ${fields[2]} --Mdir ../obj) \
     > "$out/build.log" 2>&1 || return 1
   [ -z "$base" ] || reuse_objects "$base" "$out/obj"
@@ -106,12 +106,16 @@ build_steps() {
   if [ -n "$base" ] && [ "$(cat "$out/reuse")" -lt $(( $(ls "$base"/*.o | wc -l) / 2 )) ]; then
     rm -rf "$out/obj"
     (cd "$out/source" && verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        -O2 --x-assign unique --x-initial unique -CFLAGS -O1 --output-groups 4 \
+        -O2 --x-assign unique --x-initial unique --output-groups 4 \
         --top-module "${fields[0]}" dv/sim.vlt -f "${fields[1]}" ${fields[2]} --Mdir ../obj) \
       >> "$out/build.log" 2>&1 || return 1
     echo "grouped rebuild" >> "$out/reuse"
   fi
-  make -C "$out/obj" -f "V${fields[0]}.mk" -j "${4:-1}" >> "$out/build.log" 2>&1
+
+  # Compile the run-once code (constructors, initial blocks) without
+  # optimization, as the regression does, because its speed does not count
+  make -C "$out/obj" -f "V${fields[0]}.mk" -j "${4:-1}" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+    >> "$out/build.log" 2>&1
 }
 
 # Run a test from a built object folder under a wall-clock limit, and write
