@@ -118,6 +118,50 @@ Command types against statuses include pairs that the specification rules
 out, for example a commit with DUPLICATE_ID. These bins are listed as
 unreachable in ``dv/coverage_waivers.txt`` with the rule that excludes each.
 
+Directed top-level tests
+------------------------
+
+The random mixes reach most of the specification, but some rules need a
+test of their own. These runs are in ``dv/tests/cases/top.list``, and each
+checks every completion record and every lookup against the reference model.
+
+=============================  ================  ==================================================
+test                           builds            what it drives and checks
+=============================  ================  ==================================================
+``cut_positions_unused``       min, default      Three rounds of tree-cuts with counts below
+                                                 log2(LEAVES), whose positions past the count are
+                                                 value-and-mask bits, port bits or IPv4 bits 148
+                                                 and up, never a used position of the same tree.
+                                                 Rules are exact on their tree's cut bits and
+                                                 wildcarded or exact on its unused positions.
+                                                 Lookups aim at the rules with the unused key bits
+                                                 left random. CUT_COUNT and all 12 CUT_POSITION
+                                                 registers are read back after each round of cuts.
+``completion_backpressure``    min, default      A write response latency of 1,200 cycles and
+                                                 responses at least 200 cycles apart
+                                                 (``+CZ_WRITE_LATENCY``, ``+CZ_B_DELAY``) under a
+                                                 1,500-command mix written to the ring at once.
+                                                 The run fails unless 8 write bursts were
+                                                 outstanding, a burst carried 8 records, and
+                                                 CMD_HEAD stood still for 200 cycles or more with
+                                                 commands waiting and 8 bursts outstanding.
+``commit_latency``             default           Batches of 1 to 31 inserts, deletes, modifies or
+                                                 insert and delete pairs, each written to the
+                                                 ring with its commit, and small batches right
+                                                 behind full ones. Every flip must come within 64
+                                                 cycles of the batch's last lane push.
+=============================  ================  ==================================================
+
+The memory model checks the write side of the memory port in every run.
+More than 8 write bursts outstanding is an error, and so is a burst of fewer
+than 8 records that does not end at the ring end or a 4 KB boundary when at
+least five other bursts were outstanding for the 16 cycles before its
+AWVALID rose. The fifth burst allows for a burst formed just before the
+previous one raised its valid. The host driver also checks every commit
+with OK status at the ports: ``acl_action_epoch`` must show the new epoch
+after the last beat of the commit's descriptor arrives and no later than the
+data beat of its completion record.
+
 Assertion probes
 ----------------
 
@@ -310,8 +354,8 @@ The write-side limits and queue checks did not fire in
 ``random_mix_min_birch``. At its memory latencies of 2 to 24 cycles the
 record buffer never fills, fewer than 9 records coalesce into one burst and
 fewer than 9 bursts wait for a response, so the faults that allow more are
-not reached. A run with a long write latency (``+CZ_MEM_LATENCY``)
-would be needed. The fixed-priority arbiter passes both ``lane_fairness``
+not reached. ``completion_backpressure`` reaches both limits (see Directed
+top-level tests), but these probes have not been run against it. The fixed-priority arbiter passes both ``lane_fairness``
 runs, as listed in the README known issues. Why ``epoch_commit_waits_for_log`` and
 ``tree_index_extra_cut_bit`` pass ``random_mix_min_birch`` has not been
 traced.

@@ -6,6 +6,7 @@ class cz_axi_memory;
     int unsigned     beats;
     int unsigned     beat;
     longint unsigned ready_cycle;
+    longint unsigned done_cycle;
     logic [1:0]      response;
   } burst_t;
 
@@ -13,6 +14,7 @@ class cz_axi_memory;
     logic [127:0] data;
     logic [15:0]  strobe;
     logic         last;
+    longint unsigned cycle;
   } write_beat_t;
 
   virtual cz_axi_if vif;
@@ -20,6 +22,11 @@ class cz_axi_memory;
   // Host memory in 16-byte beats. A beat address is the byte address over 16.
   logic [127:0] storage[longint unsigned];
   bit           written[longint unsigned];
+
+  // Cycle of the last read beat taken from a word and of the data beat that
+  // last wrote it
+  longint unsigned read_cycle[longint unsigned];
+  longint unsigned write_cycle[longint unsigned];
 
   // Channel behaviour: ready and valid in percent of cycles, response latency
   int unsigned ready_percent = 70;
@@ -31,6 +38,22 @@ class cz_axi_memory;
   // its first beat and from a write's last beat to its response. It replaces
   // the random latency that a test sets.
   int unsigned latency_fixed;
+
+  // Write side from +CZ_WRITE_LATENCY and +CZ_B_DELAY: cycles from a write's
+  // last beat to its response, and the least spacing of two responses
+  int unsigned     write_latency;
+  int unsigned     response_spacing;
+  longint unsigned next_response_cycle;
+
+  // Write bursts outstanding, the specification's limit and the completion
+  // ring that bursts must coalesce in
+  localparam int unsigned WRITES_LIMIT = 8;
+  localparam int unsigned RECORDS_PER_BURST = 8;
+  localparam int unsigned COALESCE_FROM = 4;
+  localparam int unsigned HISTORY = 16;
+  longint unsigned ring_base;
+  longint unsigned ring_end;
+  int unsigned     open_history[HISTORY];
 
   // Error injection: the next bursts that cover error_address get error_response
   int unsigned     error_reads;
@@ -45,6 +68,11 @@ class cz_axi_memory;
   int unsigned     errors_returned;
   longint unsigned error_burst_address;
   longint unsigned last_write_cycle;
+  int unsigned     writes_outstanding;
+  int unsigned     max_writes_outstanding;
+  longint unsigned max_response_wait;
+  int unsigned     full_bursts;
+  int unsigned     coalesced_checked;
 
   burst_t          read_queue[$];
   burst_t          write_queue[$];
@@ -67,6 +95,12 @@ class cz_axi_memory;
     if ($value$plusargs("CZ_MEM_LATENCY=%d", latency_fixed)) begin
       cz_tb_log::info($sformatf("host memory latency %0d cycles", latency_fixed));
     end
+    if ($value$plusargs("CZ_WRITE_LATENCY=%d", write_latency)) begin
+      cz_tb_log::info($sformatf("write response latency %0d cycles", write_latency));
+    end
+    if ($value$plusargs("CZ_B_DELAY=%d", response_spacing)) begin
+      cz_tb_log::info($sformatf("write responses at least %0d cycles apart", response_spacing));
+    end
     clear_channels();
   endfunction
 
@@ -78,6 +112,8 @@ class cz_axi_memory;
     response_queue.delete();
     read_holding = 0;
     response_holding = 0;
+    next_response_cycle = 0;
+    foreach (open_history[index]) open_history[index] = 0;
     ar_waiting = 0;
     aw_waiting = 0;
     w_waiting = 0;
@@ -115,6 +151,16 @@ class cz_axi_memory;
     return cz_tb_log::range(latency_min, latency_max);
   endfunction
 
+  function int unsigned response_latency();
+    if (write_latency != 0) return write_latency;
+    return latency();
+  endfunction
+
+  function void set_completion_ring(longint unsigned base, longint unsigned bytes);
+    ring_base = base;
+    ring_end = base + bytes;
+  endfunction
+
   function string latency_text();
     if (latency_fixed != 0) return $sformatf("%0d cycles", latency_fixed);
     return $sformatf("%0d to %0d cycles", latency_min, latency_max);
@@ -149,7 +195,7 @@ class cz_axi_memory;
     if (!response_holding) begin
       vif.bvalid = 1'b0;
       if (response_queue.size() > 0 && response_queue[0].ready_cycle <= cycle &&
-          cz_tb_log::chance(valid_percent)) begin
+          cycle >= next_response_cycle && cz_tb_log::chance(valid_percent)) begin
         vif.bvalid = 1'b1;
         vif.bresp = response_queue[0].response;
       end
@@ -165,6 +211,7 @@ class cz_axi_memory;
       return;
     end
 
+    count_writes(cycle);
     check_stability();
 
     // Read address
@@ -200,6 +247,7 @@ class cz_axi_memory;
     // Read data
     if (vif.rvalid && vif.rready) begin
       read_holding = 0;
+      read_cycle[(read_queue[0].address >> 4) + read_queue[0].beat] = cycle;
       read_queue[0].beat++;
       if (read_queue[0].beat == read_queue[0].beats) void'(read_queue.pop_front());
     end else begin
@@ -213,6 +261,7 @@ class cz_axi_memory;
       burst.beats = int'(vif.awlen) + 1;
       burst.beat = 0;
       burst.ready_cycle = 0;
+      burst.done_cycle = 0;
       burst.response = 2'b00;
       if (vif.awsize != 3'd4 || vif.awburst != 2'b01) begin
         cz_tb_log::error($sformatf("write burst at 0x%0h with size %0d burst %0d",
@@ -235,14 +284,18 @@ class cz_axi_memory;
       beat.data = vif.wdata;
       beat.strobe = vif.wstrb;
       beat.last = vif.wlast;
+      beat.cycle = cycle;
       write_beats.push_back(beat);
     end
     commit_writes(cycle);
 
     // Write response
     if (vif.bvalid && vif.bready) begin
+      burst_t burst;
       response_holding = 0;
-      void'(response_queue.pop_front());
+      burst = response_queue.pop_front();
+      if (cycle - burst.done_cycle > max_response_wait) max_response_wait = cycle - burst.done_cycle;
+      next_response_cycle = cycle + response_spacing;
     end else begin
       response_holding = vif.bvalid;
     end
@@ -270,11 +323,52 @@ class cz_axi_memory;
           end
           storage[word] = value;
           written[word] = 1'b1;
+          write_cycle[word] = data.cycle;
           last_write_cycle = cycle;
         end
       end
-      burst.ready_cycle = cycle + latency();
+      burst.ready_cycle = cycle + response_latency();
+      burst.done_cycle = cycle;
       response_queue.push_back(burst);
+    end
+  endfunction
+
+  // Count the write bursts outstanding in this cycle, from the rise of AWVALID
+  // to the response. A response frees its place in its own cycle, so a burst
+  // whose response is taken now is left out.
+  function void count_writes(longint unsigned cycle);
+    int unsigned open;
+    int unsigned count;
+    bit          rise;
+    open = write_queue.size() + response_queue.size();
+    if (vif.bvalid && vif.bready && open > 0) open--;
+    count = open + (vif.awvalid ? 1 : 0);
+    writes_outstanding = count;
+    if (count > max_writes_outstanding) max_writes_outstanding = count;
+    if (count > WRITES_LIMIT) begin
+      cz_tb_log::error($sformatf("%0d write bursts outstanding, the limit is %0d", count, WRITES_LIMIT));
+    end
+    open_history[cycle % HISTORY] = open;
+
+    // A burst that rises after the others were at least COALESCE_FROM + 1 for
+    // the whole history must be full or end at the ring end or a 4 KB
+    // boundary. The extra one allows for a burst formed just before the
+    // previous one raised its valid.
+    rise = vif.awvalid && !aw_waiting;
+    if (rise && ring_end != 0 && vif.awaddr >= ring_base && vif.awaddr < ring_end) begin
+      longint unsigned burst_end;
+      bit              crowded;
+      burst_end = vif.awaddr + 16 * (longint'(vif.awlen) + 1);
+      if (int'(vif.awlen) + 1 == RECORDS_PER_BURST) full_bursts++;
+      crowded = cycle >= HISTORY;
+      foreach (open_history[index]) if (open_history[index] < COALESCE_FROM + 1) crowded = 0;
+      if (crowded) begin
+        coalesced_checked++;
+        if (int'(vif.awlen) + 1 < RECORDS_PER_BURST && burst_end != ring_end && burst_end % 4096 != 0) begin
+          cz_tb_log::error($sformatf("write burst of %0d records at 0x%0h while %0d bursts were outstanding",
+                                     int'(vif.awlen) + 1, vif.awaddr, open));
+        end
+      end
     end
   endfunction
 

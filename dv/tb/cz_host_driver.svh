@@ -43,6 +43,10 @@ class cz_host_driver;
   // started
   int unsigned     fetch_origin;
 
+  // Cycle in which acl_action_epoch last took each value, since reset
+  longint unsigned epoch_shown[int unsigned];
+  int unsigned     commits_ordered;
+
   // Statistics over the whole test, kept across resets
   int unsigned     checked_total;
   int unsigned     status_count[8];
@@ -71,6 +75,7 @@ class cz_host_driver;
     fatal_open = 0;
     first_fatal = -1;
     fetch_origin = 0;
+    epoch_shown.delete();
   endfunction
 
   // Descriptor buffer entry of a ring index
@@ -98,6 +103,7 @@ class cz_host_driver;
     registers.write_checked(REG_CPL_BASE_LO, completion_base[31:0]);
     registers.write_checked(REG_CPL_BASE_HI, completion_base[63:32]);
     registers.write_checked(REG_CPL_SIZE, completion_size);
+    memory.set_completion_ring(completion_base, 16 * completion_entries());
 
     // Fetching starts at CMD_HEAD, the next command to complete while none is in flight
     fetch_origin = executed;
@@ -212,6 +218,7 @@ class cz_host_driver;
     checked_total++;
     status_count[expected.status % 8]++;
     cz_coverage::get().sample_completion(command, expected);
+    if (command.opcode == OPCODE_COMMIT && expected.status == STATUS_OK) check_flip(index, expected.epoch, address);
     if (record !== expected_record) begin
       cz_tb_log::error($sformatf(
         "completion %0d opcode %0d rule %0d: expected status %0d epoch %0d placement 0x%08h count %0d, seen index %0d opcode %0d status %0d rule %0d epoch %0d placement 0x%08h count %0d",
@@ -219,6 +226,30 @@ class cz_host_driver;
         expected_record[95:64], expected.batch_count, record[15:0], record[23:16],
         record[31:24], record[46:32], record[63:48], record[95:64], record[127:96]));
     end
+  endfunction
+
+  // A commit flips the epoch after its descriptor has arrived and no later
+  // than the data beat of its completion record, which reports the new epoch
+  function void check_flip(int unsigned index, int unsigned epoch, longint unsigned record_address);
+    longint unsigned last_beat;
+    longint unsigned flip;
+    last_beat = ((command_base + DESCRIPTOR_BYTES * (index % command_entries())) >> 4) + DESCRIPTOR_BEATS - 1;
+    if (!epoch_shown.exists(epoch)) begin
+      cz_tb_log::error($sformatf("commit %0d completed with epoch %0d, which acl_action_epoch never showed", index, epoch));
+      return;
+    end
+    flip = epoch_shown[epoch];
+    if (flip > memory.write_cycle[record_address >> 4]) begin
+      cz_tb_log::error($sformatf("commit %0d: epoch %0d shown in cycle %0d, after its completion record was written in cycle %0d",
+                                 index, epoch, flip, memory.write_cycle[record_address >> 4]));
+    end
+    if (!memory.read_cycle.exists(last_beat)) begin
+      cz_tb_log::error($sformatf("commit %0d completed but its descriptor was never read", index));
+    end else if (flip <= memory.read_cycle[last_beat]) begin
+      cz_tb_log::error($sformatf("commit %0d: epoch %0d shown in cycle %0d, before its descriptor's last beat in cycle %0d",
+                                 index, epoch, flip, memory.read_cycle[last_beat]));
+    end
+    commits_ordered++;
   endfunction
 
   // Step the model, resolving lookups of the epoch a commit leaves behind

@@ -114,6 +114,7 @@ class cz_tb_env;
     end
     if (lookup_vif.epoch != epoch_seen) begin
       flip_cycle.push_back(now);
+      host.epoch_shown[lookup_vif.epoch] = now;
       if (push_since_flip) begin
         int unsigned visibility;
         visibility = int'(now - last_push_cycle);
@@ -314,8 +315,9 @@ class cz_tb_env;
                               host.checked_total, host.status_count[0], host.status_count[1],
                               host.status_count[2], host.status_count[3], host.status_count[4],
                               host.status_count[5], host.status_count[6], host.status_count[7]));
-    cz_tb_log::info($sformatf("AXI: %0d read bursts, %0d write bursts, at most %0d reads outstanding",
-                              memory.reads_accepted, memory.writes_accepted, memory.max_reads_outstanding));
+    cz_tb_log::info($sformatf("AXI: %0d read bursts, %0d write bursts, at most %0d reads and %0d writes outstanding, %0d commits ordered against their descriptor and record",
+                              memory.reads_accepted, memory.writes_accepted, memory.max_reads_outstanding,
+                              memory.max_writes_outstanding, host.commits_ordered));
     if (scoreboard.waiting.size() > 0) begin
       cz_tb_log::error($sformatf("%0d lookups never resolved against the model", scoreboard.waiting.size()));
     end

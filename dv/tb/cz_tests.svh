@@ -718,6 +718,249 @@ class cz_edge_key_source extends cz_key_source;
   endfunction
 endclass
 
+// Keys aimed at the rules of the epoch being built, counting those whose bit
+// at the first unused cut position of the rule's tree is 1
+class cz_unused_cut_keys extends cz_key_source;
+  cz_tb_stimulus stimulus;
+  cz_ref_model   model;
+  int unsigned   leaf_bits;
+  int unsigned   aimed;
+  int unsigned   unused_bit_set;
+
+  function new(cz_tb_stimulus stimulus, cz_ref_model model, int unsigned leaf_bits);
+    this.stimulus = stimulus;
+    this.model = model;
+    this.leaf_bits = leaf_bits;
+  endfunction
+
+  virtual function void make(int unsigned lane, output logic [KEY_W-1:0] key, output logic profile);
+    rule_t       rule;
+    location_t   location;
+    cut_config_t cut;
+    if (stimulus.known_ids.size() == 0 || !cz_tb_log::chance(85)) begin
+      key = cz_tb_stimulus::random_bits();
+      profile = cz_tb_log::chance(25) ? PROFILE_IPV6 : PROFILE_IPV4;
+      return;
+    end
+    rule = stimulus.known[stimulus.pick_known()];
+    key = cz_tb_stimulus::key_for_rule(rule);
+    profile = rule.profile;
+    if (!model.location_of(rule.rule_id, location) || location.overflow) return;
+    cut = model.cut(location.tree, rule.profile);
+    if (cut.count >= leaf_bits) return;
+    aimed++;
+    if (cut.position[cut.count] < KEY_W && key[cut.position[cut.count]]) unused_bit_set++;
+  endfunction
+endclass
+
+// Tree-cuts whose positions past the count vary, rules wildcarded there, and
+// lookups whose key bits there vary. Those positions must change neither the
+// placement nor the leaf a lookup reads.
+class cz_test_cut_positions_unused extends cz_test;
+  int unsigned leaf_bits;
+  command_t    cuts[TREES_MAX][2];
+  int unsigned next_id;
+  int unsigned wildcarded;
+  int unsigned specified;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+    leaf_bits = $clog2(env.leaves);
+  endfunction
+
+  static function int unsigned profile_width(logic profile);
+    return profile == PROFILE_IPV4 ? V4_USED_W : V6_USED_W;
+  endfunction
+
+  // Value-and-mask key bit of a profile
+  static function int unsigned masked_position(logic profile);
+    int unsigned position;
+    do position = $urandom % profile_width(profile); while (key_bit_is_port(profile, position));
+    return position;
+  endfunction
+
+  // Unused position: mostly a value-and-mask bit, else a port bit, else one
+  // past the profile (IPv4 bits 148 to 319 vary in keys, the rest lies
+  // beyond the key). The first one past the count always varies in keys.
+  static function int unsigned unused_position(logic profile, bit first);
+    int unsigned choice;
+    choice = $urandom % 100;
+    if (choice < 60) return masked_position(profile);
+    if (choice < 80) return cz_tb_stimulus::source_port_lsb(profile) + $urandom % (2 * PORT_W);
+    if (profile == PROFILE_IPV4 && (first || choice < 90)) return V4_USED_W + $urandom % (KEY_W - V4_USED_W);
+    if (first) return masked_position(profile);
+    return KEY_W + $urandom % ((1 << CUT_POSITION_W) - KEY_W);
+  endfunction
+
+  // Cut below the tree's capacity of cut bits. The last tree gets a small
+  // count, the others one to three bits short of log2(LEAVES).
+  function command_t make_cut(int unsigned tree, logic profile);
+    int unsigned count;
+    int unsigned positions[$];
+    if (tree == env.trees - 1) count = $urandom % 3;
+    else count = cz_tb_log::range(leaf_bits - 3, leaf_bits - 1);
+    while (positions.size() < count) begin
+      int unsigned position;
+      position = masked_position(profile);
+      if (!used_by(positions, count, position)) positions.push_back(position);
+    end
+    while (positions.size() < CUT_BITS_MAX) begin
+      int unsigned position;
+      position = unused_position(profile, positions.size() == count);
+      if (!used_by(positions, count, position)) positions.push_back(position);
+    end
+    return cz_tb_stimulus::cut_command(tree, profile, count, positions);
+  endfunction
+
+  static function bit used_by(int unsigned positions[$], int unsigned count, int unsigned position);
+    for (int unsigned index = 0; index < count && index < positions.size(); index++) begin
+      if (positions[index] == position) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Rule aimed at one tree: exact on its cut bits, and wildcarded or exact at
+  // random on its unused positions inside the profile
+  function rule_t cut_rule(int unsigned rule_id);
+    rule_t       rule;
+    logic        profile;
+    int unsigned tree;
+    command_t    cut;
+    profile = cz_tb_log::chance(25) ? PROFILE_IPV6 : PROFILE_IPV4;
+    rule = env.stimulus.make_rule(rule_id, profile);
+    tree = cz_tb_log::chance(15) ? env.trees - 1 : $urandom % (env.trees - 1);
+    cut = cuts[tree][profile];
+    for (int unsigned index = 0; index < CUT_BITS_MAX; index++) begin
+      int unsigned position;
+      position = cut.cut_position[index];
+      if (position >= profile_width(profile) || key_bit_is_port(profile, position)) continue;
+      if (index < cut.cut_count || !cz_tb_log::chance(60)) begin
+        rule.mask[position] = 1'b1;
+        rule.value[position] = $urandom % 2;
+        if (index >= cut.cut_count) specified++;
+      end else begin
+        rule.mask[position] = 1'b0;
+        rule.value[position] = 1'b0;
+        wildcarded++;
+      end
+    end
+    return rule;
+  endfunction
+
+  // Delete every rule and commit, so that every tree can be cut again
+  task empty_trees();
+    command_t    commands[$];
+    int unsigned rule_ids[$];
+    env.model.live_rule_ids(rule_ids);
+    foreach (rule_ids[index]) begin
+      env.stimulus.forget(rule_ids[index]);
+      commands.push_back(cz_tb_stimulus::delete_command(rule_ids[index]));
+      if (commands.size() % 200 == 199) commands.push_back(cz_tb_stimulus::commit_command());
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "delete every rule");
+  endtask
+
+  // Cut every tree of both profiles, and check that each cut took
+  task cut_all();
+    command_t    commands[$];
+    int unsigned first;
+    first = env.host.tail;
+    for (int unsigned tree = 0; tree < env.trees; tree++) begin
+      for (int profile = 0; profile < 2; profile++) begin
+        cuts[tree][profile] = make_cut(tree, profile);
+        commands.push_back(cuts[tree][profile]);
+      end
+    end
+    env.run(commands, "tree cuts");
+    for (int unsigned index = 0; index < commands.size(); index++) begin
+      if (env.host.received[first + index].status != STATUS_OK) begin
+        cz_tb_log::error($sformatf("tree-cut of tree %0d profile %0d completed with status %0d",
+                                   commands[index].cut_tree, commands[index].cut_profile,
+                                   env.host.received[first + index].status));
+      end
+    end
+  endtask
+
+  // Read every cut set back, including the positions past the count
+  task check_cut_registers();
+    for (int unsigned tree = 0; tree < env.trees; tree++) begin
+      for (int profile = 0; profile < 2; profile++) begin
+        cut_config_t expected;
+        logic [31:0] value;
+        expected = env.model.cut(tree, profile);
+        env.registers.write_checked(REG_CUT_SELECT, (profile << 8) | tree);
+        read_register(REG_CUT_COUNT, value);
+        if (value != 32'(expected.count)) begin
+          cz_tb_log::error($sformatf("CUT_COUNT of tree %0d profile %0d reads %0d, expected %0d", tree, profile,
+                                     value, expected.count));
+        end
+        for (int unsigned index = 0; index < CUT_BITS_MAX; index++) begin
+          read_register(REG_CUT_POSITION_BASE + 16'(4 * index), value);
+          if (value != 32'(expected.position[index])) begin
+            cz_tb_log::error($sformatf("CUT_POSITION[%0d] of tree %0d profile %0d reads %0d, expected %0d", index,
+                                       tree, profile, value, expected.position[index]));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Batches of inserts with some deletes and modifies
+  task fill(int unsigned inserts);
+    command_t commands[$];
+    for (int unsigned index = 0; index < inserts; index++) begin
+      commands.push_back(env.insert(cut_rule(next_id)));
+      next_id++;
+      if (index % 8 == 7 && env.stimulus.known_ids.size() > 0) begin
+        int unsigned rule_id;
+        rule_id = env.stimulus.pick_known();
+        if (cz_tb_log::chance(50)) begin
+          env.stimulus.forget(rule_id);
+          commands.push_back(cz_tb_stimulus::delete_command(rule_id));
+        end else begin
+          commands.push_back(env.modify(cut_rule(rule_id)));
+        end
+      end
+      if (commands.size() >= 48) begin
+        commands.push_back(cz_tb_stimulus::commit_command());
+        env.host.submit(commands);
+        commands.delete();
+      end
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.host.submit(commands);
+    env.host.wait_complete(400000, "inserts");
+  endtask
+
+  virtual task run();
+    cz_unused_cut_keys keys;
+    int unsigned       rounds;
+    int unsigned       inserts;
+    rounds = plusarg("CZ_ROUNDS", 3);
+    inserts = plusarg("CZ_RULES", env.leaves * env.slots / 4);
+    keys = new(env.stimulus, env.model, leaf_bits);
+    env.host.command_size = 10;
+    env.host.completion_size = 10;
+    env.bring_up();
+    env.lookups.source = keys;
+    env.lookups.enabled = 1;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      if (round > 0) empty_trees();
+      cut_all();
+      check_cut_registers();
+      fill(inserts);
+      env.wait_cycles(3000);
+      cz_tb_log::info($sformatf("round %0d: %0d live rules, %0d in the overflow, %0d lookups checked", round,
+                                env.model.live_rules(), env.model.overflow_used(), env.scoreboard.checked));
+    end
+    finish_checks();
+    cz_tb_log::info($sformatf("measured %0d lookups aimed at tree rules with cut counts below %0d, %0d of them with a 1 at the first unused position, %0d unused positions wildcarded and %0d exact in rules",
+                              keys.aimed, leaf_bits, keys.unused_bit_set, wildcarded, specified));
+    if (keys.unused_bit_set == 0) cz_tb_log::error("no lookup aimed at a tree rule had its first unused cut bit set");
+  endtask
+endclass
+
 // Corner case: a range that straddles a cut bit by one value
 class cz_test_range_straddle extends cz_test;
   function new(cz_tb_env env, string name);
@@ -1159,6 +1402,210 @@ class cz_test_completion_full extends cz_test;
     env.host.consume_enable = 1;
     env.host.wait_complete(200000, "after the ring drained");
     finish_checks();
+  endtask
+endclass
+
+// Slow write responses fill the record buffer and the write burst queue,
+// and completion backpressure holds the update engine
+class cz_test_completion_backpressure extends cz_test;
+  // A stretch this long at the write limit is a hold, not a slow command
+  localparam int unsigned HOLD_MIN = 200;
+
+  longint unsigned longest_hold;
+  longint unsigned longest_limit_hold;
+  int unsigned     long_holds;
+  int unsigned     polls;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Poll CMD_HEAD until every command has completed. A stretch runs from one
+  // observed change of CMD_HEAD to the next while commands are waiting.
+  task watch_head(ref bit submitted, input longint unsigned limit);
+    logic [31:0]     value;
+    logic [15:0]     head;
+    longint unsigned since;
+    longint unsigned start;
+    bit              at_limit;
+    start = env.cycle;
+    head = env.host.executed[15:0];
+    since = env.cycle;
+    at_limit = 1;
+    while (!submitted || !env.host.all_complete()) begin
+      env.registers.read_checked(REG_CMD_HEAD, value);
+      polls++;
+      if (env.memory.writes_outstanding < cz_axi_memory::WRITES_LIMIT) at_limit = 0;
+      if (value[15:0] != head) begin
+        record_hold(env.cycle - since, at_limit);
+        head = value[15:0];
+        since = env.cycle;
+        at_limit = env.memory.writes_outstanding >= cz_axi_memory::WRITES_LIMIT;
+      end else if (env.host.published[15:0] == head) begin
+        since = env.cycle;
+        at_limit = env.memory.writes_outstanding >= cz_axi_memory::WRITES_LIMIT;
+      end
+      if (env.cycle - start > limit) begin
+        env.host.report_stall();
+        cz_tb_log::fatal($sformatf("%0d of %0d commands complete after %0d cycles", env.host.executed,
+                                   env.host.tail, limit));
+      end
+    end
+  endtask
+
+  function void record_hold(longint unsigned length, bit at_limit);
+    if (length > longest_hold) longest_hold = length;
+    if (at_limit && length > longest_limit_hold) longest_limit_hold = length;
+    if (at_limit && length >= HOLD_MIN) long_holds++;
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    int unsigned total;
+    int unsigned sent;
+    bit          submitted;
+    total = plusarg("CZ_COMMANDS", 1500);
+    env.host.command_size = 10;
+    env.host.completion_size = 10;
+    env.memory.latency_min = 1;
+    env.memory.latency_max = 6;
+    if (env.memory.write_latency == 0) env.memory.write_latency = 1200;
+    if (env.memory.response_spacing == 0) env.memory.response_spacing = 200;
+    env.bring_up(cz_tb_log::chance(50));
+    env.default_cuts();
+    env.lookups.enabled = 1;
+
+    // Write the whole mix at once, so that commands are always waiting
+    sent = 0;
+    while (sent < total) begin
+      int unsigned size;
+      size = cz_tb_log::range(1, 64);
+      if (size > total - sent) size = total - sent;
+      random_batch(size, commands);
+      sent += size;
+    end
+    cz_tb_log::info($sformatf("%0d commands in %0d descriptors, write latency %0d cycles, responses %0d cycles apart",
+                              total, commands.size(), env.memory.write_latency, env.memory.response_spacing));
+    submitted = 0;
+    fork
+      begin
+        env.host.submit(commands);
+        submitted = 1;
+      end
+    join_none
+    watch_head(submitted, 2500000);
+    finish_checks();
+
+    cz_tb_log::info($sformatf("measured longest stretch with commands waiting and none taken: %0d cycles, %0d cycles with %0d write bursts outstanding throughout, %0d such stretches of %0d cycles or more (CMD_HEAD polled %0d times)",
+                              longest_hold, longest_limit_hold, cz_axi_memory::WRITES_LIMIT, long_holds, HOLD_MIN, polls));
+    cz_tb_log::info($sformatf("measured write bursts: at most %0d outstanding (limit %0d), %0d of %0d with %0d records, %0d formed while the queue was crowded, longest wait for a response %0d cycles",
+                              env.memory.max_writes_outstanding, cz_axi_memory::WRITES_LIMIT, env.memory.full_bursts,
+                              env.memory.writes_accepted, cz_axi_memory::RECORDS_PER_BURST, env.memory.coalesced_checked,
+                              env.memory.max_response_wait));
+
+    // The run must have reached the stress it is for
+    if (env.memory.max_writes_outstanding < cz_axi_memory::WRITES_LIMIT) begin
+      cz_tb_log::error($sformatf("write bursts outstanding reached only %0d of %0d", env.memory.max_writes_outstanding,
+                                 cz_axi_memory::WRITES_LIMIT));
+    end
+    if (env.memory.full_bursts == 0) cz_tb_log::error("no write burst carried eight records");
+    if (long_holds == 0) begin
+      cz_tb_log::error($sformatf("no stretch of %0d cycles without a command taken at the write limit", HOLD_MIN));
+    end
+    if (env.memory.max_response_wait < env.memory.write_latency) begin
+      cz_tb_log::error($sformatf("longest response wait %0d below the write latency %0d", env.memory.max_response_wait,
+                                 env.memory.write_latency));
+    end
+  endtask
+endclass
+
+// Each batch written to the ring with its commit, in shapes that end on a
+// table write: the epoch must change within 64 cycles of the batch's last
+// lane push
+class cz_test_commit_latency extends cz_test;
+  localparam int unsigned VISIBILITY_LIMIT = 64;
+
+  int unsigned next_id;
+  int unsigned batches;
+  int unsigned worst;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // One batch of a given shape and size, closed by its commit
+  function void make_batch(int unsigned shape, int unsigned size, ref command_t commands[$]);
+    repeat (size) begin
+      case (env.stimulus.known_ids.size() < 2 ? 0 : shape)
+        0: begin
+          commands.push_back(env.insert(env.stimulus.random_rule(next_id)));
+          next_id++;
+        end
+        1: begin
+          int unsigned rule_id;
+          rule_id = env.stimulus.pick_known();
+          env.stimulus.forget(rule_id);
+          commands.push_back(cz_tb_stimulus::delete_command(rule_id));
+        end
+        2: commands.push_back(env.modify(env.stimulus.random_rule(env.stimulus.pick_known())));
+        default: begin
+          commands.push_back(cz_tb_stimulus::insert_command(env.stimulus.random_rule(next_id)));
+          commands.push_back(cz_tb_stimulus::delete_command(next_id));
+          next_id++;
+        end
+      endcase
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+  endfunction
+
+  // Run one batch and check the visibility of its commit
+  task run_batch(string what, command_t commands[$]);
+    env.reset_visibility();
+    env.run(commands, what);
+    env.wait_cycles(4);
+    if (env.visibility_count == 0) begin
+      cz_tb_log::error($sformatf("%s: no lane push seen before the flip", what));
+      return;
+    end
+    batches++;
+    if (env.visibility_worst > worst) worst = env.visibility_worst;
+    if (env.visibility_worst > VISIBILITY_LIMIT) begin
+      cz_tb_log::error($sformatf("%s: epoch changed %0d cycles after the batch's last lane push, limit %0d", what,
+                                 env.visibility_worst, VISIBILITY_LIMIT));
+    end
+  endtask
+
+  virtual task run();
+    command_t commands[$];
+    env.host.command_size = 10;
+    env.host.completion_size = 10;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+
+    // A batch of fewer than 32 descriptors goes to the ring in one CMD_TAIL write
+    for (int unsigned round = 0; round < 48; round++) begin
+      int unsigned shape;
+      int unsigned size;
+      shape = round < 4 ? 0 : $urandom % 4;
+      size = round % 3 == 0 ? 1 : cz_tb_log::range(2, shape == 3 ? 15 : 31);
+      commands.delete();
+      make_batch(shape, size, commands);
+      run_batch($sformatf("batch %0d shape %0d size %0d", round, shape, size), commands);
+    end
+
+    // A full batch, then at once a small one whose writes wait for its cleanup
+    for (int unsigned round = 0; round < 4; round++) begin
+      commands.delete();
+      make_batch(0, BATCH_MAX, commands);
+      env.host.submit(commands);
+      commands.delete();
+      make_batch(round % 3, 1 + $urandom % 8, commands);
+      run_batch($sformatf("batch behind a full one, round %0d", round), commands);
+    end
+    finish_checks();
+    cz_tb_log::info($sformatf("measured batch visibility over %0d batches: worst %0d cycles from the last lane push to the flip, limit %0d",
+                              batches, worst, VISIBILITY_LIMIT));
   endtask
 endclass
 
@@ -3170,6 +3617,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "delete_reinsert": begin cz_test_delete_reinsert test = new(env, name); return test; end
     "overflow_spill": begin cz_test_overflow_spill test = new(env, name); return test; end
     "range_straddle": begin cz_test_range_straddle test = new(env, name); return test; end
+    "cut_positions_unused": begin cz_test_cut_positions_unused test = new(env, name); return test; end
     "counter_clear": begin cz_test_counter_clear test = new(env, name, 1'b0); return test; end
     "counter_ecc_scrub": begin cz_test_counter_clear test = new(env, name, 1'b1); return test; end
     "uncorrectable_winner": begin cz_test_uncorrectable_winner test = new(env, name); return test; end
@@ -3183,6 +3631,8 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "bus_error_completion": begin cz_test_bus_error test = new(env, name, 1'b1); return test; end
     "idle_violation": begin cz_test_idle_violation test = new(env, name); return test; end
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
+    "commit_latency": begin cz_test_commit_latency test = new(env, name); return test; end
+    "completion_backpressure": begin cz_test_completion_backpressure test = new(env, name); return test; end
     "scrub_interval": begin cz_test_scrub_interval test = new(env, name); return test; end
     "batch_limit": begin cz_test_batch_limit test = new(env, name); return test; end
     "bad_commands": begin cz_test_bad_commands test = new(env, name); return test; end
