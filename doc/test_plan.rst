@@ -152,8 +152,14 @@ test                           builds            what it drives and checks
                                                  cycles of the batch's last lane push.
 =============================  ================  ==================================================
 
+The ports do not show when a table write lands, so ``commit_latency`` takes
+the batch's last lane push from the update engine's push nets, which the
+testbench probes at the top level as ``update_rate_mix`` does. A push comes
+before its write lands, so this measure is the stricter one.
+
 The memory model checks the write side of the memory port in every run.
-More than 8 write bursts outstanding is an error, and so is a burst of fewer
+More than 8 write bursts outstanding is an error, and so is a burst of more
+than 8 records, a burst outside the completion ring, and a burst of fewer
 than 8 records that does not end at the ring end or a 4 KB boundary when at
 least five other bursts were outstanding for the 16 cycles before its
 AWVALID rose. The fifth burst allows for a burst formed just before the
@@ -284,6 +290,16 @@ reached them.
      - ``random_mix_min_birch``
      - none
      - did not fire (test passed)
+   * - ``tree_index_extra_cut_bit``
+     - one cut bit past the cut count is used
+     - ``cut_positions_unused_min_saffron``
+     - ``g_front[1].u_tree_index.u_tree_index_checker.assert_leaf``
+     - fired
+   * - ``tree_index_extra_cut_bit``
+     - one cut bit past the cut count is used
+     - ``cut_positions_unused_default_thistle``
+     - ``g_front[1].u_tree_index.u_tree_index_checker.assert_leaf``
+     - fired
    * - ``resolver_drops_back_to_back``
      - result of a lookup right behind another dropped
      - ``random_mix_min_birch``
@@ -351,13 +367,19 @@ stops on ``assert_w_count``, the burst length check, before
 ``assert_w_last``.
 
 The write-side limits and queue checks did not fire in
-``random_mix_min_birch``. At its memory latencies of 2 to 24 cycles the
-record buffer never fills, fewer than 9 records coalesce into one burst and
-fewer than 9 bursts wait for a response, so the faults that allow more are
-not reached. ``completion_backpressure`` reaches both limits (see Directed
-top-level tests), but these probes have not been run against it. The fixed-priority arbiter passes both ``lane_fairness``
-runs, as listed in the README known issues. Why ``epoch_commit_waits_for_log`` and
-``tree_index_extra_cut_bit`` pass ``random_mix_min_birch`` has not been
-traced.
+``random_mix_min_birch``. At its memory latencies of 2 to 24 cycles the record
+buffer never fills, fewer than 9 records coalesce into one burst and fewer
+than 9 bursts wait for a response, so the faults that allow more are not
+reached. ``completion_backpressure`` reaches both limits (see Directed
+top-level tests), but these probes have not been run against it. The
+fixed-priority arbiter passes both ``lane_fairness`` runs, as listed in the
+README known issues. Why ``epoch_commit_waits_for_log`` passes
+``random_mix_min_birch`` has not been traced. ``tree_index_extra_cut_bit``
+cannot act there, because every cut set of the random mix at the minimum build
+has count 6, which is log2(LEAVES), so no position past the count reaches the
+leaf address. ``cut_positions_unused`` cuts below that count, and the fault
+stopped it at both builds. Those runs were made with one-row copies of the
+probe table retargeted to them, and ``dv/checkers/probes.tsv`` still names
+``random_mix_min_birch``.
 
 These probes have not been run yet: ``records_drain_when_empty``, ``key_intake_drops_bypass``, ``bucket_lane_queue_waits_for_scrub``, ``axil_write_response_dropped``, ``axil_read_unrequested``, ``aw_dropped_before_ready``, ``w_partial_strobe``, ``command_dropped_before_ready``.

@@ -355,11 +355,19 @@ class cz_axi_memory;
     // boundary. The extra one allows for a burst formed just before the
     // previous one raised its valid.
     rise = vif.awvalid && !aw_waiting;
-    if (rise && ring_end != 0 && vif.awaddr >= ring_base && vif.awaddr < ring_end) begin
+    if (rise && ring_end != 0) begin
       longint unsigned burst_end;
       bit              crowded;
       burst_end = vif.awaddr + 16 * (longint'(vif.awlen) + 1);
+      if (vif.awaddr < ring_base || burst_end > ring_end) begin
+        cz_tb_log::error($sformatf("write burst at 0x%0h of %0d records outside the completion ring", vif.awaddr,
+                                   int'(vif.awlen) + 1));
+      end
       if (int'(vif.awlen) + 1 == RECORDS_PER_BURST) full_bursts++;
+      if (int'(vif.awlen) + 1 > RECORDS_PER_BURST) begin
+        cz_tb_log::error($sformatf("write burst of %0d records at 0x%0h, the limit is %0d", int'(vif.awlen) + 1,
+                                   vif.awaddr, RECORDS_PER_BURST));
+      end
       crowded = cycle >= HISTORY;
       foreach (open_history[index]) if (open_history[index] < COALESCE_FROM + 1) crowded = 0;
       if (crowded) begin
