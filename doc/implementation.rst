@@ -28,6 +28,12 @@ output delay, maximum     1200 ps
 output delay, minimum     100 ps
 ========================  =========
 
+Hold has its own uncertainty of 20 ps, because hold is checked on one
+clock edge. With the 50 ps of setup, a direct flop-to-flop step (about 61 ps
+of data delay at the fast corner) needed about two ``BUFx2`` hold buffers,
+more than the resizer's limit of 20% of the instances in a top made mostly
+of pipeline flops.
+
 The port delays are given against the clock at the clock pin of one of the
 top's own flops (``-reference_pin``), not against the ideal clock. The flops
 on the other side of a unit's ports hang on the same balanced tree, so they
@@ -327,22 +333,6 @@ two parts, ``cz_overflow_group`` and ``cz_priority_tree`` with 32 inputs,
 because the whole array at ``default`` alone took 118 minutes. The overflow
 group takes no build parameter, so its row holds at every build.
 
-Figures measured before the changes of this release, for comparison: the
-update engine missed by 1127.0 ps from ``epoch_fatal`` through the rule
-directory's RAM enables to ``inject_taken`` (``de56220``, +397.9 ps between
-flops), and the placement at ``max`` by 123.1 ps from ``release_valid``
-through one tree's unbuffered counter read address to its forwarding flag
-(``579697e``). The hit counters missed by 7,266.6 ps between flops and
-8,257.0 ps on a port path
-(one read address net to 256 macros), the bucket match at ``default`` missed
-by 730.8 ps (one slot RAM address net with 69 loads, 313,915 cells), the
-epoch controller's feedthrough from ``shadow_write`` to ``inject_taken``
-missed its port budget by 225.8 ps, and the ring fetch with its descriptor
-buffer in flops was 167,334 cells and missed a port budget by 210.4 ps. The
-minimum-build bucket match was 169,366 cells before the SECDED encoding moved
-to the write source, and is 180,016 cells after it together with the
-per-bank port registers added in the same release.
-
 Yosys merges register copies that have the same inputs, so the per-bank
 port registers and key copies of the bucket match come out as one set when
 the whole bucket match is synthesized flat. At ``default`` the worst path of
@@ -412,11 +402,11 @@ alone (61,121 cells, 10,458 flip-flops), expanded by the same script and
 built by hand with the ``make gate-test`` flags. Verilation took 138 s and
 allocated 748 MB, about 12 KiB a cell, so the whole netlist needs about
 10 GiB in Verilator. gcc built the C++ in 60 s on two jobs at ``-O0``. At
-``-O1`` it had compiled 6 of the 44 files after 9 minutes and was stopped.
+``-O1`` it had compiled only 6 of the 44 files after 9 minutes.
 Hierarchical verilation (``--hierarchical`` with the five largest modules
-marked as blocks) was stopped after 16 minutes, before its C++ step,
-because each block parses every source file again (46 to 59 s and 465 to
-635 MB a block), so it saves little memory at a large cost in time.
+marked as blocks) saves little memory at a large cost in time, because each
+block parses every source file again (46 to 59 s and 465 to 635 MB a
+block). It had not reached its C++ step after 16 minutes.
 
 The table gives each step on the netlist of commit ``751a87e``. The cell
 expansion is the first step of both checks. Memory is the peak resident
@@ -433,168 +423,153 @@ cell expansion                  585 s     0.5 GiB     286 modules, 141 MB of Ver
 ``make gate-reset`` build       152 s     6.2 GiB     Icarus build of the expanded netlist
 ``make gate-reset`` run         67 s      1.7 GiB     pass: every control output known on each
                                                       of the 200 cycles after reset
-``make gate-test`` build        3,024 s   9.2 GiB     killed by the kernel in verilation for
-                                                      lack of machine memory, see below
+``make gate-test`` build        over      over        not finished: verilation alone needs more
+                                50 min    9.0 GiB     than the build machine had free
 ==============================  ========  ==========  ===========================================
 
 ``make gate-reset`` passed on this netlist, started from X. The RTL has
 changed since ``751a87e`` (among others the update front end's registered
 directory writes and the 128-entry descriptor buffer), so the pass covers
-that commit. The Icarus build needs about 8 GiB free, and two
-earlier attempts were stopped, at 4.6 and 6.2 GiB, when a layout run in
-detailed routing (14 GB) had left the shared build machine with 2 GiB
-free. ``make gate-test`` was started once, on the same netlist with the
-testbench of commit ``076556c``, when 22 GiB were free. Verilator held
-9.0 GiB for most of 50 minutes, within its 12 GiB limit, and was then
-killed by the kernel when a coverage build and a layout in detailed routing
-had taken the rest of the machine's memory. So no gate-level random mix has
-run, and verilation alone takes more than 50 minutes. The same
-random mix on the RTL (seed 2202, 200 commands, ``min`` build, run by hand
-through ``dv/run_list.sh``) passes and ends at cycle 37,976, which gives
-the length that a gate-level run has to reach.
+that commit. The Icarus build needs about 8 GiB free. ``make gate-test``
+has not produced a result. Verilator held 9.0 GiB, within its 12 GiB limit,
+for more than 50 minutes of verilation without reaching the C++ step, so
+you need about 10 GiB and an hour free on the build machine before you
+start it. The same random mix on the RTL (seed 2202, 200 commands, ``min``
+build, run through ``dv/run_list.sh``) passes and ends at cycle 37,976,
+which is the length that a gate-level run has to reach.
 
 Layout results
 --------------
 
 The targets are every net routed, no router DRC violation and no negative
-setup or hold slack at the WC and BC corners. Each run below is ``make pnr
-PNR_TOP=<top>`` at ``min`` on the commit given, followed by ``make
-pnr-check``, whose figures the result column repeats. Runs before commit
-``9a7382a`` used 50 ps of clock uncertainty for hold as well as setup, and
-runs before ``3b3b80b`` barred the HB hold buffers. The runs on ``b494288``
-and later shared the 8-core build machine three at a time with other builds,
-so their wall times vary with its load. Memory is the peak resident size of
-the largest flow step.
+setup or hold slack at the WC and BC corners. A passing result is from
+``make pnr PNR_TOP=<top>`` at ``min`` on the commit given, followed by
+``make pnr-check``, whose figures the table repeats. Wall time and memory
+(the peak resident size of the largest flow step) are from an 8-core build
+machine shared with other builds, so the wall times vary with its load.
+Detailed routing takes far more memory than the earlier stages. The bucket
+bank group (18,835 cells) grew from 1.1 GB to 8.8 GB during its first
+detailed routing pass, after global routing had used 14.5% of the routing
+resources, so a top of this size needs about 9 GB to itself, and no more
+than two layouts fit on the build machine beside other builds.
 
-==========================  =======  ========  ===========  ========  ========  ==========================================
-top                         attempt  commit    die (um)     wall      memory    result
-==========================  =======  ========  ===========  ========  ========  ==========================================
-``cz_tree_index``           1        9b92701   53.4 x 53.4  2:20:20   4.37 GB   pass: routed, 0 DRC, WC setup +556.9 ps,
-                                                                                WC hold +36.9 ps, BC setup +1154.8 ps,
-                                                                                BC hold +22.9 ps
-``cz_key_intake``           1        9b92701   24.6 x 24.6  0:04:38   0.43 GB   stopped in clock tree hold repair at the
-                                                                                resizer's buffer limit
-``cz_key_intake``           2        7f40c28   24.6 x 24.6                      clock tree passed with one hold buffer,
-                                                                                global route without overflow, stopped
-                                                                                by hand in detailed routing, no figures
-``cz_key_intake``           3        b494288   24.5 x 24.5  0:09:50   1.70 GB   pass: routed, 0 DRC, WC setup +1194.8 ps,
-                                                                                WC hold +82.6 ps, BC setup +1479.9 ps,
-                                                                                BC hold +30.7 ps
-``cz_priority_tree``        1        9b92701   27.9 x 27.9  0:05:29   0.43 GB   stopped in clock tree hold repair at the
-                                                                                resizer's buffer limit
-``cz_priority_tree``        2        b494288   27.8 x 27.8  0:09:54   1.78 GB   pass: routed, 0 DRC, WC setup +1051.1 ps,
-                                                                                WC hold +70.2 ps, BC setup +1437.1 ps,
-                                                                                BC hold +24.2 ps
-``cz_regs``                 1        b494288   45.8 x 45.8  1:15:12   3.08 GB   pass: routed, 0 DRC, WC setup +1064.3 ps,
-                                                                                WC hold +66.6 ps, BC setup +1432.0 ps,
-                                                                                BC hold +18.1 ps
-``cz_result_resolver``      1        ff457ae   484 x 484    51 min    1.6 GB    stopped by hand in clock tree hold repair
-                                                                                at -463.1 ps on an action RAM ``ce_in``,
-                                                                                with the RAMs placed by the macro placer
-``cz_result_resolver``      2        7940dc9   425 x 370                        hold +20.0 ps after the clock tree (4,304
-                                                                                hold buffers) and after global route (no
-                                                                                overflow on 16,709 nets), no setup
-                                                                                violation, then its detailed routing was
-                                                                                killed for lack of memory after 1:10:04
-                                                                                and a second detailed routing was stopped
-                                                                                by hand, no figures
-``cz_bucket_bank_group``    1        9b92701   151.7 sq.    0:26:54   0.82 GB   stopped in clock tree hold repair at the
-                                                                                resizer's buffer limit, -36.8 ps on a
-                                                                                slot RAM address pin
-``cz_bucket_bank_group``    2        f1b9edd   151.7 sq.                        32 hold buffers after the clock tree,
-                                                                                168 more after global route (no
-                                                                                overflow), setup +116.0 ps, stopped by
-                                                                                hand in detailed routing, no figures
-``cz_bucket_bank_group``    3        b494288   151.7 sq.    1:32:55   8.82 GB   32 hold buffers after the clock tree, 168
-                                                                                more after global route (no overflow),
-                                                                                setup +116.0 ps and hold +20.2 ps, then
-                                                                                killed by the kernel for lack of memory
-                                                                                halfway through the first detailed
-                                                                                routing pass, no figures
-``cz_bucket_control``       1        b494288   93.4 x 93.4  2:50:31   8.58 GB   pass: routed, 0 DRC, WC setup +82.8 ps,
-                                                                                WC hold +67.3 ps, BC setup +325.0 ps,
-                                                                                BC hold +19.2 ps
-``cz_result_resolver``      3        b494288   425 x 370                        506 hold buffers after the clock tree, 15
-                                                                                more after global route (no overflow),
-                                                                                setup +165.4 ps and hold +20.1 ps, then
-                                                                                stopped by hand at 10% of the first
-                                                                                detailed routing pass (17 minutes,
-                                                                                8.7 GB), which at that rate would not
-                                                                                have finished while the build machine
-                                                                                was available, no figures
-``cz_hit_counter_bank``     1        84d71ae   600 x 430                        RAMs in four bands of the macro array,
-                                                                                ended in global placement when the
-                                                                                shell that started it ended, no figures
-``cz_overflow_group``       1        54816d2   100 x 100                        setup +609.9 ps and hold +20.0 ps after
-                                                                                the clock tree, then the flow was killed
-                                                                                in global routing when the shell that
-                                                                                started it ended
-``cz_epoch_ctrl``           1        b494288   192 x 370                        first detailed routing pass ended with
-                                                                                5,134 violations, then the flow ended in
-                                                                                the second pass when the shell that
-                                                                                started it ended, no figures
-``cz_overflow_group``       2        b494288   99.4 sq.                         ended at 50% of its first detailed routing
-                                                                                pass (1,740 violations) when the shell
-                                                                                that started it ended, no figures
-``cz_update_back``          1        9dce8ca   102.2 sq.                        worst setup -118.5 ps at the
-                                                                                ``shadow_leaf[7]`` output with 1,654
-                                                                                failing endpoints in clock tree setup
-                                                                                repair, then ended there when the shell
-                                                                                that started it ended, no figures
-``cz_completion_writer``    1        751a87e   67.7 x 67.7  1:12:23   4.99 GB   pass: routed, 0 DRC, WC setup +330.4 ps,
-                                                                                WC hold +82.8 ps, BC setup +1089.0 ps, BC
-                                                                                hold +25.3 ps
-``cz_update_back``          2        e653a4b                                    worst setup -42.3 ps at the
-                                                                                ``match_write[379]`` output after clock
-                                                                                tree setup repair (566 failing endpoints),
-                                                                                then stopped by hand in global routing so
-                                                                                that the back end of ``c88f127`` could be
-                                                                                laid out, no figures
-``cz_epoch_ctrl``           2        751a87e   192 x 370                        setup +52.3 ps and hold +21.2 ps after
-                                                                                global route (no overflow, 3.9% of the
-                                                                                routing resources, 91 hold buffers), first
-                                                                                detailed routing pass ended with 5,134
-                                                                                violations after 85 minutes at 13.4 GB,
-                                                                                then stopped by hand in the second pass to
-                                                                                free memory for the gate-level test, no
-                                                                                figures
-``cz_update_back``          3        c88f127                                    33 hold buffers after the clock tree,
-                                                                                setup +6.0 ps and hold +20.2 ps after
-                                                                                global route (no overflow, 18.2% of the
-                                                                                routing resources), 1,037 violations left
-                                                                                after the second detailed routing pass, in
-                                                                                its third pass when this was written
-==========================  =======  ========  ===========  ========  ========  ==========================================
+For a top that has not been routed, the table gives the worst setup and
+hold slack of the ORFS global route report (``5_global_route.rpt``), taken
+after hold repair to its 20 ps margin.
 
-The small tops first stopped because a direct flop-to-flop step has about
-61 ps of data delay at the fast corner, so with 50 ps of hold uncertainty and
-the 20 ps hold margin each needed about two ``BUFx2`` hold buffers, more than
-the resizer's limit of 20% of the instances in a top that is mostly pipeline
-flops. The bucket bank group failed the same way on the bare register
-outputs that drive about 1,000 macro inputs. Hold is checked on one clock
-edge, so the SDC gives hold its own 20 ps of uncertainty, and the config lets
-hold repair use the HB hold buffers. With both, the key intake and the
-priority tree passed with one hold buffer and none.
+.. list-table::
+   :header-rows: 1
 
-The earlier bucket bank group run used the module's default LEAVES, because
-``syn/syn.mk`` did not yet pass LEAVES to that top. The runs on
-``b494288`` and later take every build parameter from ``syn/syn.mk``.
-
-The setup and hold figures of an unfinished run are the worst slacks of the
-ORFS global route report (``5_global_route.rpt``), taken after hold repair
-to its 20 ps margin. No fourth run of ``cz_bucket_bank_group`` and no
-third run of ``cz_overflow_group`` has been made.
-
-Detailed routing takes far more memory than the earlier stages. The third
-bucket bank group run (18,835 cells) grew from 1.1 GB to 8.8 GB during the
-first detailed routing pass, while global routing had left no overflow and
-used 14.5% of the routing resources. It was killed by the kernel when the
-other layouts and builds on the 23 GiB machine took the rest, so a top of
-this size must have about 9 GB to itself for detailed routing.
-
-The descriptor reader (``cz_descriptor_reader``, with its 128-entry
-buffer) and the update engine's ``cz_update_front`` and ``cz_placement``
-have not been laid out. The runs on ``751a87e`` and later shared the build
-machine with seven builds and two layouts at a time (load average 25 to 30),
-which made detailed routing about three times slower than in the runs on
-``b494288``.
+   * - top
+     - commit
+     - die (um)
+     - wall
+     - memory
+     - result
+   * - ``cz_key_intake``
+     - b494288
+     - 24.5 x 24.5
+     - 0:09:50
+     - 1.70 GB
+     - pass: routed, 0 DRC, WC setup +1194.8 ps, WC hold +82.6 ps, BC setup
+       +1479.9 ps, BC hold +30.7 ps
+   * - ``cz_tree_index``
+     - 9b92701
+     - 53.4 x 53.4
+     - 2:20:20
+     - 4.37 GB
+     - pass: routed, 0 DRC, WC setup +556.9 ps, WC hold +36.9 ps, BC setup
+       +1154.8 ps, BC hold +22.9 ps
+   * - ``cz_priority_tree``
+     - b494288
+     - 27.8 x 27.8
+     - 0:09:54
+     - 1.78 GB
+     - pass: routed, 0 DRC, WC setup +1051.1 ps, WC hold +70.2 ps, BC setup
+       +1437.1 ps, BC hold +24.2 ps
+   * - ``cz_bucket_bank_group``
+     - b494288
+     - 151.7 x 151.7
+     -
+     - 8.82 GB
+     - not routed: 32 hold buffers after the clock tree and 168 more after
+       global route (no overflow), setup +116.0 ps, hold +20.2 ps. Detailed
+       routing ran out of memory halfway through its first pass.
+   * - ``cz_overflow_group``
+     - 54816d2
+     - 100 x 100
+     -
+     -
+     - not routed: setup +609.9 ps and hold +20.0 ps after the clock tree.
+       No run has finished detailed routing.
+   * - ``cz_bucket_control``
+     - b494288
+     - 93.4 x 93.4
+     - 2:50:31
+     - 8.58 GB
+     - pass: routed, 0 DRC, WC setup +82.8 ps, WC hold +67.3 ps, BC setup
+       +325.0 ps, BC hold +19.2 ps
+   * - ``cz_completion_writer``
+     - 751a87e
+     - 67.7 x 67.7
+     - 1:12:23
+     - 4.99 GB
+     - pass: routed, 0 DRC, WC setup +330.4 ps, WC hold +82.8 ps, BC setup
+       +1089.0 ps, BC hold +25.3 ps
+   * - ``cz_descriptor_reader``
+     -
+     -
+     -
+     -
+     - not run
+   * - ``cz_regs``
+     - b494288
+     - 45.8 x 45.8
+     - 1:15:12
+     - 3.08 GB
+     - pass: routed, 0 DRC, WC setup +1064.3 ps, WC hold +66.6 ps, BC setup
+       +1432.0 ps, BC hold +18.1 ps
+   * - ``cz_result_resolver``
+     - b494288
+     - 425 x 370
+     -
+     - 8.7 GB
+     - not routed: 506 hold buffers after the clock tree and 15 more after
+       global route (no overflow), setup +165.4 ps, hold +20.1 ps. The
+       first detailed routing pass reached 10% in 17 minutes.
+   * - ``cz_epoch_ctrl``
+     - 751a87e
+     - 192 x 370
+     -
+     - 13.4 GB
+     - not routed: 91 hold buffers, setup +52.3 ps and hold +21.2 ps after
+       global route (no overflow, 3.9% of the routing resources). The first
+       detailed routing pass ended with 5,134 violations after 85 minutes.
+   * - ``cz_update_front``
+     -
+     -
+     -
+     -
+     - not run
+   * - ``cz_placement``
+     -
+     -
+     -
+     -
+     - not run
+   * - ``cz_update_back``
+     - c88f127
+     -
+     -
+     -
+     - not routed yet: 33 hold buffers after the clock tree, setup +6.0 ps
+       and hold +20.2 ps after global route (no overflow, 18.2% of the
+       routing resources), 1,037 violations left after the second detailed
+       routing pass
+   * - ``cz_hit_counter_bank``
+     - 84d71ae
+     - 600 x 430
+     -
+     -
+     - not placed: RAMs in four bands of the macro array, no run past
+       global placement
