@@ -126,31 +126,31 @@ first draw are such lines).
 Each line takes the first operator of this list that applies to its
 expression (the right-hand side of an assignment, or the condition):
 
-======  ===========================  ==========================================
-order   operator                     change
-======  ===========================  ==========================================
-1       ``and_to_or``                ``&&`` to ``||``
-2       ``or_to_and``                ``||`` to ``&&``
-3       ``equal_to_unequal``         ``==`` to ``!=``
-4       ``unequal_to_equal``         ``!=`` to ``==``
-5       ``greater_equal_to_greater`` ``>=`` to ``>``
-6       ``less_equal_to_less``       ``<=`` to ``<``
-7       ``greater_to_greater_equal`` ``>`` to ``>=``
-8       ``less_to_less_equal``       ``<`` to ``<=``
-9       ``plus_to_minus``            binary ``+`` to ``-``
-10      ``minus_to_plus``            binary ``-`` to ``+``
-11      ``one_to_zero``              ``1'b1`` to ``1'b0``
-12      ``zero_to_one``              ``1'b0`` to ``1'b1``
-13      ``zeros_to_ones``            ``'0`` to ``'1``
-14      ``ones_to_zeros``            ``'1`` to ``'0``
-15      ``or_to_and_bitwise``        binary ``|`` to ``&``
-16      ``and_to_or_bitwise``        binary ``&`` to ``|``
-17      ``xor_to_or``                binary ``^`` to ``|``
-18      ``drop_not``                 ``!x`` to ``x``
-19      ``drop_invert``              ``~x`` to ``x``
-20      ``invert_condition``         ``if (c)`` to ``if (!(c))``
-21      ``index_plus_one``           ``a[i]`` to ``a[i + 1'b1]``
-======  ===========================  ==========================================
+======  ============================  ==========================================
+order   operator                      change
+======  ============================  ==========================================
+1       ``and_to_or``                 ``&&`` to ``||``
+2       ``or_to_and``                 ``||`` to ``&&``
+3       ``equal_to_unequal``          ``==`` to ``!=``
+4       ``unequal_to_equal``          ``!=`` to ``==``
+5       ``greater_equal_to_greater``  ``>=`` to ``>``
+6       ``less_equal_to_less``        ``<=`` to ``<``
+7       ``greater_to_greater_equal``  ``>`` to ``>=``
+8       ``less_to_less_equal``        ``<`` to ``<=``
+9       ``plus_to_minus``             binary ``+`` to ``-``
+10      ``minus_to_plus``             binary ``-`` to ``+``
+11      ``one_to_zero``               ``1'b1`` to ``1'b0``
+12      ``zero_to_one``               ``1'b0`` to ``1'b1``
+13      ``zeros_to_ones``             ``'0`` to ``'1``
+14      ``ones_to_zeros``             ``'1`` to ``'0``
+15      ``or_to_and_bitwise``         binary ``|`` to ``&``
+16      ``and_to_or_bitwise``         binary ``&`` to ``|``
+17      ``xor_to_or``                 binary ``^`` to ``|``
+18      ``drop_not``                  ``!x`` to ``x``
+19      ``drop_invert``               ``~x`` to ``x``
+20      ``invert_condition``          ``if (c)`` to ``if (!(c))``
+21      ``index_plus_one``            ``a[i]`` to ``a[i + 1'b1]``
+======  ============================  ==========================================
 
 Only the first match on the line is changed.
 
