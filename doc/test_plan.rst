@@ -64,6 +64,18 @@ The bound checkers start at the first reset that reaches the flops. Until
 then the flops hold their random initial values, and the internal reset may
 not have been asserted yet.
 
+Plain and coverage builds
+-------------------------
+
+A plain and a coverage build of one run must give the same run, so that a
+failure seen in ``make coverage`` repeats in ``make test``. The comparison
+takes the end time and the closing result count of every run from both
+builds, with the same plus-args and initial state. All 15 unit runs gave the
+same end time and result count in ``make test JOBS=2`` and in the coverage
+regression of ``bash .ci/run``. The top-level runs have not been compared,
+because the plain top-level builds had not finished on the shared build
+machine in the time available. This stays listed in Known issues.
+
 Cover points
 ------------
 
@@ -372,8 +384,8 @@ buffer never fills, fewer than 9 records coalesce into one burst and fewer
 than 9 bursts wait for a response, so the faults that allow more are not
 reached. ``completion_backpressure`` reaches both limits (see Directed
 top-level tests), but these probes have not been run against it. The
-fixed-priority arbiter passes both ``lane_fairness`` runs, as listed in the
-README known issues. Why ``epoch_commit_waits_for_log`` passes
+fixed-priority arbiter passes both ``lane_fairness`` runs, as listed in
+Known issues. Why ``epoch_commit_waits_for_log`` passes
 ``random_mix_min_birch`` has not been traced. ``tree_index_extra_cut_bit``
 cannot act there, because every cut set of the random mix at the minimum build
 has count 6, which is log2(LEAVES), so no position past the count reaches the
@@ -383,3 +395,97 @@ probe table retargeted to them, and ``dv/checkers/probes.tsv`` still names
 ``random_mix_min_birch``.
 
 These probes have not been run yet: ``records_drain_when_empty``, ``key_intake_drops_bypass``, ``bucket_lane_queue_waits_for_scrub``, ``axil_write_response_dropped``, ``axil_read_unrequested``, ``aw_dropped_before_ready``, ``w_partial_strobe``, ``command_dropped_before_ready``.
+
+CI cost
+-------
+
+CI has 120 minutes, and ``bash .ci/run`` must finish within 100 minutes on
+two cores and should take about 30 minutes on eight. The runners print the
+wall time and CPU seconds of every build, run and proof, and ``make ci``
+prints both for each of its five targets, so you can find the cost of each
+part in the CI log. The table gives the CPU seconds measured on two cores
+(``taskset -c 0,1``, ``nproc`` reporting 2) on a clean clone, as CI runs
+it, on the shared 8-core build machine. A CPU figure does not depend on the
+machine's load, but a wall time there was several times the CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - measured
+     - CPU seconds
+     - make target
+   * - lint
+     - Verilator and slang on three builds
+     - 78
+     - ``make lint``
+   * - elab and formal
+     - two Yosys elaborations and 12 proofs
+     - at most 1,180 (the phase took 590 s of wall time on two cores);
+       357 in a second run in which four ring fetch tasks hit their
+       time-out
+     - ``make elab formal``
+   * - coverage, unit benches
+     - 10 builds and 15 runs
+     - 1,088 and 143
+     - ``make coverage``
+   * - coverage, top-level builds
+     - minimum and default with coverage
+     - 260 and 489
+     - ``make coverage``
+   * - coverage, top-level maximum build
+     - not finished after 10 CPU minutes
+     - about 1,100, estimated from its 197 MB of C++ against the 84 MB
+       and 489 s of the default build
+     - ``make coverage``
+   * - coverage, top-level runs
+     - 12 of 50, the first in list order whose builds were ready
+     - 526, a mean of 44; the other runs of the now 55 estimated at
+       that mean and ``random_mix_max_cobalt`` at its 297 s in ``make
+       test``, 2,663 in all
+     - ``make coverage``
+   * - mutants, baseline
+     - 5 builds and 7 runs
+     - 981 and 16
+     - ``make mutants``
+   * - mutants, rows
+     - 12 of 30 built and run
+     - 479, so about 1,198 for all 30
+     - ``make mutants``
+
+The run as CI runs it had not finished after 130 minutes, at a load average
+of 28 to 68, so its wall time is not a CI figure. The parts measured come to
+4,417 CPU seconds. With the estimates in the table the whole CI takes
+about 9,200 CPU seconds. Because the five targets of ``make ci`` now run
+side by side, both cores stay busy until the end, which gives about
+77 minutes on two cores of their own. The coverage report, which the
+run did not reach, is not counted. On eight cores the same CPU time is
+about 19 minutes, and the longest single chain, the maximum build's
+compile (on two of the eight jobs) and its run, takes about 14 minutes, so
+the aim of 30 minutes holds if the estimates do. The top-level runs are
+estimated high, because the runs measured include the two update-rate
+mixes and the Table I placement, the heaviest runs of the list.
+
+Four changes cut the cost:
+
+* ``make ci`` starts coverage, mutants, formal, elab and lint together. In
+  the serial order a core idled whenever a phase was down to its last job,
+  for example the single-threaded end of a top-level build, the coverage
+  report, and the mutant runner's waits for its slowest baseline build and
+  run.
+* Coverage and mutants run at nice 10 in CI, because the ring fetch proofs
+  stop at 600 s of wall time (Known issues).
+* The mutant builds compile the run-once code at ``-O0``, as the
+  regression does. The top-level baseline build of the mutants took 512
+  CPU seconds with every file at ``-O1`` and 489 with the run-once code at
+  ``-O0``, so the saving is small. The coverage build of the same bench
+  takes 260, because it compiles 12 large files where the mutant build
+  compiles 227, one per module, so that a mutant can reuse all but the
+  files its change touches.
+* A top-level mutant run stops at its first error instead of its
+  twentieth. The killed runs measured took under 7 CPU seconds either way
+  (6 s for m09 with both limits), so this saves little.
+
+No test, run, mutant or target was dropped, and no stimulus was shortened.
+The largest remaining duplicate is the mutants' own plain build of five
+benches that the coverage regression also builds (Known issues).
