@@ -1,0 +1,291 @@
+Known issues
+============
+
+These are the open items of Chenzhou-ACL: behaviour that differs from what
+you might expect, checks that have not run or not closed, and layout and
+timing results that are missing. Each item gives its reason and its current
+figure, and the make target that measured a figure is named beside it.
+
+Function
+--------
+
+- Each unit reports one ECC event per cycle, so two errors in different RAMs
+  of one unit in the same cycle are counted once. The bucket match instead
+  holds the second event over to the next cycle.
+- The result resolver's scrubber never rewrites an uncorrectable action
+  entry, so lookups that hit that rule keep returning the fail action until
+  the rule is modified.
+- Credits for lane queue entries are taken in every tree that a rule is
+  eligible for, so one full lane queue can hold back an insert that another
+  tree could take.
+- Up to eight free action entries are held outside the free list (four read
+  ahead by the epoch controller and four in the update engine's prefetch
+  buffer), so a count of the free list after cleanup can read up to eight
+  low.
+- Each leaf counter equals the occupied slots of the shadow word that every
+  command reads beside it, so the counter RAMs duplicate state. Counting the
+  slots of the shadow word at stage 3 would remove the counter RAMs and
+  their forwarding.
+
+Verification
+------------
+
+- The two-core CI time has not been measured in one piece. A clean clone
+  run as CI runs it under ``taskset -c 0,1`` on the shared build machine
+  (load average 28 to 68) finished lint, elab, formal, the unit benches and
+  12 of its 50 top-level runs in 130 minutes, so neither
+  the limit of 100 minutes on two cores nor the aim of 30 minutes on eight
+  is confirmed. The CPU seconds of the measured parts are in the test plan
+  (CI cost).
+- ``make mutants`` builds its five testbenches plain on the unchanged RTL
+  (981 CPU seconds on two cores), although ``make coverage`` builds the
+  same benches at the same parameters with coverage in the same CI run (734
+  CPU seconds). The mutant builds reuse the plain objects file by file, so
+  sharing one build would make every mutant a coverage build, and this has
+  not been done.
+- The ring fetch proofs stop at 600 s of wall time (``timeout 600`` in
+  ``cz_ring_read.sby`` and ``cz_ring_write.sby``), so they fail on a loaded
+  machine. Beside other builds at a load average near 40, ``read_limits``,
+  ``read_order``, ``write_limits`` and ``write_order`` timed out after
+  603 s with 82 s and 40 s of CPU. ``make ci`` runs coverage and mutants at
+  nice 10 so that the proofs keep the cores.
+- ``make elab-max`` (Yosys on the maximum build) had not finished after 58
+  minutes at 5.9 GiB, in the structural check after ``proc``. The maximum
+  build is therefore linted by Verilator and slang but not elaborated by
+  Yosys, and ``make elab`` leaves it out.
+- Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on
+  a read as well as a write) survives and is waived, because no test places
+  a free-list read between a control memory scrub read and its write-back.
+  ``free_list_scrub`` does not kill it either, because its planted errors
+  land in the word that a cleanup pushes, which is read again only after
+  about 16,600 pops at the minimum build, and the control memories are
+  scrubbed only while the engine and the epoch controller are idle (design
+  review R10). By reasoning not shown in a run, only the pops that refill
+  the engine's prefetch buffer as a cleanup ends can meet a scrub read.
+- ``free_list_scrub`` accepts one or two reports of each planted error,
+  because the interface specification (Memory protection) gives the order
+  and fastest pace of the control memory scrubbers but not the cycle at
+  which one reaches a word. The model therefore cannot tell whether a
+  cleanup write drops the first write-back. The test checks that its busy
+  phase is shorter than one scrub pass, so at most one write-back can be
+  dropped, and at the minimum build each of its four errors was reported
+  once (388 s and 716 s of wall time, 161 s and 186 s of CPU, in two runs).
+- The mutant draw classifies a line as control or datapath by the names it
+  assigns, so m01 (``port_open_q``) and m09 (``record_head_q``), which hold
+  control state, count among the 15 datapath rows.
+- ``make coverage`` does not instrument the maximum build, because its
+  coverage build is about 166 MB of C++. The random test at the maximum
+  build adds nothing to the coverage figures.
+- Verilator 5.052 covergroup counts were checked only in small probes
+  outside the regression. A covergroup in a class declared inside a module
+  gave wrong counts there, so the testbench declares covergroups only in
+  package classes and in a bound module, and the coverage report cannot
+  tell a wrong count from a right one.
+- Plain and coverage builds gave the same end time and result count in
+  all 15 unit runs, but the top-level runs have not been compared, because
+  the plain top-level builds had not finished on the shared build machine
+  in the time available (Test plan, Plain and coverage builds). With fixed thread
+  steps alone, ``r3_barriers_default_harbor`` finished initialization after
+  32,817 cycles and ended at 35,297 in a plain build, and after 32,807 and
+  at 35,367 in a coverage build. Since each thread also seeds its own
+  random stream, two plain builds at the minimum build that start the port
+  loop and the completion poller in opposite orders give the same run of
+  ``r3_barriers`` (seed 8808, initialization after 32,813 cycles, end at
+  34,163), and the plain default build ends at cycle 35,294 (``make
+  test-top-r3_barriers``). Every result is checked against the model in
+  either build, but a failure seen in one build may not repeat in the
+  other.
+- Saturation of the summed hit counter read is checked only by the unit
+  bench, with banks preloaded through the RAM model, because 2^40 hits
+  cannot be reached in simulation.
+- The lane push bound (``assert_lane_wait`` of ``cz_update_lanes_checker``
+  and ``assert_lane_grant_within_trees`` of ``cz_update_checker``) does not
+  catch a fixed-priority arbiter. With the priority held at tree 0 in a
+  copy of the RTL (probes ``lanes_fixed_priority_min`` and
+  ``lanes_fixed_priority_default``), ``lane_fairness_min_otter``,
+  ``lane_fairness_default_nutmeg``, ``random_mix_min_birch``,
+  ``random_mix_default_amber`` and ``update_rate_mix_default_delta`` pass.
+  A lane queue holds two writes and refills more slowly than the lanes are
+  granted, so the first tree seldom stays ready for two grants in a row.
+  The longest wait equalled that of the unchanged RTL (1 grant against a
+  bound of 1 at the minimum build, 2 against 3 at the default build), and
+  only the tree-cycles spent ready without a push grew (188 against 130 at
+  the minimum build). A test would need a tree whose queue stays ready
+  while another tree waits, which the engine's push rate does not give.
+- Several assertions of the ring fetch and AXI checkers have not been seen
+  to fire (Test plan, Assertion probes). In ``random_mix_min_birch`` the
+  planted faults fired ``assert_ar_length``, ``assert_descriptors_open`` of
+  ``cz_ring_read_checker``, the descriptor buffer's ``assert_buffer_push``
+  and ``assert_buffer_pop``, ``assert_write_bursts_pop``, the AR and R hold
+  checks, ``assert_r_code`` and ``assert_b_follows``. ``assert_descriptors_limit`` of
+  ``cz_axi_checker`` and ``assert_read_bursts_push`` and
+  ``assert_read_bursts_pop`` of the reader check the same rules as
+  assertions that fail first in the same cycle, and Verilator stops at the
+  first failure. An early WLAST stops on ``assert_w_count`` before
+  ``assert_w_last``. ``assert_aw_form`` (a write burst of 9 records),
+  ``assert_writes_limit`` (a write burst queue of 16),
+  ``assert_records_push`` and ``assert_write_bursts_push`` did not fire,
+  because at the 2 to 24 cycle memory latencies of ``random_mix_min_birch``
+  the record buffer and write burst queue never fill.
+  ``completion_backpressure`` reaches both limits, but these probes have
+  not been run against it. The probes of
+  ``assert_records_pop``, the AW, B and command hold checks,
+  ``assert_r_requested`` and ``assert_w_full_strobe`` have not been run.
+- ``cz_epoch_commit_checker`` (probe ``epoch_commit_waits_for_log``) did
+  not fire, and ``random_mix_min_birch`` passed on the fault, for a reason
+  not traced. ``cz_tree_index_checker`` fired on its probe only in
+  ``cut_positions_unused``, through one-row copies of the probe table,
+  because the probe table still names ``random_mix_min_birch``, where every
+  cut set has the full count and the fault cannot act. The probes of ``cz_key_intake_checker`` and
+  ``cz_bucket_drain_checker`` have not been run, and
+  ``cz_result_resolver_checker`` and ``cz_overflow_checker`` have no probe
+  of their own. The other bound checkers that carry the formal properties
+  have fired on a planted fault in simulation (Test plan, Assertion
+  probes): ``cz_write_queue_checker``, ``cz_resolver_order_checker``,
+  ``cz_ring_order_checker``, ``cz_update_lanes_checker``,
+  ``cz_update_fifo_checker``, ``cz_priority_tree_checker``,
+  ``cz_lookup_checker``, ``cz_overflow_visibility_checker``,
+  ``cz_epoch_checker``, ``cz_ring_read_checker``,
+  ``cz_descriptor_reader_checker``, ``cz_tree_index_checker`` and the read
+  side of ``cz_axi_checker``.
+- The ring fetch's data properties have only bounded proofs, 16 cycles from
+  reset for the command data and 13 cycles for the place of the completion
+  records and the ring space (``make formal-open``, Formal verification),
+  which is about as long as the first command takes. k-induction with
+  helpers on the completion side had not finished after 15 minutes, and the
+  command side has no induction helpers for the descriptor buffer's data.
+  Simulation checks both through ``cz_ring_order_checker``.
+- Exclusive ownership of slots and overflow entries, the leaf counters and
+  the action free list holding each index once have no formal proof, even
+  at a small size, because each needs a model of a RAM that the proofs cut
+  away. They rest on the top-level regression.
+- ``fatal_free_list`` needs about 16,450 modifies (230,000 cycles at the
+  minimum build, 136 s and 254 s of wall time in two runs) to reach the
+  poisoned free-list word, because an entry freed by a cleanup goes to the
+  back of the hand-out queue and its word is read again only at hand-out
+  16,640 after the push (interface specification, Action entries). The
+  reference model gives that hand-out, and the test checks that the engine
+  stops within the eight hand-outs before it that the read-ahead allows.
+- Simulation time goes to the design model, not the testbench. In
+  ``random_mix_default_amber``, perf puts 75% of the samples in the 128
+  slot RAM wrapper instances, 17% in the rest of the design and 2% in the
+  testbench classes (1.5% at the maximum build with 3,000 live rules).
+
+Physical
+--------
+
+- ``make synth`` of the whole design at full size has not been run, because
+  it would not finish on the 24 GiB, 8-core build machine (Implementation,
+  Whole design at full size). Timing figures exist only for the units
+  listed there.
+- At the maximum build, only the placement of the update engine has been
+  synthesized (``make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max``,
+  +1115.7 ps between flops, +105.4 ps on port paths). The whole overflow
+  array at the maximum build (about 850,000 cells) has been synthesized
+  only as its group and its reduction tree.
+- The whole update engine (``make synth SYNTH_TOP=cz_update_engine``) was
+  last synthesized at the default build before it was split into three
+  layout tops. It then missed the 550 ps feedthrough budget from
+  ``epoch_busy`` to ``match_write`` (-135.8 ps), ``match_push`` (-93.6 ps)
+  and ``shadow_read`` (-63.6 ps). The back end now registers
+  ``epoch_busy``, and the whole engine, which is not a layout top, has not
+  been synthesized again, nor ever at the minimum or maximum build.
+- The update engine's back end still carries feedthroughs that meet their
+  budgets with little margin. In ``cz_update_back`` the placement decision
+  enters stage 5 and reaches the shadow, overflow, directory, batch log and
+  leaf counter writes in the same cycle (worst +69.4 ps at the minimum
+  build from ``decision_fill`` to ``shadow_write``, +101.0 ps at the
+  default build from ``decision_location`` to ``overflow_write``, ``make
+  synth SYNTH_TOP=cz_update_back``). Registering the decision would move
+  the state writes to a sixth stage and change the leaf interlock and the
+  counter forwarding, so it has not been done. These paths start at flops
+  of the placement, where the SDC assumes an arrival 1.2 ns into the cycle,
+  and they have not been timed at the top level.
+- The descriptor reader and the whole ring fetch have not been synthesized
+  since the descriptor buffer grew from 32 to 128 entries, so their figures
+  are from the 32-entry buffer (commit ``42c7d94``). By the RAM wrapper's
+  cost function the buffer moves from 13 ``fakeregfile_64x64`` to 13
+  ``fakeregfile_128x64``, which was worked out from the wrapper's code and
+  not read from a netlist.
+- The descriptor reader's worst port path meets its budget by only 44.8 ps
+  (``make synth SYNTH_TOP=cz_descriptor_reader``). It runs from RVALID
+  through the descriptor buffer's RAM write enable to ``inject_taken``,
+  which the buffer raises in the cycle of the write. Registering that flag
+  as the other units do would move ``inject_taken`` one cycle later at the
+  ring fetch's port, so it has not been done.
+- The bucket match at the default build meets 3.0 ns before placement
+  (``make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default``, +546.7 ps
+  between flops, +1163.1 ps on port paths), but Yosys merges the per-bank
+  copies of the RAM port registers in flat synthesis (18 address flops for
+  the 288 address bits of both lanes). Its worst path is then one
+  write-enable flop that drives 68 macro pins through one unbuffered
+  inverter (2,184 ps). The copies stay apart only where each bank group is
+  synthesized or laid out as its own top.
+- Synthesis also merges the bucket match's key copies. In ``make synth
+  SYNTH_TOP=cz_bucket_control SYNTH_BUILD=default`` the two copies of each
+  lane's key halves come out as one set of 160 flops per half, so each key
+  bit drives the compare of every slot of the lane. A ``keep`` attribute on
+  the copy registers did not stop Yosys from merging them in a small trial.
+- At the maximum build a slot bank is tiled onto 20 ``fakeram7_2048x39``
+  macros, so each bank's address register drives 20 macro pins, above the
+  16 aimed at. The bank group meets 3.0 ns there at synthesis (``make synth
+  SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max``, +913.3 ps between
+  flops), but it has not been placed.
+- Six of the fifteen layout tops pass ``make pnr-check`` (routed, 0 DRC, no
+  negative slack at WC or BC): ``cz_tree_index``, ``cz_key_intake``,
+  ``cz_priority_tree``, ``cz_regs``, ``cz_bucket_control`` and
+  ``cz_completion_writer``. ``cz_regs`` and ``cz_bucket_control`` passed on
+  RTL from before the scrub credit and register split changes and have not
+  been laid out again. ``cz_update_front``, ``cz_placement`` and
+  ``cz_descriptor_reader`` have not been laid out. Detailed routing takes 8
+  to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``), so no more than two
+  layouts fit on the build machine beside other builds.
+- ``cz_bucket_bank_group`` has no routed layout (``make pnr
+  PNR_TOP=cz_bucket_bank_group``). It meets setup (+116.0 ps) and hold
+  (+20.2 ps) after global routing with no overflow, but its detailed
+  routing needs about 9 GB to itself and ran out of memory at 8.8 GB
+  halfway through the first pass on the shared 23 GiB machine. Before the
+  HB hold buffers were allowed, clock tree hold repair stopped at the
+  resizer's buffer limit at -36.8 ps on a slot RAM address pin.
+- ``cz_result_resolver`` has no routed layout (``make pnr
+  PNR_TOP=cz_result_resolver``). After global routing with no overflow it
+  meets setup (+165.4 ps) and hold (+20.1 ps) with 521 hold buffers, but
+  its first detailed routing pass reached only 10% in 17 minutes at
+  8.7 GB, too slowly to finish in the machine time available. With the
+  RAMs placed by the macro placer, clock tree hold repair had stopped at
+  -463.1 ps, which the macro array placement fixed.
+- ``cz_epoch_ctrl`` has no routed layout (``make pnr
+  PNR_TOP=cz_epoch_ctrl``). It meets setup (+52.3 ps) and hold (+21.2 ps)
+  after global routing, and its first detailed routing pass ended with
+  5,134 violations after 85 minutes at 13.4 GB. The second pass has not
+  been run to its end.
+- ``cz_update_back`` has no figures yet (``make pnr PNR_TOP=cz_update_back``).
+  It meets setup (+6.0 ps) and hold (+20.2 ps) after global routing with no
+  overflow, and its last figures are 1,037 violations left after the second
+  detailed routing pass.
+- ``cz_overflow_group`` has no routed layout (``make pnr
+  PNR_TOP=cz_overflow_group``). Its best figures are setup +609.9 ps and
+  hold +20.0 ps after the clock tree. Its two runs were interrupted, not
+  stopped by a flow error, the later one at 50% of its first detailed
+  routing pass with 1,740 violations.
+- ``cz_hit_counter_bank`` (256 register files in four bands of the macro
+  array) has no layout. Its one run was interrupted in global placement,
+  not stopped by a flow error, and has not been repeated.
+- The clock tree options cannot buffer macro clock pins like flop
+  clusters. ``-macro_clustering_size 1`` stops OpenROAD 26Q2 clock tree
+  synthesis with a segmentation fault, and a size of two or a diameter
+  limit gave a larger macro to flop skew than the defaults (Implementation,
+  Constraints). The flow keeps the defaults, and the macro array placement
+  sets the skew of the tops with many RAMs.
+- The gate-level random mix (``make gate-test``) has not run. Verilator
+  needs about 10 GiB and more than 50 minutes to verilate the whole netlist
+  at the minimum build, and its one attempt (9.0 GiB, within the 12 GiB
+  limit a process) ran out of machine memory beside a coverage build and a
+  layout. ``make gate-reset`` passed on the netlist of commit ``751a87e``
+  (845,997 cells, ``make gate-synth`` 4,604 s at 2.7 GiB, Icarus build
+  152 s at 6.2 GiB, run 67 s, every control output known for 200 cycles
+  after reset from X). The RTL has changed since that commit (among others
+  the registered directory writes of the update front end and the
+  128-entry descriptor buffer), so the pass covers that commit only.
+- The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions,
+  not figures from a neighbouring block.
