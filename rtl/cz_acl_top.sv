@@ -318,11 +318,11 @@ module cz_acl_top
     end
 
     cz_result_resolver #(
-      .TREES(TREES),
-      .LANE (lane)
+      .TREES(TREES)
     ) u_result_resolver (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .action_memory     (memory_id(MEMORY_ACTION, lane, 0, 0)),
       .in_valid_s3       (index_match_valid_s3[lane]),
       .in_lookup_s3      (index_match_lookup_s3[lane]),
       .bucket_valid      (bucket_valid),

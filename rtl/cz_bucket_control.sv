@@ -3,17 +3,19 @@
 module cz_bucket_control
   import cz_acl_pkg::*;
 #(
-  parameter  int unsigned TREE         = 0,
-  parameter  int unsigned LANE         = 0,
   parameter  int unsigned LEAVES       = LEAVES_DEFAULT,
   parameter  int unsigned SLOTS        = SLOTS_DEFAULT,
   localparam int unsigned ADDRESS_W    = $clog2(LEAVES),
   localparam int unsigned VISIBILITY_W = 2 * SLOTS,
   localparam int unsigned KEY_COPIES   = SLOTS / 8,
-  localparam int unsigned GROUPS       = SLOTS / 2
+  localparam int unsigned GROUPS       = SLOTS / 2,
+  localparam int unsigned BANKS        = SLOTS + 1
 ) (
   input logic clk,
   input logic rst_n,
+
+  // Memory identifier of each slot bank, then of the visibility RAM
+  input logic [BANKS-1:0][MEMORY_ID_W-1:0] bank_memory,
 
   // Lookup at the port schedule stage
   input logic                 in_valid_s3,
@@ -76,7 +78,6 @@ module cz_bucket_control
 
   localparam int unsigned VISIBILITY_CHECK_W = secded_check_bits(VISIBILITY_W);
   localparam int unsigned VISIBILITY_CODE_W = VISIBILITY_W + VISIBILITY_CHECK_W;
-  localparam int unsigned BANKS = SLOTS + 1;
   localparam int unsigned VISIBILITY_BANK = SLOTS;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned TREE_LATENCY = STAGE_RESOLVE - STAGE_BUCKET_REDUCE;
@@ -86,19 +87,6 @@ module cz_bucket_control
   if (TREE_LATENCY < $clog2(SLOTS)) begin : g_tree_latency
     $error("the bucket priority tree needs more stages than STAGE_RESOLVE leaves");
   end
-
-  typedef logic [BANKS-1:0][MEMORY_ID_W-1:0] memory_table_t;
-
-  function automatic memory_table_t build_memory_table();
-    memory_table_t table_value;
-    for (int unsigned bank = 0; bank < SLOTS; bank++) begin
-      table_value[bank] = memory_id(MEMORY_SLOT, LANE, TREE, bank);
-    end
-    table_value[VISIBILITY_BANK] = memory_id(MEMORY_VISIBILITY, LANE, TREE, 0);
-    return table_value;
-  endfunction
-
-  localparam memory_table_t MEMORY_OF_BANK = build_memory_table();
 
   typedef enum logic [1:0] {
     SCRUB_IDLE,
@@ -262,7 +250,7 @@ module cz_bucket_control
   ) u_visibility_ram (
     .clk               (clk),
     .rst_n             (rst_n),
-    .memory            (MEMORY_OF_BANK[VISIBILITY_BANK]),
+    .memory            (bank_memory[VISIBILITY_BANK]),
     .enable            (visibility_enable_q),
     .write             (visibility_write_q),
     .address           (visibility_address_q),
@@ -471,7 +459,7 @@ module cz_bucket_control
   always_comb begin
     event_memory = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      event_memory = event_memory | (event_first[bank] ? MEMORY_OF_BANK[bank] : '0);
+      event_memory = event_memory | (event_first[bank] ? bank_memory[bank] : '0);
     end
   end
 

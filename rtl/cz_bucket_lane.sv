@@ -46,6 +46,18 @@ module cz_bucket_lane
   localparam int unsigned SLOTS_PER_KEY_COPY = 8;
   localparam int unsigned KEY_COPIES = SLOTS / SLOTS_PER_KEY_COPY;
 
+  // Strap the memory identifiers, so that every lane shares one control netlist
+  typedef logic [SLOTS:0][MEMORY_ID_W-1:0] memory_table_t;
+
+  function automatic memory_table_t control_memory();
+    memory_table_t table_value;
+    for (int unsigned bank = 0; bank < SLOTS; bank++) begin
+      table_value[bank] = memory_id(MEMORY_SLOT, LANE, TREE, bank);
+    end
+    table_value[SLOTS] = memory_id(MEMORY_VISIBILITY, LANE, TREE, 0);
+    return table_value;
+  endfunction
+
   // Port schedule, write queue, visibility RAM, scrubber and reduction
   logic        [       SLOTS-1:0]             port_enable_s3;
   logic                                       port_write_s3;
@@ -72,13 +84,12 @@ module cz_bucket_lane
   logic        [      GROUPS-1:0]             group_inject_taken;
 
   cz_bucket_control #(
-    .TREE  (TREE),
-    .LANE  (LANE),
     .LEAVES(LEAVES),
     .SLOTS (SLOTS)
   ) u_control (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .bank_memory          (control_memory()),
     .in_valid_s3          (in_valid_s3),
     .in_lookup_s3         (in_lookup_s3),
     .in_leaf_s3           (in_leaf_s3),

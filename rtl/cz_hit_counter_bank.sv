@@ -2,11 +2,12 @@
 
 module cz_hit_counter_bank
   import cz_acl_pkg::*;
-#(
-  parameter int unsigned LANE = 0
-) (
+(
   input logic clk,
   input logic rst_n,
+
+  // Memory identifier of this bank, strapped by the counters
+  input logic [MEMORY_ID_W-1:0] bank_memory,
 
   // Hit from this lane's resolver at stage 20
   input logic                       hit_valid,
@@ -32,7 +33,6 @@ module cz_hit_counter_bank
   localparam int unsigned CHECK_W = secded_check_bits(COUNTER_W);
   localparam int unsigned CODE_W = COUNTER_W + CHECK_W;
   localparam logic [COUNTER_INDEX_W-1:0] COUNTER_LAST = COUNTER_INDEX_W'(COUNTERS - 1);
-  localparam logic [MEMORY_ID_W-1:0] BANK_MEMORY = memory_id(MEMORY_COUNTER, LANE, 0, 0);
 
   // Sixteen RAM groups of 1,024 words, each eight rows of two macros
   localparam int unsigned GROUPS = 16;
@@ -231,7 +231,7 @@ module cz_hit_counter_bank
   ) u_inject (
     .write          (write_valid_p5),
     .write_code     ({write_check_p5, write_value_p5}),
-    .inject_selected(inject.memory == BANK_MEMORY),
+    .inject_selected(inject.memory == bank_memory),
     .inject         (inject),
     .inject_taken   (inject_taken),
     .ram_write_code (write_code_p5)
@@ -394,7 +394,7 @@ module cz_hit_counter_bank
   always_comb begin
     bank_event.corrected = valid_p4 && !forwarded_p4 && read_corrected_p4;
     bank_event.uncorrectable = valid_p4 && !forwarded_p4 && read_uncorrectable_p4;
-    bank_event.memory = BANK_MEMORY;
+    bank_event.memory = bank_memory;
     bank_event.address = 16'(operation_p4.index);
   end
 

@@ -109,11 +109,10 @@ module cz_hit_counters
   ecc_event_t [LANES-1:0] bank_event;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_bank
-    cz_hit_counter_bank #(
-      .LANE(lane)
-    ) u_bank (
+    cz_hit_counter_bank u_bank (
       .clk          (clk),
       .rst_n        (rst_n),
+      .bank_memory  (memory_id(MEMORY_COUNTER, lane, 0, 0)),
       .hit_valid    (hit_valid[lane]),
       .hit_index    (hit_index[lane]),
       .hit_length   (hit_length[lane]),

@@ -39,11 +39,11 @@ module cz_overflow_array
   // Entry groups
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     cz_overflow_group #(
-      .ENTRIES(GROUP_ENTRIES),
-      .FIRST  (group * GROUP_ENTRIES)
+      .ENTRIES(GROUP_ENTRIES)
     ) u_group (
       .clk          (clk),
       .rst_n        (rst_n),
+      .first_entry  (ENTRY_W'(group * GROUP_ENTRIES)),
       .in_valid_s3  (in_valid_s3),
       .in_lookup_s3 (in_lookup_s3),
       .out_valid    (group_valid[group]),

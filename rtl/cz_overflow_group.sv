@@ -3,12 +3,14 @@
 module cz_overflow_group
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned ENTRIES = 8,
-  // Array index of the first entry; even, so that a pair stays in one group
-  parameter int unsigned FIRST   = 0
+  parameter int unsigned ENTRIES = 8
 ) (
   input logic clk,
   input logic rst_n,
+
+  // Array index of the first entry, strapped by the array. It must be even,
+  // so that a pair stays in one group.
+  input logic [ENTRY_W-1:0] first_entry,
 
   // Lookups at the compare stage
   input logic    [LANES-1:0] in_valid_s3,
@@ -26,7 +28,7 @@ module cz_overflow_group
 
   localparam int unsigned LEVELS = $clog2(ENTRIES);
 
-  if (ENTRIES < 2 || ENTRIES % 2 != 0 || FIRST % 2 != 0) begin : g_alignment
+  if (ENTRIES < 2 || ENTRIES % 2 != 0) begin : g_alignment
     $error("an overflow group holds whole aligned pairs");
   end
 
@@ -46,13 +48,17 @@ module cz_overflow_group
   logic       [ENTRIES-1:0][1:0] entry_visibility_q;
 
   // Entry writes
+  logic       [ENTRY_W-1:0]      write_offset;
+
+  assign write_offset = write.entry - first_entry;
+
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry_write
     logic low_select;
     logic high_select;
 
-    assign low_select = write_valid && write.entry == ENTRY_W'(FIRST + entry);
+    assign low_select = write_valid && write_offset == ENTRY_W'(entry);
     if (entry % 2 == 1) begin : g_odd
-      assign high_select = write_valid && write.pair && write.entry == ENTRY_W'(FIRST + entry - 1);
+      assign high_select = write_valid && write.pair && write_offset == ENTRY_W'(entry - 1);
     end else begin : g_even
       assign high_select = 1'b0;
     end

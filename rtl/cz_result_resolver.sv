@@ -3,11 +3,13 @@
 module cz_result_resolver
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LANE  = 0
+  parameter int unsigned TREES = TREES_DEFAULT
 ) (
   input logic clk,
   input logic rst_n,
+
+  // Memory identifier of this lane's action table, strapped by the top
+  input logic [MEMORY_ID_W-1:0] action_memory,
 
   // Lookup context from the tree index stage
   input logic    in_valid_s3,
@@ -52,7 +54,6 @@ module cz_result_resolver
   localparam int unsigned RESOLVE_INPUTS = TREES + 1;
   localparam int unsigned ACTION_ADDRESS_W = $clog2(ACTION_ENTRIES);
   localparam logic [ACTION_ADDRESS_W-1:0] ACTION_LAST = ACTION_ADDRESS_W'(ACTION_ENTRIES - 1);
-  localparam logic [MEMORY_ID_W-1:0] ACTION_MEMORY = memory_id(MEMORY_ACTION, LANE, 0, 0);
 
   typedef struct packed {
     logic                bypass;
@@ -243,7 +244,7 @@ module cz_result_resolver
   ) u_action_ram (
     .clk               (clk),
     .rst_n             (rst_n),
-    .memory            (ACTION_MEMORY),
+    .memory            (action_memory),
     .enable            (ram_enable),
     .write             (ram_write),
     .address           (ram_address),
@@ -357,7 +358,7 @@ module cz_result_resolver
 
   assign read_event.corrected = ram_read_valid && ram_read_corrected;
   assign read_event.uncorrectable = ram_read_valid && ram_read_uncorrectable;
-  assign read_event.memory = ACTION_MEMORY;
+  assign read_event.memory = action_memory;
   assign read_event.address = 16'(read_address_s2);
 
   cz_ecc_event_reg u_ecc_event (

@@ -38,11 +38,11 @@ module cz_result_resolver_formal
   result_t                out_result;
 
   cz_result_resolver #(
-    .TREES(TREES),
-    .LANE (0)
+    .TREES(TREES)
   ) u_resolver (
     .clk               (clk),
     .rst_n             (rst_n),
+    .action_memory     (memory_id(MEMORY_ACTION, 0, 0, 0)),
     .in_valid_s3       (in_valid_s3),
     .in_lookup_s3      (in_lookup_s3),
     .bucket_valid      (bucket_valid),
