@@ -6,11 +6,13 @@
 # release flow therefore lays out the units one at a time at the minimum
 # build (TREES 2, LEAVES 64, SLOTS 8, OVERFLOW 32), from this config and SDC
 # (make pnr-release), and make pnr-check reads their reports. make synth
-# synthesizes and times the whole design at the default build. Pick another
-# top or build with, for example:
+# synthesizes and times one top flat, and make synth-top times the whole
+# design from one netlist per unit (below). Pick another top or build with,
+# for example:
 #
 #   make pnr PNR_TOP=cz_overflow_group
 #   make synth SYNTH_TOP=cz_overflow_array SYNTH_BUILD=max
+#   make synth-top SYNTH_BUILD=min
 
 ORFS_MAKEFILE = $(FLOW_HOME)/Makefile
 SYN_CONFIG = $(abspath syn/config.mk)
@@ -205,3 +207,83 @@ gate-test: $(GATE_FLAT)
 	  $(GATE_DIR)/verilator/Vcz_tb_top +CZ_TEST=random_mix +CZ_SEED=2202 \
 	  +CZ_COMMANDS=$(GATE_COMMANDS) +verilator+seed+1 +verilator+rand+reset+2 | tee $(GATE_DIR)/random_mix.log
 	@grep -q "^PASS" $(GATE_DIR)/random_mix.log || { echo "gate: FAIL, see $(GATE_DIR)/random_mix.log"; exit 1; }
+
+# Hierarchical synthesis and timing of the whole design (outside CI)
+#
+# make synth-top synthesizes each distinct unit of PNR_UNITS once at
+# SYNTH_BUILD, then the top's own logic with those units as black boxes,
+# links the netlists into one hierarchical netlist and times it with one
+# OpenSTA run. Instances of one unit share its netlist, so every instance
+# constant (a memory identifier, a first entry) is a strapped input port. A
+# unit netlist is made again only when a file of its own hierarchy, its
+# parameters or the config change, from the dependency lists that slang
+# writes beside it.
+TOP_SYNTH_DIR = $(abspath $(BUILD))/synth-top/$(SYNTH_BUILD)
+TOP_UNITS = $(PNR_UNITS)
+TOP_UNIT_NETLISTS = $(TOP_UNITS:%=$(TOP_SYNTH_DIR)/units/%.v)
+TOP_GLUE = $(TOP_SYNTH_DIR)/units/cz_acl_top_glue.v
+TOP_LINKED = $(TOP_SYNTH_DIR)/cz_acl_top.v
+TOP_ORFS_RESULTS = $(TOP_SYNTH_DIR)/orfs/results/asap7
+TOP_ORFS_REPORTS = $(TOP_SYNTH_DIR)/orfs/reports/asap7
+
+# -G name=value for slang from name and value pairs
+slang_params = $(if $(strip $(1)),-G $(word 1,$(1))=$(word 2,$(1)) $(call slang_params,$(wordlist 3,$(words $(1)),$(1))))
+
+# Run the ORFS Yosys steps alone, with the wall time and peak memory
+top_yosys = TMPDIR=/tmp TERM=$${TERM:-dumb} /usr/bin/time -o $(TOP_SYNTH_DIR)/logs/$(1).time \
+  -f "synth-top: $(1) wall %e s, peak %M KiB" \
+  $(call orfs,$(TOP_SYNTH_DIR)/orfs,$(1),$(SYNTH_BUILD)) $(2) clean_synth do-yosys-canonicalize do-yosys \
+  > $(TOP_SYNTH_DIR)/logs/$(1).log 2>&1 || { tail -20 $(TOP_SYNTH_DIR)/logs/$(1).log; \
+  echo "synth-top: FAIL, Yosys on $(1), see $(TOP_SYNTH_DIR)/logs/$(1).log"; exit 1; }; \
+  cat $(TOP_SYNTH_DIR)/logs/$(1).time
+
+.PHONY: synth-top synth-top-netlist
+
+ifneq ($(filter synth-top synth-top-netlist,$(MAKECMDGOALS)),)
+-include $(TOP_UNITS:%=$(TOP_SYNTH_DIR)/units/%.d)
+endif
+
+$(TOP_SYNTH_DIR)/units/%.d: $(RTL_FILES) rtl/cz_acl.f
+	$(call check_top,$*,$(SYNTH_BUILD),$(TOP_UNITS))
+	@mkdir -p $(@D)
+	@slang -q --ignore-unknown-modules --max-constexpr-steps 100000000 -D SYNTHESIS --top $* \
+	  $(call slang_params,$(call top_params,$*,$(SYNTH_BUILD))) --depfile-trim \
+	  --depfile-target $(@:.d=.v) --Mmodule $@ $(RTL_FILES) > $(@:.d=.slang.log) 2>&1 || \
+	  { cat $(@:.d=.slang.log); echo "synth-top: FAIL, no file list for $*"; exit 1; }
+
+$(TOP_SYNTH_DIR)/units/%.v: syn/config.mk
+	@$(MAKE) --no-print-directory flow-home
+	@mkdir -p $(@D) $(TOP_SYNTH_DIR)/logs $(TOP_SYNTH_DIR)/orfs
+	@echo "synth-top: unit $*, build $(SYNTH_BUILD), $(call top_params,$*,$(SYNTH_BUILD)), $$(free -g | awk '/^Mem/ {print $$7}') GiB available"
+	@$(call top_yosys,$*)
+	cp $(TOP_ORFS_RESULTS)/$*/$(SYNTH_BUILD)/1_2_yosys.v $@
+	@grep -E "[0-9] +[0-9.E+]+ +cells$$" $(TOP_ORFS_REPORTS)/$*/$(SYNTH_BUILD)/synth_stat.txt | \
+	  tail -1 | sed "s/^/synth-top: $* /"
+
+# Synthesize the top's own logic with every unit as a black box. Yosys
+# writes each black box instance with its parameters, which OpenSTA does not
+# read, so they are dropped.
+$(TOP_GLUE): $(RTL_FILES) syn/config.mk
+	@$(MAKE) --no-print-directory flow-home
+	@mkdir -p $(@D) $(TOP_SYNTH_DIR)/logs $(TOP_SYNTH_DIR)/orfs
+	@echo "synth-top: the top's own logic, build $(SYNTH_BUILD), units as black boxes"
+	@$(call top_yosys,cz_acl_top,SYNTH_BLACKBOXES="$(TOP_UNITS)")
+	awk '/^  cz_[a-z0-9_]+ #\($$/ { name = $$1; skip = 1; next } \
+	  skip && /^  \) / { sub(/^  \) /, "  " name " "); skip = 0 } !skip' \
+	  $(TOP_ORFS_RESULTS)/cz_acl_top/$(SYNTH_BUILD)/1_2_yosys.v > $@
+	@grep -E "[0-9] +[0-9.E+]+ +cells$$" $(TOP_ORFS_REPORTS)/cz_acl_top/$(SYNTH_BUILD)/synth_stat.txt | \
+	  tail -1 | sed "s/^/synth-top: top logic /"
+
+$(TOP_LINKED): $(TOP_GLUE) $(TOP_UNIT_NETLISTS)
+	cat $^ > $@
+
+synth-top-netlist: flow-home $(TOP_LINKED)
+
+# Time the linked netlist at the slow corner
+synth-top: synth-top-netlist
+	@echo "synth-top: timing the linked netlist, $$(free -g | awk '/^Mem/ {print $$7}') GiB available"
+	set -o pipefail; cd $(TOP_SYNTH_DIR) && CZ_NETLIST=$(TOP_LINKED) CZ_UNITS="$(TOP_UNITS)" \
+	  CZ_SDC=$(SYN_ROOT)/syn/cz_acl.sdc CZ_LIBS="$$($(call orfs,$(TOP_SYNTH_DIR)/orfs,cz_acl_top,$(SYNTH_BUILD)) \
+	  --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  /usr/bin/time -f "synth-top: OpenSTA wall %e s, peak %M KiB" \
+	  sta -no_init -exit $(SYN_ROOT)/syn/top_sta.tcl 2>&1 | tee cz_acl_top_sta.log
