@@ -598,3 +598,232 @@ have not been laid out. The runs on ``751a87e`` and later shared the build
 machine with seven builds and two layouts at a time (load average 25 to 30),
 which made detailed routing about three times slower than in the runs on
 ``b494288``.
+
+Top-level timing
+----------------
+
+``make synth-top`` synthesizes and times the whole design at one build,
+``default`` unless you name another with ``SYNTH_BUILD``. A flat synthesis
+of ``cz_acl_top`` at the default build would give Yosys more than two
+million cells in one module, so the design is synthesized one unit at a
+time and the netlists are linked:
+
+1. Each distinct layout top of ``PNR_UNITS`` is synthesized once, through
+   the ORFS Yosys steps with the config, SDC, libraries and options of
+   ``make synth``.
+2. The top's own logic is synthesized with those units as black boxes
+   (the ORFS ``SYNTH_BLACKBOXES`` setting). It holds the reset
+   synchronizer, the write encoders, and whatever of the bucket lanes, the
+   overflow array, the hit counters, the update engine and the ring fetch
+   lies outside their units.
+3. The netlists are concatenated into one hierarchical netlist
+   (``$(BUILD)/synth-top/<build>/cz_acl_top.v``), in which every instance
+   of a unit refers to the single netlist of that unit.
+4. One OpenSTA run (``syn/top_sta.tcl``) times the linked netlist at the
+   slow corner with an ideal clock, and like ``make synth`` it times data
+   pins only by cutting the paths through the driver of the synchronized
+   reset.
+
+Every path that crosses a unit port is timed through to the flop or macro
+on the other side. The SDC's port delays (1,200 ps in and out) apply only
+to the ports of ``cz_acl_top``. ``make synth-top-netlist`` stops after the
+link. For example::
+
+    make synth-top BUILD=/path/out
+    make synth-top BUILD=/path/out SYNTH_BUILD=min
+
+Instances of a unit that differed only in a constant take it as a strapped
+input port, so that they share one netlist.
+
+========================  =================  ===============================================
+unit                      strapped port      value
+========================  =================  ===============================================
+``cz_bucket_bank_group``  ``bank_memory``    memory identifiers of its two slot banks
+``cz_bucket_control``     ``bank_memory``    memory identifiers of the lane's slot banks and
+                                             visibility RAM
+``cz_overflow_group``     ``first_entry``    array index of the group's first entry
+``cz_result_resolver``    ``action_memory``  memory identifier of the lane's action table
+``cz_hit_counter_bank``   ``bank_memory``    memory identifier of the lane's counter bank
+========================  =================  ===============================================
+
+A unit netlist is made again only when it is older than a source file of
+the unit's own hierarchy or than ``syn/config.mk``. slang writes the list
+of those files beside each netlist (``units/<unit>.d``), and the build
+parameters are fixed by the build folder. The top's own logic is
+synthesized again after any RTL change. A second run with no change
+therefore only links and times the netlist, and a change to one unit adds
+that unit and the top's own logic. At ``min``, touching
+``rtl/cz_regs.sv`` made ``make synth-top-netlist`` synthesize exactly
+those two again, in 99 s.
+
+The report (``cz_acl_top_sta.log`` in the build folder) gives the cell,
+flop and macro counts, the worst path of each path group (``clk`` for
+internal paths, ``inputs``, ``outputs`` and ``feedthrough`` for the top's
+ports), every endpoint with less than 100 ps of setup slack, the worst path
+into and out of a macro, the worst slack through the ports of each unit,
+and the worst path between each pair of neighbouring units. The slack
+through a unit port is the worst slack of the leaf pins on its net: the
+loads inside the unit for an input, and the loads in the top's own logic or
+at a top port for an output. An output that drives another unit directly
+is counted as that unit's input, and the clock and reset ports are left
+out. Each pair's path is then found with ``-through`` its worst pin. In
+the pair list, ``top`` is the top's own logic and ``port`` a top port, so
+a path from one unit through the top's own logic into another appears
+under two pairs.
+
+The table gives each run of ``make synth-top``. Both are on commit
+``d685a0f``, on the 8-core, 23 GiB build machine shared with other builds.
+Synthesis is the sum of the Yosys steps of every unit and the top's own
+logic, as the ORFS logs give them, and no Yosys step took more than
+264 MB. OpenSTA memory is the peak resident size that ``/usr/bin/time``
+reports.
+
+===============================  ======================  ==========================
+figure                           ``min``                 ``default``
+===============================  ======================  ==========================
+cells (of them macros)           819,458 (687)           2,320,883 (1,199)
+flops                            121,138                 310,882
+unit instances                   41                      105
+cells of the top's own logic     10,957                  11,154
+synthesis, all units             3,014 s                 1,390 s
+OpenSTA                          203 s, 3.0 GiB          216 s to time, then killed
+                                                         at 1,424 s, 8.2 GiB
+second run, every unit reused    207 s                   not run
+worst internal path              +314.1 ps               +426.7 ps
+worst path through a unit port   +651.4 ps               +671.8 ps
+worst top input, top output      +739.7 ps, +1178.4 ps   +739.7 ps, +1178.4 ps
+endpoints within 100 ps          none                    none
+===============================  ======================  ==========================
+
+No path misses the 3.0 ns clock and no endpoint comes within 100 ps of it,
+so no RTL was changed for timing. At both builds the worst internal path
+runs in the result resolver from its write queue's ``count_q[0]`` to the
+write data pins of the action RAM. Yosys buffered one net of it (30 loads,
+136 fF) with a single ``HB1xp67`` hold buffer, which takes 1,328 ps alone.
+The config lets the HB cells through the dont-use list for hold repair
+(see Constraints), so synthesis uses them too. Before that change the
+resolver met 3.0 ns by 1,434.5 ps at ``default`` (Synthesis and slow-corner
+timing), but its RTL has changed since, so the effect of the change alone
+has not been measured.
+
+The ``default`` run was killed by the kernel for lack of memory after the
+cell counts, the path groups, the 100 ps list and the slack through every
+unit port had been printed, and after 53 of the pairs of neighbours. Other
+builds had taken the rest of the machine by then (it started with 12 GiB
+available). The pairs are printed worst first, so every pair that was not
+reached has more than +2170.2 ps. The worst path out of a macro and the
+full print of the worst unit crossing were not reached either. At ``min``
+the worst path out of a macro has +2389.3 ps (a counter bank register file
+to its read decode).
+
+The worst slack through the ports of each unit at ``default``:
+
+=========================  ==========  ===========
+unit                       inputs      outputs
+=========================  ==========  ===========
+``cz_key_intake``          +2645.6 ps  +2164.1 ps
+``cz_tree_index``          +2164.1 ps  +1674.4 ps
+``cz_priority_tree``       +2304.0 ps  +2803.0 ps
+``cz_bucket_bank_group``   +1674.4 ps  +2209.9 ps
+``cz_overflow_group``      +1235.8 ps  +1830.4 ps
+``cz_bucket_control``      +1198.5 ps  +1198.5 ps
+``cz_completion_writer``   +891.6 ps   +1178.4 ps
+``cz_descriptor_reader``   +739.7 ps   +1068.5 ps
+``cz_regs``                +671.8 ps   +1569.6 ps
+``cz_result_resolver``     +1931.4 ps  +671.8 ps
+``cz_epoch_ctrl``          +1000.0 ps  +1198.5 ps
+``cz_update_front``        +1394.1 ps  +1394.1 ps
+``cz_placement``           +1235.7 ps  +1431.0 ps
+``cz_update_back``         +1431.0 ps  +1000.0 ps
+``cz_hit_counter_bank``    +1795.7 ps  +1435.9 ps
+=========================  ==========  ===========
+
+The worst path between each pair of neighbours at ``default``, as far as
+the run got, with the instance and register at each end:
+
+========================  ========================  ==========  ========================================================================================================================
+from                      to                        slack (ps)  start and end point
+========================  ========================  ==========  ========================================================================================================================
+top logic                 ``cz_regs``               +671.8      ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_regs/u_protection_regs.inject_armed_q``
+``cz_result_resolver``    top logic                 +671.8      ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_regs/u_protection_regs.inject_armed_q``
+top port                  ``cz_descriptor_reader``  +739.7      ``m_axi_rvalid`` (port) to ``u_reader/u_descriptor_buffer.count[0]``
+top port                  ``cz_completion_writer``  +891.6      ``m_axi_bresp[1]`` (port) to ``u_writer/ring_full_q``
+``cz_update_back``        ``cz_epoch_ctrl``         +1000.0     ``u_back/lookup_head_q`` to ``u_epoch_ctrl/g_shadow[1].u_ram (macro wd_in)``
+``cz_descriptor_reader``  top logic                 +1068.5     ``m_axi_rvalid`` (port) to ``u_regs/u_protection_regs.inject_armed_q``
+``cz_completion_writer``  top port                  +1178.4     ``u_writer/u_record_buffer.head_q[1]`` to ``m_axi_wdata[104]`` (port)
+top logic                 ``cz_bucket_control``     +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+``cz_bucket_control``     top logic                 +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+``cz_epoch_ctrl``         top logic                 +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+top logic                 ``cz_epoch_ctrl``         +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+``cz_update_back``        ``cz_placement``          +1235.7     ``u_back/u_issue.write_stage[233]`` to ``u_placement/g_counter[3].u_ram (macro wdata_in)``
+top logic                 ``cz_overflow_group``     +1235.8     ``u_back/u_issue.write_stage[316]`` to ``u_group/entry_word_q[2902]``
+``cz_update_back``        top logic                 +1235.8     ``u_back/u_issue.write_stage[316]`` to ``u_group/entry_word_q[2902]``
+``cz_update_front``       ``cz_descriptor_reader``  +1394.1     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
+top logic                 ``cz_update_front``       +1394.1     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
+``cz_placement``          ``cz_update_back``        +1431.0     ``u_placement/decision_location[24]`` to ``u_group/entry_word_q[2902]``
+``cz_hit_counter_bank``   top logic                 +1435.9     ``u_bank/init_done`` to ``u_reader/command_head[15]``
+top port                  ``cz_regs``               +1471.8     ``s_axil_wvalid`` (port) to ``u_regs/u_axil_subordinate.write_data[25]``
+``cz_regs``               top port                  +1569.6     ``u_regs/u_axil_subordinate.s_axil_rvalid`` to ``s_axil_rvalid`` (port)
+``cz_update_front``       ``cz_placement``          +1570.1     ``u_front/decode_command_q[867]`` to ``u_placement/eligible[1]``
+``cz_update_front``       ``cz_epoch_ctrl``         +1575.4     ``u_back/u_issue.commit_complete`` to ``u_epoch_ctrl/u_log_ram (macro wd_in)``
+``cz_update_back``        ``cz_update_front``       +1575.4     ``u_back/u_issue.commit_complete`` to ``u_epoch_ctrl/u_log_ram (macro wd_in)``
+``cz_regs``               ``cz_update_front``       +1575.6     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_front/u_directory.u_ram (macro wd_in)``
+``cz_epoch_ctrl``         top port                  +1617.6     ``u_epoch_ctrl/epoch[8]`` to ``acl_action_epoch[8]`` (port)
+``cz_regs``               ``cz_descriptor_reader``  +1621.6     ``u_regs/command_size[0]`` to ``u_reader/u_read_bursts.entry_q[771]``
+``cz_result_resolver``    top port                  +1626.2     ``u_result_resolver/out_result[96]`` to ``acl_action_tag[15]`` (port)
+``cz_descriptor_reader``  top port                  +1626.3     ``u_reader/m_axi_arlen[6]`` to ``m_axi_arlen[7]`` (port)
+``cz_bucket_control``     ``cz_bucket_bank_group``  +1674.4     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[10]``
+``cz_tree_index``         ``cz_bucket_control``     +1674.4     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[10]``
+``cz_update_front``       top logic                 +1716.3     ``u_front/u_directory.sweep_q`` to ``u_reader/command_head[15]``
+``cz_update_front``       ``cz_update_back``        +1725.7     ``u_front/u_payload.head_q[1]`` to ``u_group/g_entry_terms[2].profile``
+``cz_regs``               ``cz_epoch_ctrl``         +1753.5     ``u_regs/u_protection_regs.inject_memory_q[11]`` to ``u_epoch_ctrl/u_free_ram (macro wd_in)``
+``cz_regs``               ``cz_hit_counter_bank``   +1795.7     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_bank/g_group[1].u_group.write_data_q[95]``
+``cz_regs``               ``cz_bucket_control``     +1808.8     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_bank_group/g_bank[1].u_slot_ram (macro wd_in)``
+top logic                 ``cz_update_back``        +1827.9     ``u_epoch_ctrl/init_done`` to ``u_back/u_lanes.u_free.entry_q[10]``
+``cz_regs``               ``cz_completion_writer``  +1828.3     ``u_regs/completion_size[2]`` to ``u_writer/write_index_q[4]``
+``cz_overflow_group``     ``cz_update_back``        +1830.4     ``u_group/visibility[0]`` to ``u_group/visibility[6]``
+``cz_update_back``        ``cz_completion_writer``  +1856.6     ``u_back/u_write.u_completion.count[3]`` to ``u_writer/ring_full_q``
+``cz_placement``          ``cz_update_front``       +1886.0     ``u_placement/sweep_q`` to ``u_reader/command_head[15]``
+top logic                 ``cz_descriptor_reader``  +1895.5     ``u_epoch_ctrl/init_done`` to ``u_reader/load_index_q[3]``
+``cz_regs``               ``cz_result_resolver``    +1931.4     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_result_resolver/u_action_ram (macro wd_in)``
+``cz_tree_index``         ``cz_overflow_group``     +2014.9     ``u_tree_index/out_valid_s3`` to ``u_group/g_lane[1].match_s4[0]``
+top logic                 ``cz_hit_counter_bank``   +2029.3     ``u_bank/init_done`` to ``u_bank/request_pending_q``
+top logic                 ``cz_result_resolver``    +2040.5     ``u_back/u_lanes.u_action_queue.head_q`` to ``u_result_resolver/u_write_queue.entry_q[186]``
+``cz_epoch_ctrl``         ``cz_update_back``        +2055.5     ``u_epoch_ctrl/g_shadow[1].u_ram.u_decode.read_code_q[23]`` to ``u_back/u_issue.decide_stage[0]``
+``cz_update_front``       ``cz_regs``               +2069.5     ``u_placement/ecc_event[30]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_pick_address_q[10]``
+``cz_regs``               ``cz_placement``          +2109.8     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_placement/g_counter[3].u_ram (macro wdata_in)``
+``cz_result_resolver``    ``cz_hit_counter_bank``   +2120.9     ``u_result_resolver/context_valid_q[20]`` to ``u_bank/scrub_address_q[13]``
+``cz_bucket_control``     ``cz_result_resolver``    +2141.0     ``u_control/u_priority_tree.out_candidate[15]`` to ``u_result_resolver/u_priority_tree.g_level[0].stage_candidate_q[0]``
+``cz_epoch_ctrl``         ``cz_placement``          +2153.7     ``u_epoch_ctrl/u_cleanup.release_valid`` to ``u_placement/tree_count[39]``
+``cz_key_intake``         ``cz_tree_index``         +2164.1     ``u_key_intake/out_lookup_s2[352]`` to ``u_tree_index/out_leaf_s3[26]``
+``cz_tree_index``         ``cz_result_resolver``    +2170.2     ``u_tree_index/out_valid_s3`` to ``u_result_resolver/context_q[28]``
+========================  ========================  ==========  ========================================================================================================================
+
+The units and their synthesis, with the Yosys time of each at ``min`` and
+``default``. Cells include macros, which are given in parentheses.
+
+=========================  =========  ==============  ======  ==============  ======
+unit                       instances  cells, min      time    cells, default  time
+                           (default)
+=========================  =========  ==============  ======  ==============  ======
+top's own logic            1          10,957          51 s    11,154          95 s
+``cz_key_intake``          2          1,185           6 s     1,185           8 s
+``cz_tree_index``          2          8,974           24 s    24,062          79 s
+``cz_priority_tree``       2          1,734           7 s     5,811           19 s
+``cz_bucket_bank_group``   64         18,835 (4)      89 s    20,565 (8)      87 s
+``cz_overflow_group``      16         27,599          186 s   27,599          83 s
+``cz_bucket_control``      8          22,367          180 s   20,529 (4)      33 s
+``cz_completion_writer``   1          12,751          142 s   12,751          32 s
+``cz_descriptor_reader``   1          44,818 (13)     347 s   44,818 (13)     221 s
+``cz_regs``                1          5,598           31 s    6,329           45 s
+``cz_result_resolver``     2          8,921 (27)      26 s    9,920 (27)      32 s
+``cz_epoch_ctrl``          1          21,912 (12)     187 s   14,929 (28)     96 s
+``cz_update_front``        1          44,825 (32)     282 s   45,007 (32)     100 s
+``cz_placement``           1          25,725          334 s   49,752 (16)     172 s
+``cz_update_back``         1          29,667          341 s   51,922          212 s
+``cz_hit_counter_bank``    2          40,197 (256)    777 s   40,197 (256)    76 s
+=========================  =========  ==============  ======  ==============  ======
+
+The ``min`` syntheses ran while several layouts and regressions shared the
+machine, so their times are longer than those of ``default``. The top's own
+logic at ``min`` was synthesized again after the reuse check above.
