@@ -174,10 +174,15 @@ Verification
 Physical
 --------
 
-- ``make synth`` of the whole design at full size has not been run, because
-  it would not finish on the 24 GiB, 8-core build machine (Implementation,
-  Whole design at full size). Timing figures exist only for the units
-  listed there.
+- The whole design at the default build has been timed only in part. In
+  ``make synth-top`` (unit netlists linked, commit ``d685a0f``) no path
+  misses 3.0 ns and no endpoint comes within 100 ps (worst internal path
+  +426.7 ps, worst unit port +671.8 ps), but OpenSTA ran out of machine
+  memory at 8.2 GiB after 53 of the pairs of neighbouring units, so the
+  other pairs (all above +2170.2 ps), the worst path out of a macro and the
+  full print of the worst unit crossing are missing (Implementation,
+  Top-level timing). A flat ``make synth`` of the whole design would not
+  finish on the build machine.
 - At the maximum build, only the placement of the update engine has been
   synthesized (``make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max``,
   +1115.7 ps between flops, +105.4 ps on port paths). The whole overflow

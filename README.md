@@ -205,7 +205,10 @@ constraints.
 Synthesis at full size (`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`,
 and `max` for the units that grow with the parameters) meets 3.0 ns between
 flops in every unit, and the update engine's three layout parts meet their
-port budgets. doc/implementation.rst gives the figures of each unit.
+port budgets. The whole design, timed from its linked unit netlists
+(`make synth-top`), has +314.1 ps on its worst internal path at `min` and
++426.7 ps at `default`, where the timing run ran out of memory before its
+last reports. doc/implementation.rst gives the figures of each unit.
 
 ## Known issues
 
