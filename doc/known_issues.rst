@@ -81,20 +81,20 @@ Verification
   gave wrong counts there, so the testbench declares covergroups only in
   package classes and in a bound module, and the coverage report cannot
   tell a wrong count from a right one.
-- Plain and coverage builds gave the same end time and result count in
-  all 15 unit runs, but the top-level runs have not been compared, because
-  the plain top-level builds had not finished on the shared build machine
-  in the time available (Test plan, Plain and coverage builds). With fixed thread
-  steps alone, ``r3_barriers_default_harbor`` finished initialization after
-  32,817 cycles and ended at 35,297 in a plain build, and after 32,807 and
-  at 35,367 in a coverage build. Since each thread also seeds its own
-  random stream, two plain builds at the minimum build that start the port
-  loop and the completion poller in opposite orders give the same run of
-  ``r3_barriers`` (seed 8808, initialization after 32,813 cycles, end at
-  34,163), and the plain default build ends at cycle 35,294 (``make
-  test-top-r3_barriers``). Every result is checked against the model in
-  either build, but a failure seen in one build may not repeat in the
-  other.
+- A plain and a coverage build of one top-level run do not give the same
+  run. All 15 unit runs agree, but each of the 9 top-level runs compared
+  ends at a different cycle, and the first difference is already in the
+  initialization poll, before any command or lookup
+  (``r3_barriers_default_harbor`` reads INIT_DONE 32,813 cycles after reset
+  in the plain build and 32,800 in the coverage build, the others differ by
+  1 to 46 cycles). The cause, in the register reads of the testbench or in
+  the block's initialization, has not been found, and 41 top-level runs
+  have not been compared (Test plan, Plain and coverage builds). Before the
+  testbench threads got fixed steps and their own random streams, the same
+  run read INIT_DONE after 32,817 cycles and ended at 35,297 in a plain
+  build, against 32,807 and 35,367 in a coverage build. Every
+  result is checked against the model in either build, but a failure seen
+  in one build may not repeat in the other.
 - Saturation of the summed hit counter read is checked only by the unit
   bench, with banks preloaded through the RAM model, because 2^40 hits
   cannot be reached in simulation.

@@ -70,11 +70,21 @@ Plain and coverage builds
 A plain and a coverage build of one run must give the same run, so that a
 failure seen in ``make coverage`` repeats in ``make test``. The comparison
 takes the end time and the closing result count of every run from both
-builds, with the same plus-args and initial state. All 15 unit runs gave the
-same end time and result count in ``make test JOBS=2`` and in the coverage
-regression of ``bash .ci/run``. The top-level runs have not been compared,
-because the plain top-level builds had not finished on the shared build
-machine in the time available. This stays listed in Known issues.
+builds, with the same plus-args and initial state, from ``make test JOBS=2``
+and the coverage regression of ``bash .ci/run`` on the same testbench. All
+15 unit runs gave the same end time and result count. The top-level runs do
+not. Each of the 9 runs that ended in both builds ends at a different cycle
+with a different lookup count, and most with the same completion counts (for
+example ``r3_barriers_default_harbor`` ends at cycle 35,339 with 3,340
+lookups checked in the plain build, and at 35,324 with 3,344 in the coverage
+build). The first difference is already in the initialization poll, before
+the first command or lookup. ``r3_barriers_default_harbor`` reads INIT_DONE
+32,813 cycles after reset in the plain build and 32,800 in the coverage
+build, and the other eight runs differ there by 1 to 46 cycles. The
+testbench polls STATUS every 64 cycles through the AXI4-Lite driver, so the
+difference comes from the register reads or from the block's own
+initialization. Its cause has not been found, and the remaining 41 top-level
+runs have not been compared. This stays listed in Known issues.
 
 Cover points
 ------------
@@ -434,9 +444,8 @@ machine's load, but a wall time there was several times the CPU time.
      - 260 and 489
      - ``make coverage``
    * - coverage, top-level maximum build
-     - not finished after 10 CPU minutes
-     - about 1,100, estimated from its 197 MB of C++ against the 84 MB
-       and 489 s of the default build
+     - plain, 197 MB of C++
+     - 888
      - ``make coverage``
    * - coverage, top-level runs
      - 12 of 50, the first in list order whose builds were ready
@@ -455,13 +464,13 @@ machine's load, but a wall time there was several times the CPU time.
 
 The run as CI runs it had not finished after 130 minutes, at a load average
 of 28 to 68, so its wall time is not a CI figure. The parts measured come to
-4,417 CPU seconds. With the estimates in the table the whole CI takes
-about 9,200 CPU seconds. Because the five targets of ``make ci`` now run
+5,305 CPU seconds. With the estimates in the table the whole CI takes
+about 9,000 CPU seconds. Because the five targets of ``make ci`` now run
 side by side, both cores stay busy until the end, which gives about
-77 minutes on two cores of their own. The coverage report, which the
+75 minutes on two cores of their own. The coverage report, which the
 run did not reach, is not counted. On eight cores the same CPU time is
 about 19 minutes, and the longest single chain, the maximum build's
-compile (on two of the eight jobs) and its run, takes about 14 minutes, so
+compile (on two of the eight jobs) and its run, takes about 12 minutes, so
 the aim of 30 minutes holds if the estimates do. The top-level runs are
 estimated high, because the runs measured include the two update-rate
 mixes and the Table I placement, the heaviest runs of the list.

@@ -151,7 +151,7 @@ requirements' figures.
 | RTL branches hit by the regression | at least 90% | 2,872 of 2,912 (98.6%), commit `dca9c54` | `make coverage` |
 | cover point bins of doc/test_plan.rst | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason, commit `dca9c54` | `make coverage` |
 | one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving, commit `076556c` | `make mutants` |
-| CI wall time of the six targets | within 100 minutes on two cores, about 30 minutes on eight | not measured in one piece, projected from CPU seconds at about 77 minutes on two cores and 19 on eight (see below) | `bash .ci/run` |
+| CI wall time of the six targets | within 100 minutes on two cores, about 30 minutes on eight | not measured in one piece, projected from CPU seconds at about 75 minutes on two cores and 19 on eight (see below) | `bash .ci/run` |
 
 The CI figure comes from a clean clone run as CI runs it, `env -i
 PATH="$PATH" HOME= taskset -c 0,1 /usr/bin/time -v bash .ci/run`, with
@@ -159,9 +159,9 @@ PATH="$PATH" HOME= taskset -c 0,1 /usr/bin/time -v bash .ci/run`, with
 of 28 to 68. That run had not finished after 130 minutes, so its wall time
 says little. The runners print the CPU seconds of every build, run and
 proof, and doc/test_plan.rst (CI cost) lists them. The parts measured come
-to 4,417 CPU seconds, and with the parts not measured estimated as
-described there, the whole CI takes about 9,200 CPU seconds, which is
-about 77 minutes on two cores of its own now that the five targets run
+to 5,305 CPU seconds, and with the parts not measured estimated as
+described there, the whole CI takes about 9,000 CPU seconds, which is
+about 75 minutes on two cores of its own now that the five targets run
 side by side.
 
 Further figures have no target.
