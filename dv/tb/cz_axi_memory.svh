@@ -180,14 +180,15 @@ class cz_axi_memory;
     // Present a read beat, holding it until taken
     if (!read_holding) begin
       vif.rvalid = 1'b0;
-      if (read_queue.size() > 0 && read_queue[0].ready_cycle <= cycle &&
-          cz_tb_log::chance(valid_percent)) begin
-        burst_t burst;
-        burst = read_queue[0];
-        vif.rvalid = 1'b1;
-        vif.rdata = read_beat(burst.address + 16 * burst.beat);
-        vif.rresp = burst.response;
-        vif.rlast = burst.beat == burst.beats - 1;
+      if (read_queue.size() > 0 && read_queue[0].ready_cycle <= cycle) begin
+        if (cz_tb_log::chance(valid_percent)) begin
+          burst_t burst;
+          burst = read_queue[0];
+          vif.rvalid = 1'b1;
+          vif.rdata = read_beat(burst.address + 16 * burst.beat);
+          vif.rresp = burst.response;
+          vif.rlast = burst.beat == burst.beats - 1;
+        end
       end
     end
 
@@ -195,9 +196,11 @@ class cz_axi_memory;
     if (!response_holding) begin
       vif.bvalid = 1'b0;
       if (response_queue.size() > 0 && response_queue[0].ready_cycle <= cycle &&
-          cycle >= next_response_cycle && cz_tb_log::chance(valid_percent)) begin
-        vif.bvalid = 1'b1;
-        vif.bresp = response_queue[0].response;
+          cycle >= next_response_cycle) begin
+        if (cz_tb_log::chance(valid_percent)) begin
+          vif.bvalid = 1'b1;
+          vif.bresp = response_queue[0].response;
+        end
       end
     end
   endfunction

@@ -87,11 +87,13 @@ class cz_axil_driver;
       vif.wvalid = !data_done;
       vif.wdata = active.data;
       vif.wstrb = active.strobe;
-      vif.bready = address_done && data_done && cz_tb_log::chance(ready_percent);
+      vif.bready = 1'b0;
+      if (address_done && data_done) vif.bready = cz_tb_log::chance(ready_percent);
     end else begin
       vif.arvalid = !address_done;
       vif.araddr = active.address;
-      vif.rready = address_done && cz_tb_log::chance(ready_percent);
+      vif.rready = 1'b0;
+      if (address_done) vif.rready = cz_tb_log::chance(ready_percent);
     end
   endfunction
 

@@ -84,7 +84,9 @@ class cz_lookup_driver;
         continue;
       end
       if (!lane_enable[lane] || (counted && lookups_left[lane] == 0)) continue;
-      if (idle_position[lane] < 16 && !cz_tb_log::chance(load_percent)) continue;
+      if (idle_position[lane] < 16) begin
+        if (!cz_tb_log::chance(load_percent)) continue;
+      end
       if (counted) lookups_left[lane]--;
       source.make(lane, key, profile);
       vif.valid[lane] = 1'b1;

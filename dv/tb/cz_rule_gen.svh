@@ -149,7 +149,8 @@ class cz_rule_gen;
         rule.value[lsb+bit_index] = value[bit_index];
       end else begin
         rule.mask[lsb+bit_index] = 1'b0;
-        rule.value[lsb+bit_index] = unmasked_value_noise ? next32() % 2 == 1 : 1'b0;
+        rule.value[lsb+bit_index] = 1'b0;
+        if (unmasked_value_noise) rule.value[lsb+bit_index] = next32() % 2 == 1;
       end
     end
   endfunction
@@ -583,6 +584,7 @@ class cz_rule_gen;
     int unsigned low;
     int unsigned high;
     int unsigned choice;
+    bit below_range;
 
     key = key_for_rule(rule);
     compared = rule.mask & masked_field_bits(rule.profile);
@@ -605,7 +607,12 @@ class cz_rule_gen;
       lsb = choice - KEY_W;
       low = int'(rule.value[lsb+:PORT_W]);
       high = int'(rule.mask[lsb+:PORT_W]);
-      if (low > 0 && (high == PORT_MAX || chance(0.5))) begin
+      below_range = 1'b0;
+      if (low > 0) begin
+        below_range = high == PORT_MAX;
+        if (!below_range) below_range = chance(0.5);
+      end
+      if (below_range) begin
         key[lsb+:PORT_W] = PORT_W'(below(low));
       end else begin
         key[lsb+:PORT_W] = PORT_W'(between(high + 1, PORT_MAX));

@@ -51,6 +51,10 @@ class cz_tb_log;
     end
   endfunction
 
+  // Draw in a statement of its own or under an if, never in the right
+  // operand of && or || or in a branch of ?:. Verilator calls such a function
+  // whether or not the short circuit needs it in a plain build, and only when
+  // needed in a coverage build, so the two builds would draw different streams.
   static function bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction

@@ -80,6 +80,13 @@ class cz_tb_stimulus extends cz_key_source;
     end
   endfunction
 
+  // Prefix length of an address, or 0 for a wildcard
+  static function int unsigned prefix_length(int unsigned wildcard_percent, int unsigned shortest,
+                                             int unsigned longest);
+    if (cz_tb_log::chance(wildcard_percent)) return 0;
+    return cz_tb_log::range(shortest, longest);
+  endfunction
+
   // Random rule. Destination prefixes are long enough for the cut sets of
   // default_cut() to take most rules.
   function rule_t make_rule(int unsigned rule_id, logic profile);
@@ -94,8 +101,8 @@ class cz_tb_stimulus extends cz_key_source;
     rule.counter_index = $urandom;
     rule.value = random_bits();
     if (profile == PROFILE_IPV4) begin
-      set_prefix(rule, V4_SRC_ADDR_LSB, V4_SRC_ADDR_W, cz_tb_log::chance(30) ? 0 : cz_tb_log::range(8, 32));
-      set_prefix(rule, V4_DST_ADDR_LSB, V4_DST_ADDR_W, cz_tb_log::chance(5) ? 0 : cz_tb_log::range(12, 32));
+      set_prefix(rule, V4_SRC_ADDR_LSB, V4_SRC_ADDR_W, prefix_length(30, 8, 32));
+      set_prefix(rule, V4_DST_ADDR_LSB, V4_DST_ADDR_W, prefix_length(5, 12, 32));
       set_prefix(rule, V4_PROTOCOL_LSB, V4_PROTOCOL_W, cz_tb_log::chance(80) ? V4_PROTOCOL_W : 0);
       set_prefix(rule, V4_DSCP_LSB, V4_DSCP_W, cz_tb_log::chance(10) ? V4_DSCP_W : 0);
       set_prefix(rule, V4_TCP_FLAGS_LSB, V4_TCP_FLAGS_W, cz_tb_log::chance(10) ? V4_TCP_FLAGS_W : 0);
@@ -103,8 +110,8 @@ class cz_tb_stimulus extends cz_key_source;
       set_prefix(rule, V4_INGRESS_PORT_LSB, V4_INGRESS_PORT_W, cz_tb_log::chance(20) ? V4_INGRESS_PORT_W : 0);
       set_prefix(rule, V4_VRF_LSB, V4_VRF_W, cz_tb_log::chance(30) ? V4_VRF_W : 0);
     end else begin
-      set_prefix(rule, V6_SRC_ADDR_LSB, V6_SRC_ADDR_W, cz_tb_log::chance(30) ? 0 : cz_tb_log::range(16, 128));
-      set_prefix(rule, V6_DST_ADDR_LSB, V6_DST_ADDR_W, cz_tb_log::chance(5) ? 0 : cz_tb_log::range(16, 128));
+      set_prefix(rule, V6_SRC_ADDR_LSB, V6_SRC_ADDR_W, prefix_length(30, 16, 128));
+      set_prefix(rule, V6_DST_ADDR_LSB, V6_DST_ADDR_W, prefix_length(5, 16, 128));
       set_prefix(rule, V6_NEXT_HEADER_LSB, V6_NEXT_HEADER_W, cz_tb_log::chance(80) ? V6_NEXT_HEADER_W : 0);
       set_prefix(rule, V6_DSCP_LSB, V6_DSCP_W, cz_tb_log::chance(10) ? V6_DSCP_W : 0);
       set_prefix(rule, V6_TCP_FLAGS_LSB, V6_TCP_FLAGS_W, cz_tb_log::chance(10) ? V6_TCP_FLAGS_W : 0);
@@ -215,7 +222,10 @@ class cz_tb_stimulus extends cz_key_source;
 
   // Aim at a rule the stimulus knows, or send a random key
   virtual function void make(int unsigned lane, output logic [KEY_W-1:0] key, output logic profile);
-    if (known_ids.size() > 0 && cz_tb_log::chance(hit_percent)) begin
+    bit aim;
+    aim = 1'b0;
+    if (known_ids.size() > 0) aim = cz_tb_log::chance(hit_percent);
+    if (aim) begin
       rule_t rule;
       rule = known[known_ids[$urandom % known_ids.size()]];
       key = key_for_rule(rule);

@@ -737,7 +737,10 @@ class cz_unused_cut_keys extends cz_key_source;
     rule_t       rule;
     location_t   location;
     cut_config_t cut;
-    if (stimulus.known_ids.size() == 0 || !cz_tb_log::chance(85)) begin
+    bit          aim;
+    aim = 1'b0;
+    if (stimulus.known_ids.size() > 0) aim = cz_tb_log::chance(85);
+    if (!aim) begin
       key = cz_tb_stimulus::random_bits();
       profile = cz_tb_log::chance(25) ? PROFILE_IPV6 : PROFILE_IPV4;
       return;
@@ -826,15 +829,19 @@ class cz_test_cut_positions_unused extends cz_test;
     logic        profile;
     int unsigned tree;
     command_t    cut;
+    bit          exact;
     profile = cz_tb_log::chance(25) ? PROFILE_IPV6 : PROFILE_IPV4;
     rule = env.stimulus.make_rule(rule_id, profile);
-    tree = cz_tb_log::chance(15) ? env.trees - 1 : $urandom % (env.trees - 1);
+    tree = env.trees - 1;
+    if (!cz_tb_log::chance(15)) tree = $urandom % (env.trees - 1);
     cut = cuts[tree][profile];
     for (int unsigned index = 0; index < CUT_BITS_MAX; index++) begin
       int unsigned position;
       position = cut.cut_position[index];
       if (position >= profile_width(profile) || key_bit_is_port(profile, position)) continue;
-      if (index < cut.cut_count || !cz_tb_log::chance(60)) begin
+      exact = index < cut.cut_count;
+      if (!exact) exact = !cz_tb_log::chance(60);
+      if (exact) begin
         rule.mask[position] = 1'b1;
         rule.value[position] = $urandom % 2;
         if (index >= cut.cut_count) specified++;
@@ -1587,8 +1594,10 @@ class cz_test_commit_latency extends cz_test;
     for (int unsigned round = 0; round < 48; round++) begin
       int unsigned shape;
       int unsigned size;
-      shape = round < 4 ? 0 : $urandom % 4;
-      size = round % 3 == 0 ? 1 : cz_tb_log::range(2, shape == 3 ? 15 : 31);
+      shape = 0;
+      if (round >= 4) shape = $urandom % 4;
+      size = 1;
+      if (round % 3 != 0) size = cz_tb_log::range(2, shape == 3 ? 15 : 31);
       commands.delete();
       make_batch(shape, size, commands);
       run_batch($sformatf("batch %0d shape %0d size %0d", round, shape, size), commands);
