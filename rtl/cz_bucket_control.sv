@@ -9,7 +9,7 @@ module cz_bucket_control
   parameter  int unsigned SLOTS        = SLOTS_DEFAULT,
   localparam int unsigned ADDRESS_W    = $clog2(LEAVES),
   localparam int unsigned VISIBILITY_W = 2 * SLOTS,
-  localparam int unsigned KEY_COPIES   = SLOTS / 8,
+  localparam int unsigned KEY_COPIES   = (SLOTS + 7) / 8,
   localparam int unsigned GROUPS       = SLOTS / 2
 ) (
   input logic clk,

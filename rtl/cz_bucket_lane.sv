@@ -44,7 +44,7 @@ module cz_bucket_lane
   localparam int unsigned GROUP_BANKS = 2;
   localparam int unsigned GROUPS = SLOTS / GROUP_BANKS;
   localparam int unsigned SLOTS_PER_KEY_COPY = 8;
-  localparam int unsigned KEY_COPIES = SLOTS / SLOTS_PER_KEY_COPY;
+  localparam int unsigned KEY_COPIES = (SLOTS + SLOTS_PER_KEY_COPY - 1) / SLOTS_PER_KEY_COPY;
 
   // Port schedule, write queue, visibility RAM, scrubber and reduction
   logic        [       SLOTS-1:0]             port_enable_s3;

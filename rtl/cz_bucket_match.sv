@@ -35,12 +35,13 @@ module cz_bucket_match
   output ecc_event_t  ecc_event
 );
 
-  // Build limits of the specification
-  if (SLOTS < SLOTS_MIN || SLOTS > SLOTS_MAX || (SLOTS & (SLOTS - 1)) != 0) begin : g_slots
-    $error("SLOTS must be a power of two from 8 to 32");
+  // Structural limits. The top level checks the specification's ranges, and
+  // the lookup proof builds buckets below them.
+  if (SLOTS < 2 || SLOTS > SLOTS_MAX || (SLOTS & (SLOTS - 1)) != 0) begin : g_slots
+    $error("SLOTS must be a power of two from 2 to 32");
   end
-  if (LEAVES < LEAVES_MIN || LEAVES > LEAVES_MAX || (LEAVES & (LEAVES - 1)) != 0) begin : g_leaves
-    $error("LEAVES must be a power of two from 64 to 4096");
+  if (LEAVES < 2 || LEAVES > LEAVES_MAX || (LEAVES & (LEAVES - 1)) != 0) begin : g_leaves
+    $error("LEAVES must be a power of two from 2 to 4096");
   end
 
   logic       [LANES-1:0] lane_queue_full;

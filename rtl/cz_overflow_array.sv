@@ -3,7 +3,8 @@
 module cz_overflow_array
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT
+  parameter int unsigned OVERFLOW      = OVERFLOW_DEFAULT,
+  parameter int unsigned GROUP_ENTRIES = 8
 ) (
   input logic clk,
   input logic rst_n,
@@ -20,10 +21,10 @@ module cz_overflow_array
   output logic            [OVERFLOW-1:0][1:0] visibility
 );
 
-  // Entries are matched and reduced in groups of eight, each a block of its
-  // own for layout. The group trees are the first levels of one priority tree
-  // over the whole array, so the winner and its stage are unchanged.
-  localparam int unsigned GROUP_ENTRIES = 8;
+  // Entries are matched and reduced in groups, eight in every shipped build,
+  // each a block of its own for layout. The group trees are the first levels
+  // of one priority tree over the whole array, so the winner and its stage
+  // are unchanged.
   localparam int unsigned GROUPS = OVERFLOW / GROUP_ENTRIES;
   localparam int unsigned GROUP_LEVELS = $clog2(GROUP_ENTRIES);
   localparam int unsigned STAGE_COMPARE = STAGE_OVERFLOW_COMPARE;

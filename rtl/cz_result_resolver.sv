@@ -3,8 +3,9 @@
 module cz_result_resolver
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  parameter int unsigned LANE  = 0
+  parameter int unsigned TREES        = TREES_DEFAULT,
+  parameter int unsigned LANE         = 0,
+  parameter int unsigned ACTION_DEPTH = ACTION_ENTRIES
 ) (
   input logic clk,
   input logic rst_n,
@@ -50,8 +51,8 @@ module cz_result_resolver
 
   localparam int unsigned STAGE_FIRST = STAGE_BUCKET_PORT + 1;
   localparam int unsigned RESOLVE_INPUTS = TREES + 1;
-  localparam int unsigned ACTION_ADDRESS_W = $clog2(ACTION_ENTRIES);
-  localparam logic [ACTION_ADDRESS_W-1:0] ACTION_LAST = ACTION_ADDRESS_W'(ACTION_ENTRIES - 1);
+  localparam int unsigned ACTION_ADDRESS_W = $clog2(ACTION_DEPTH);
+  localparam logic [ACTION_ADDRESS_W-1:0] ACTION_LAST = ACTION_ADDRESS_W'(ACTION_DEPTH - 1);
   localparam logic [MEMORY_ID_W-1:0] ACTION_MEMORY = memory_id(MEMORY_ACTION, LANE, 0, 0);
 
   typedef struct packed {
@@ -224,10 +225,10 @@ module cz_result_resolver
       ram_write = 1'b1;
       ram_address = init_address_q;
     end else if (lookup_read_s17) begin
-      ram_address = winner_s17.action_index;
+      ram_address = ACTION_ADDRESS_W'(winner_s17.action_index);
     end else if (queue_pop) begin
       ram_write = 1'b1;
-      ram_address = queue_head.index;
+      ram_address = ACTION_ADDRESS_W'(queue_head.index);
       ram_write_code = queue_head.code;
     end else if (scrub_write_issue) begin
       ram_write = 1'b1;
@@ -239,7 +240,7 @@ module cz_result_resolver
 
   cz_ecc_ram #(
     .DATA_W(ACTION_ENTRY_W),
-    .DEPTH (ACTION_ENTRIES)
+    .DEPTH (ACTION_DEPTH)
   ) u_action_ram (
     .clk               (clk),
     .rst_n             (rst_n),
