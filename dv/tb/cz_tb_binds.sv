@@ -35,3 +35,14 @@ bind cz_epoch_ctrl cz_epoch_commit_checker u_epoch_commit_checker (
 
 bind cz_overflow_array cz_overflow_visibility_checker #(.OVERFLOW(OVERFLOW)) u_overflow_visibility_checker (
   .clk, .rst_n, .write_valid, .write, .visibility);
+
+bind cz_acl_top cz_lookup_result_checker #(
+  .TREES(TREES), .LEAVES(LEAVES), .SLOTS(SLOTS), .OVERFLOW(OVERFLOW)
+) u_lookup_result_checker (
+  .clk, .rst_n(rst_sync_n), .acl_parser_ready, .parser_acl_valid, .parser_acl_key, .parser_acl_profile,
+  .epoch_active, .init_done, .cut(engine_index_cut), .miss_action(regs_resolver_miss_action),
+  .acl_action_valid, .acl_action_hit, .acl_action_rule_id, .acl_action_action, .acl_action_error,
+  .match_push, .match_write,
+  .overflow_write_valid(epoch_overflow_write_valid || engine_overflow_write_valid),
+  .overflow_write(epoch_overflow_write_valid ? epoch_overflow_write : engine_overflow_write),
+  .action_push(engine_resolver_push), .action_write(engine_resolver_write));
