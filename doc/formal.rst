@@ -19,7 +19,8 @@ task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``make formal-<name>`` runs one proof, for example
 ``make formal-cz_lookup_latency``. The proofs need ``sby``, Yosys with
 ``read_slang``, and the ``yices`` solver. Each proof stops after 600 seconds
-and then counts as failed.
+and then counts as failed, except the lookup result proof and its reach run,
+which stop after 1,800 seconds.
 
 Run it as ``make -j2 formal`` to use two proofs at a time. On a machine
 shared with other jobs (load average 22 to 35 on 8 cores), ``make -j2
@@ -140,6 +141,89 @@ cycle. The assumptions are the contracts of the units' neighbours:
 * a bypass lookup reaches the resolver with no candidate and no error, and
   the miss and fail actions do not change during the proof.
 
+Lookup result proof
+~~~~~~~~~~~~~~~~~~~
+
+The lookup result proof (``cz_lookup_result``) keeps the RAMs. Its harness
+connects key intake, tree index, one bucket match per tree, the overflow
+array, one result resolver per lane and ``cz_write_encode`` the way
+``cz_acl_top`` does. It drives the lane writes, the overflow writes and the
+action writes through that write path, with SECDED encoding, and it drives
+the epoch parity and free lookups on both lanes. The build has 2 trees of 2
+leaves with 4 slots, 4 overflow entries in two groups of two, and an action
+table of 4 entries. The units take these sizes through their parameters
+(``GROUP_ENTRIES`` of ``cz_overflow_array`` and ``ACTION_DEPTH`` of
+``cz_result_resolver``). Only ``cz_acl_top`` checks the specification's
+ranges, so the units build below them.
+
+Keys and rule words are free at five bit positions of each key half (bits 0,
+64, 80, 96 and 112 of the half), and every other key, value and mask bit is
+zero. In half 0 these are the lowest bits of the IPv4 source address, both
+ports, the protocol and the TCP flags, and IPv6 source address bits. In half
+1 they are IPv6 destination address bits and the lowest bits of both IPv6
+ports, so a port bound is one bit wide. Priorities, rule IDs and action
+values take 2 bits each, so ties in priority and in rule ID occur.
+
+The script maps every memory to registers (``memory_map``) and starts every
+register that has no reset at zero (``setundef -zero -init``), so that the
+zero bits of the stored words fold to constants. This removes the arbitrary
+power-up contents of the RAMs, the write queues and the data registers. The
+proof relies on the design never reading such a register before writing it:
+the initialization sweep writes every RAM word before the first lookup that
+reads the tables, and the other registers are loaded with their valid bits.
+The proof does not check this.
+
+The harness keeps its own shadow of what was written: the words of every
+slot and overflow entry at their free bits, both visibility planes, and the
+action values. When a lookup is presented, it computes the best rule of the
+lookup's parity from the shadow, with its own match functions (value and mask
+on the compared fields, low and high bounds on the ports, an IPv6 rule on an
+aligned pair with both halves visible, highest priority first and the lowest
+rule ID on a tie). Exactly 24 cycles later it asserts that the result has
+that hit flag, rule ID and action and no error flag. A lookup presented
+before initialization ends must miss. The action is not compared when two
+matching rules share the winner's priority and rule ID but name different
+actions, which unique rule IDs in an epoch exclude.
+
+The assumptions are the write contract of the update engine and the epoch
+controller:
+
+* writes come only out of reset and after initialization, go only into
+  queues with room, stay inside the build, and a pair write starts at an
+  even slot or entry;
+* a commit flips the parity only when every lane and action queue is empty
+  and the previous commit's ``DRAIN_CYCLES`` are over, and no write goes
+  with it;
+* while a parity is live (active, or left by a commit fewer than
+  ``DRAIN_CYCLES`` cycles ago), no write changes its visibility bits,
+  rewrites a word visible in it, or rewrites an action that such a word
+  names;
+* the cut configuration, MISS_ACTION and FAIL_ACTION hold their values after
+  reset, and no error is injected.
+
+The parity out of reset is free, so that both parities are covered at the
+same depth. Scrubbing, its ticks and ``rst_n`` after the first cycle are
+free.
+
+The proof is bounded. It checks every result due in the first 33 cycles
+(``smtbmc yices``, mode ``bmc``, depth 33). The reach run
+``cz_lookup_reach`` (mode ``cover``, same harness) shows that this depth
+reaches a full leaf, an overflow spill and a commit. For each parity, a
+result checked in step 32 is the hit of a lookup that was presented after a
+commit, while all four slots of its leaf in one tree and at least one
+overflow entry are visible in its parity.
+
+``cz_lookup_result_checker`` states the same property at full size in every
+top-level test. It is bound to ``cz_acl_top``, keeps its own shadow of every
+lane write, overflow write and action write as it is pushed, computes the
+best visible rule of each lookup's parity by brute force over the addressed
+leaf of every tree and the whole overflow, and asserts
+(``assert_best_rule``) that each result has that hit flag, rule ID and
+action, with MISS_ACTION as sampled 20 cycles after the lookup. A result
+with the error flag set is not compared, because the fail action replaces
+it, and the checker prints per lane how many results it compared and how
+many it left.
+
 Proofs
 ------
 
@@ -208,6 +292,16 @@ bound checker that carries the concurrent form.
      - depth 24
      - pass
      - ``cz_resolver_order_checker``, ``cz_result_resolver_checker``
+   * - a result is the highest-priority rule visible in the lookup's epoch
+       parity (lowest rule ID on a tie): hit, rule ID and action, no error
+       flag, on both lanes and in both parities, with the tables written
+       through the lane write path
+     - key intake to result resolver (``cz_lookup_result``), RAMs kept
+     - TREES 2, LEAVES 2, SLOTS 4, OVERFLOW 4, 4 action entries
+     - smtbmc yices
+     - bounded, depth 33
+     - pass
+     - ``cz_lookup_result_checker``
    * - lane writes all land within 64 cycles of the last push, and
        ``push_full`` never stays set for 32 cycles
      - ``cz_bucket_match``
@@ -379,6 +473,10 @@ commit can happen within the base case's depth after reset.
      - ``cz_result_resolver``
      - a counter request for every result, hit or not
      - one counter request per error-free hit
+   * - ``lookup_visible_either_parity``
+     - ``cz_bucket_compare``
+     - a slot visible in either parity matches
+     - the result carries the best visible rule of the lookup's parity
    * - ``overflow_pair_high_wrong_entry``
      - ``cz_overflow_array``
      - a single-entry write also writes the next entry's bits
@@ -423,7 +521,7 @@ commit can happen within the base case's depth after reset.
      - WLAST is also set on the second to last beat
      - WLAST is set on exactly the last beat of the burst
 
-Four of the bound checkers were also shown to fire in simulation with the
+Five of the bound checkers were also shown to fire in simulation with the
 minimum-build random test (``random_mix_min_birch``) on a copy of the RTL. A
 run with both ``write_queue_tail_fixed`` and ``resolver_counts_misses``
 applied stopped on ``assert_counted`` of ``cz_resolver_order_checker``, and
@@ -433,7 +531,10 @@ the records of the burst being issued instead of the burst answered stopped
 on ``assert_completion_tail`` of ``cz_ring_order_checker``, and a run with
 ``lanes_write_from_first_tree`` applied stopped on ``assert_lane_order`` of
 ``cz_update_lanes_checker``. With the RTL unchanged, the same test passed
-with both of these checkers bound. ``cz_ring_read_checker``, which counts
+with both of these checkers bound. A run with
+``lookup_visible_either_parity`` applied stopped on ``assert_best_rule`` of
+``cz_lookup_result_checker`` (lane 1, a hit where the best visible rule gives
+a miss), and the scoreboard reported the same lookup. ``cz_ring_read_checker``, which counts
 read descriptors by the interface rule, passed in
 ``update_rate_mix_latency`` (memory latency 300 cycles). The probes of the
 other checkers, some of them with the faults above, are listed in the test
@@ -475,6 +576,13 @@ These properties have no proof yet and rest on simulation.
   depth that keeps it within 64 cycles rests on an argument about the
   engine's issue rate (see the microarchitecture, Update path). The 64-cycle
   visibility target is measured only in simulation.
+* The lookup result property beyond 33 cycles from reset. It was not closed
+  by induction, which would need invariants that tie every word of both lane
+  copies and every queued write to the shadow. The bounded proof also leaves
+  out uncorrectable errors (nothing is injected), cut changes, key and word
+  bits outside its five free positions per half, and wider priorities, rule
+  IDs, actions and port bounds. ``cz_lookup_result_checker`` checks the property on every
+  result without the error flag in the top-level tests.
 * The update engine's lane credits (no push into a full lane or action
   queue) are an assumption of the lane queue proof. ``cz_update_lanes_checker``
   asserts them in simulation.

@@ -38,9 +38,11 @@ while IFS=$'\t' read -r name proof file old new search; do
     continue
   fi
 
-  # Point a copy of the proof at the faulty RTL, with a longer time limit
-  # because a counterexample can take pdr longer than a proof
-  sed -e "s/^timeout .*/timeout 600/" \
+  # Point a copy of the proof at the faulty RTL, with a time limit of at
+  # least 600 seconds because a counterexample can take pdr longer than a proof
+  own_limit=$(sed -nE 's/^timeout ([0-9]+)$/\1/p' "dv/formal/$proof.sby" | head -1)
+  limit=$(( ${own_limit:-0} > 600 ? own_limit : 600 ))
+  sed -e "s/^timeout .*/timeout $limit/" \
       -e "s#^rtl \.\./\.\./rtl\$#rtl $fault_dir/rtl#" \
       -e "s#^\([a-z_]*_formal\.sv\)\$#$root/dv/formal/\1#" \
       "dv/formal/$proof.sby" > "$fault_dir/$proof.sby"
