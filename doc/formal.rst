@@ -149,9 +149,11 @@ connects key intake, tree index, one bucket match per tree, the overflow
 array, one result resolver per lane and ``cz_write_encode`` the way
 ``cz_acl_top`` does. It drives the lane writes, the overflow writes and the
 action writes through that write path, with SECDED encoding, and it drives
-the epoch parity and free lookups on both lanes. The build has 2 trees of 2
-leaves with 4 slots, 4 overflow entries in two groups of two, and an action
-table of 4 entries. The units take these sizes through their parameters
+the epoch parity and free lookups on both lanes. The build has one tree of
+2 leaves with 4 slots, 4 overflow entries in two groups of two, and an
+action table of 4 entries. Each lane's results are checked in a task of its
+own (``lane0`` and ``lane1``), in which the other lane's lookups still run
+but its result path falls out of the model. The units take these sizes through their parameters
 (``GROUP_ENTRIES`` of ``cz_overflow_array`` and ``ACTION_DEPTH`` of
 ``cz_result_resolver``). Only ``cz_acl_top`` checks the specification's
 ranges, so the units build below them.
@@ -206,12 +208,15 @@ same depth. Scrubbing, its ticks and ``rst_n`` after the first cycle are
 free.
 
 The proof is bounded. It checks every result due in the first 33 cycles
-(``smtbmc yices``, mode ``bmc``, depth 33). The reach run
+(``smtbmc yices``, mode ``bmc``, depth 33). A first run with 2 trees and
+both lanes checked in one task passed steps 0 to 31 but had not decided step
+32 after 17 minutes of solver CPU time, which is why the proof has one tree
+and a task per lane. The reach run
 ``cz_lookup_reach`` (mode ``cover``, same harness) shows that this depth
 reaches a full leaf, an overflow spill and a commit. For each parity, a
 result checked in step 32 is the hit of a lookup that was presented after a
-commit, while all four slots of its leaf in one tree and at least one
-overflow entry are visible in its parity.
+commit, while all four slots of its leaf and at least one overflow entry
+are visible in its parity.
 
 ``cz_lookup_result_checker`` states the same property at full size in every
 top-level test. It is bound to ``cz_acl_top``, keeps its own shadow of every
@@ -296,8 +301,9 @@ bound checker that carries the concurrent form.
        parity (lowest rule ID on a tie): hit, rule ID and action, no error
        flag, on both lanes and in both parities, with the tables written
        through the lane write path
-     - key intake to result resolver (``cz_lookup_result``), RAMs kept
-     - TREES 2, LEAVES 2, SLOTS 4, OVERFLOW 4, 4 action entries
+     - key intake to result resolver (``cz_lookup_result``, tasks
+       ``lane0`` and ``lane1``), RAMs kept
+     - TREES 1, LEAVES 2, SLOTS 4, OVERFLOW 4, 4 action entries
      - smtbmc yices
      - bounded, depth 33
      - pass
@@ -423,8 +429,9 @@ Planted faults
 
 Each proof was shown to fail. The faults below are deliberate test bugs.
 ``make formal-faults`` applies each one to a copy of the RTL under the build
-folder, runs the proof on the copy with a 600-second limit, and prints the
-assertion that failed. The fault in the lookup latency proof is searched
+folder, runs the proof on the copy with a 600-second limit (1,800 seconds
+for the lookup result proof, its own limit), and prints the assertion that
+failed. The fault in the lookup latency proof is searched
 with a bounded run of 30 cycles from reset (``smtbmc``) instead, because
 ``abc pdr`` took close to the limit to find it, and the drain fault with a
 bounded run of 32 cycles and the two ring read faults with runs of 16 and
@@ -476,7 +483,8 @@ commit can happen within the base case's depth after reset.
    * - ``lookup_visible_either_parity``
      - ``cz_bucket_compare``
      - a slot visible in either parity matches
-     - the result carries the best visible rule of the lookup's parity
+     - the result's hit flag and action are those of the best visible rule
+       of the lookup's parity (step 29)
    * - ``overflow_pair_high_wrong_entry``
      - ``cz_overflow_array``
      - a single-entry write also writes the next entry's bits
@@ -579,10 +587,11 @@ These properties have no proof yet and rest on simulation.
 * The lookup result property beyond 33 cycles from reset. It was not closed
   by induction, which would need invariants that tie every word of both lane
   copies and every queued write to the shadow. The bounded proof also leaves
-  out uncorrectable errors (nothing is injected), cut changes, key and word
-  bits outside its five free positions per half, and wider priorities, rule
-  IDs, actions and port bounds. ``cz_lookup_result_checker`` checks the property on every
-  result without the error flag in the top-level tests.
+  out uncorrectable errors (nothing is injected), a second tree, cut
+  changes, key and word bits outside its five free positions per half, and
+  wider priorities, rule IDs, actions and port bounds.
+  ``cz_lookup_result_checker`` checks the property on every result without
+  the error flag in the top-level tests.
 * The update engine's lane credits (no push into a full lane or action
   queue) are an assumption of the lane queue proof. ``cz_update_lanes_checker``
   asserts them in simulation.

@@ -3,7 +3,7 @@
 module cz_lookup_result_formal
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES         = 2,
+  parameter int unsigned TREES         = 1,
   parameter int unsigned LEAVES        = 2,
   parameter int unsigned SLOTS         = 4,
   parameter int unsigned OVERFLOW      = 4,
@@ -12,6 +12,8 @@ module cz_lookup_result_formal
   parameter int unsigned PRIORITY_BITS = 2,
   parameter int unsigned ID_BITS       = 2,
   parameter int unsigned ACTION_BITS   = 2,
+  // Lanes whose results are checked
+  parameter logic [LANES-1:0] CHECK_LANES = '1,
   // Free bit positions in each key half, and the free bits of a rule word
   localparam int unsigned HALF_POSITIONS = 5,
   localparam int unsigned WORD_W = 1 + PRIORITY_BITS + ID_BITS + $clog2(ACTION_DEPTH) + 2 * HALF_POSITIONS
@@ -656,7 +658,7 @@ module cz_lookup_result_formal
     assign due_action = due_hit ? expand_action(due_action_q[LOOKUP_LATENCY-1][lane]) : miss_action;
 
     always_comb begin
-      if (rst_n && !first_q) begin
+      if (rst_n && !first_q && CHECK_LANES[lane]) begin
         assert (result_valid[lane] == due);
         if (due) begin
           assert (result[lane].hit == due_hit);
@@ -673,7 +675,8 @@ module cz_lookup_result_formal
   logic [LANES-1:0] due_cover;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_cover
-    assign due_cover[lane] = due_valid_q[LOOKUP_LATENCY-1][lane] && due_cover_q[LOOKUP_LATENCY-1][lane];
+    assign due_cover[lane] = CHECK_LANES[lane] && due_valid_q[LOOKUP_LATENCY-1][lane] &&
+                             due_cover_q[LOOKUP_LATENCY-1][lane];
   end
 
   always_comb begin
