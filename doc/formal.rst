@@ -19,8 +19,8 @@ task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``make formal-<name>`` runs one proof, for example
 ``make formal-cz_lookup_latency``. The proofs need ``sby``, Yosys with
 ``read_slang``, and the ``yices`` solver. Each proof stops after 600 seconds
-and then counts as failed, except the lookup result proof and its reach run,
-which stop after 1,800 seconds.
+and then counts as failed, except the lookup result proofs and the reach
+run, which stop after 1,800 seconds.
 
 Run it as ``make -j2 formal`` to use two proofs at a time. On a machine
 shared with other jobs (load average 22 to 35 on 8 cores), ``make -j2
@@ -44,6 +44,13 @@ cz_update_fifo         56
 cz_update_lanes        47
 cz_write_queue         2
 =====================  ========
+
+The lookup result proofs and the reach run were timed on their own on the
+same shared machine (load average 13 to 40 on 8 cores).
+``make formal-cz_lookup_reach`` passed in 326 s of wall time and 99 s of
+CPU time. ``make formal-cz_lookup_result`` runs its two lane tasks side by
+side and passed in 236 s of wall time and 221 s of CPU time. They were
+not timed on a quiet machine.
 
 The ring proofs run their tasks side by side. Their longest tasks were
 ``read_order`` (266 s of wall time, 70 s of CPU time) and ``write_order``
@@ -207,16 +214,19 @@ The parity out of reset is free, so that both parities are covered at the
 same depth. Scrubbing, its ticks and ``rst_n`` after the first cycle are
 free.
 
-The proof is bounded. It checks every result due in the first 33 cycles
-(``smtbmc yices``, mode ``bmc``, depth 33). A first run with 2 trees and
-both lanes checked in one task passed steps 0 to 31 but had not decided step
-32 after 17 minutes of solver CPU time, which is why the proof has one tree
-and a task per lane. The reach run
-``cz_lookup_reach`` (mode ``cover``, same harness) shows that this depth
-reaches a full leaf, an overflow spill and a commit. For each parity, a
-result checked in step 32 is the hit of a lookup that was presented after a
-commit, while all four slots of its leaf and at least one overflow entry
-are visible in its parity.
+The proof is bounded. It checks every result due in the first 32 cycles
+(``smtbmc yices``, mode ``bmc``, depth 32). The reach run
+``cz_lookup_reach`` (mode ``cover``, same harness, depth 33) shows where a
+full leaf, an overflow spill and a commit first meet in a checked result.
+For each parity, a result checked in step 32 is the hit of a lookup that was
+presented after a commit, while all four slots of its leaf and at least one
+overflow entry are visible in its parity. Step 32 is one step past the
+proof's depth, so the proof in ``make formal`` does not reach that case.
+The same proof at depth 33 is kept in
+``dv/formal/open/cz_lookup_result_deep.sby`` (see Not proved). A first run
+with 2 trees and both lanes checked in one task passed steps 0 to 31 but had
+not decided step 32 after 17 minutes of solver CPU time, which is why the
+proof has one tree and a task per lane.
 
 ``cz_lookup_result_checker`` states the same property at full size in every
 top-level test. It is bound to ``cz_acl_top``, keeps its own shadow of every
@@ -227,7 +237,12 @@ leaf of every tree and the whole overflow, and asserts
 action, with MISS_ACTION as sampled 20 cycles after the lookup. A result
 with the error flag set is not compared, because the fail action replaces
 it, and the checker prints per lane how many results it compared and how
-many it left.
+many it left. With the RTL unchanged, ``random_mix_min_birch`` (61,979
+results compared), ``random_mix_default_amber`` (51,129),
+``r3_barriers_default_harbor`` (3,340), ``uncorrectable_winner_default_raven``
+(1,978 compared and 979 with the error flag left),
+``completion_backpressure_min_puffin`` and ``cut_positions_unused_min_saffron``
+passed with it bound. The maximum build was not run with it.
 
 Proofs
 ------
@@ -305,7 +320,7 @@ bound checker that carries the concurrent form.
        ``lane0`` and ``lane1``), RAMs kept
      - TREES 1, LEAVES 2, SLOTS 4, OVERFLOW 4, 4 action entries
      - smtbmc yices
-     - bounded, depth 33
+     - bounded, depth 32
      - pass
      - ``cz_lookup_result_checker``
    * - lane writes all land within 64 cycles of the last push, and
@@ -483,8 +498,8 @@ commit can happen within the base case's depth after reset.
    * - ``lookup_visible_either_parity``
      - ``cz_bucket_compare``
      - a slot visible in either parity matches
-     - the result's hit flag and action are those of the best visible rule
-       of the lookup's parity (step 29)
+     - the result's hit flag is that of the best visible rule of the
+       lookup's parity (step 29, in both lane tasks)
    * - ``overflow_pair_high_wrong_entry``
      - ``cz_overflow_array``
      - a single-entry write also writes the next entry's bits
@@ -584,14 +599,19 @@ These properties have no proof yet and rest on simulation.
   depth that keeps it within 64 cycles rests on an argument about the
   engine's issue rate (see the microarchitecture, Update path). The 64-cycle
   visibility target is measured only in simulation.
-* The lookup result property beyond 33 cycles from reset. It was not closed
-  by induction, which would need invariants that tie every word of both lane
-  copies and every queued write to the shadow. The bounded proof also leaves
-  out uncorrectable errors (nothing is injected), a second tree, cut
-  changes, key and word bits outside its five free positions per half, and
-  wider priorities, rule IDs, actions and port bounds.
-  ``cz_lookup_result_checker`` checks the property on every result without
-  the error flag in the top-level tests.
+* The lookup result property beyond 32 cycles from reset. The depth that
+  first reaches a full leaf, an overflow spill and a commit in a checked
+  result is 33, and ``dv/formal/open/cz_lookup_result_deep.sby`` runs the
+  proof to it. In its one run, both lane tasks passed steps 0 to 31 and had
+  not decided step 32 when the 1,800-second limit stopped them, after about
+  10 minutes of solver CPU time each, so that proof is undecided and counts
+  as failed. The property was not closed by induction either, which would
+  need invariants that tie every word of both lane copies and every queued
+  write to the shadow. The bounded proof also leaves out uncorrectable
+  errors (nothing is injected), a second tree, cut changes, key and word
+  bits outside its five free positions per half, and wider priorities, rule
+  IDs, actions and port bounds. ``cz_lookup_result_checker`` checks the
+  property on every result without the error flag in the top-level tests.
 * The update engine's lane credits (no push into a full lane or action
   queue) are an assumption of the lane queue proof. ``cz_update_lanes_checker``
   asserts them in simulation.

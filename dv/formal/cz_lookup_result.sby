@@ -4,7 +4,7 @@ lane1
 
 [options]
 mode bmc
-depth 33
+depth 32
 timeout 1800
 
 [engines]
