@@ -28,6 +28,12 @@ output delay, maximum     1200 ps
 output delay, minimum     100 ps
 ========================  =========
 
+Hold has its own uncertainty of 20 ps, because hold is checked on one
+clock edge. With the 50 ps of setup, a direct flop-to-flop step (about 61 ps
+of data delay at the fast corner) needed about two ``BUFx2`` hold buffers,
+more than the resizer's limit of 20% of the instances in a top made mostly
+of pipeline flops.
+
 The port delays are given against the clock at the clock pin of one of the
 top's own flops (``-reference_pin``), not against the ideal clock. The flops
 on the other side of a unit's ports hang on the same balanced tree, so they
@@ -327,22 +333,6 @@ two parts, ``cz_overflow_group`` and ``cz_priority_tree`` with 32 inputs,
 because the whole array at ``default`` alone took 118 minutes. The overflow
 group takes no build parameter, so its row holds at every build.
 
-Figures measured before the changes of this release, for comparison: the
-update engine missed by 1127.0 ps from ``epoch_fatal`` through the rule
-directory's RAM enables to ``inject_taken`` (``de56220``, +397.9 ps between
-flops), and the placement at ``max`` by 123.1 ps from ``release_valid``
-through one tree's unbuffered counter read address to its forwarding flag
-(``579697e``). The hit counters missed by 7,266.6 ps between flops and
-8,257.0 ps on a port path
-(one read address net to 256 macros), the bucket match at ``default`` missed
-by 730.8 ps (one slot RAM address net with 69 loads, 313,915 cells), the
-epoch controller's feedthrough from ``shadow_write`` to ``inject_taken``
-missed its port budget by 225.8 ps, and the ring fetch with its descriptor
-buffer in flops was 167,334 cells and missed a port budget by 210.4 ps. The
-minimum-build bucket match was 169,366 cells before the SECDED encoding moved
-to the write source, and is 180,016 cells after it together with the
-per-bank port registers added in the same release.
-
 Yosys merges register copies that have the same inputs, so the per-bank
 port registers and key copies of the bucket match come out as one set when
 the whole bucket match is synthesized flat. At ``default`` the worst path of
@@ -354,9 +344,10 @@ synthesized or laid out as tops of their own. The hit counter bank keeps its
 Whole design at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` of ``cz_acl_top`` at the ``default`` build has not been
-started, because it cannot finish on the 24 GiB, 8-core build machine in two
-hours. The units it instantiates add up to well past two million cells:
+A flat ``make synth`` of ``cz_acl_top`` at the ``default`` build is not
+used, because it cannot finish on the 24 GiB, 8-core build machine in two
+hours. ``make synth-top`` times the whole design from unit netlists instead
+(Top-level timing). The units add up to well past two million cells:
 four bucket matches of 338,073 cells each, the overflow array (430,753),
 the hit counters (80,720), two tree indexes, two result resolvers, the
 update engine, the epoch controller, the ring fetch and the register block.
@@ -412,11 +403,11 @@ alone (61,121 cells, 10,458 flip-flops), expanded by the same script and
 built by hand with the ``make gate-test`` flags. Verilation took 138 s and
 allocated 748 MB, about 12 KiB a cell, so the whole netlist needs about
 10 GiB in Verilator. gcc built the C++ in 60 s on two jobs at ``-O0``. At
-``-O1`` it had compiled 6 of the 44 files after 9 minutes and was stopped.
+``-O1`` it had compiled only 6 of the 44 files after 9 minutes.
 Hierarchical verilation (``--hierarchical`` with the five largest modules
-marked as blocks) was stopped after 16 minutes, before its C++ step,
-because each block parses every source file again (46 to 59 s and 465 to
-635 MB a block), so it saves little memory at a large cost in time.
+marked as blocks) saves little memory at a large cost in time, because each
+block parses every source file again (46 to 59 s and 465 to 635 MB a
+block). It had not reached its C++ step after 16 minutes.
 
 The table gives each step on the netlist of commit ``751a87e``. The cell
 expansion is the first step of both checks. Memory is the peak resident
@@ -433,168 +424,382 @@ cell expansion                  585 s     0.5 GiB     286 modules, 141 MB of Ver
 ``make gate-reset`` build       152 s     6.2 GiB     Icarus build of the expanded netlist
 ``make gate-reset`` run         67 s      1.7 GiB     pass: every control output known on each
                                                       of the 200 cycles after reset
-``make gate-test`` build        3,024 s   9.2 GiB     killed by the kernel in verilation for
-                                                      lack of machine memory, see below
+``make gate-test`` build        over      over        not finished: verilation alone needs more
+                                50 min    9.0 GiB     than the build machine had free
 ==============================  ========  ==========  ===========================================
 
 ``make gate-reset`` passed on this netlist, started from X. The RTL has
 changed since ``751a87e`` (among others the update front end's registered
 directory writes and the 128-entry descriptor buffer), so the pass covers
-that commit. The Icarus build needs about 8 GiB free, and two
-earlier attempts were stopped, at 4.6 and 6.2 GiB, when a layout run in
-detailed routing (14 GB) had left the shared build machine with 2 GiB
-free. ``make gate-test`` was started once, on the same netlist with the
-testbench of commit ``076556c``, when 22 GiB were free. Verilator held
-9.0 GiB for most of 50 minutes, within its 12 GiB limit, and was then
-killed by the kernel when a coverage build and a layout in detailed routing
-had taken the rest of the machine's memory. So no gate-level random mix has
-run, and verilation alone takes more than 50 minutes. The same
-random mix on the RTL (seed 2202, 200 commands, ``min`` build, run by hand
-through ``dv/run_list.sh``) passes and ends at cycle 37,976, which gives
-the length that a gate-level run has to reach.
+that commit. The Icarus build needs about 8 GiB free. ``make gate-test``
+has not produced a result. Verilator held 9.0 GiB, within its 12 GiB limit,
+for more than 50 minutes of verilation without reaching the C++ step, so
+you need about 10 GiB and an hour free on the build machine before you
+start it. The same random mix on the RTL (seed 2202, 200 commands, ``min``
+build, run through ``dv/run_list.sh``) passes and ends at cycle 37,976,
+which is the length that a gate-level run has to reach.
 
 Layout results
 --------------
 
 The targets are every net routed, no router DRC violation and no negative
-setup or hold slack at the WC and BC corners. Each run below is ``make pnr
-PNR_TOP=<top>`` at ``min`` on the commit given, followed by ``make
-pnr-check``, whose figures the result column repeats. Runs before commit
-``9a7382a`` used 50 ps of clock uncertainty for hold as well as setup, and
-runs before ``3b3b80b`` barred the HB hold buffers. The runs on ``b494288``
-and later shared the 8-core build machine three at a time with other builds,
-so their wall times vary with its load. Memory is the peak resident size of
-the largest flow step.
+setup or hold slack at the WC and BC corners. A passing result is from
+``make pnr PNR_TOP=<top>`` at ``min`` on the commit given, followed by
+``make pnr-check``, whose figures the table repeats. Wall time and memory
+(the peak resident size of the largest flow step) are from an 8-core build
+machine shared with other builds, so the wall times vary with its load.
+Detailed routing takes far more memory than the earlier stages. The bucket
+bank group (18,835 cells) grew from 1.1 GB to 8.8 GB during its first
+detailed routing pass, after global routing had used 14.5% of the routing
+resources, so a top of this size needs about 9 GB to itself, and no more
+than two layouts fit on the build machine beside other builds.
 
-==========================  =======  ========  ===========  ========  ========  ==========================================
-top                         attempt  commit    die (um)     wall      memory    result
-==========================  =======  ========  ===========  ========  ========  ==========================================
-``cz_tree_index``           1        9b92701   53.4 x 53.4  2:20:20   4.37 GB   pass: routed, 0 DRC, WC setup +556.9 ps,
-                                                                                WC hold +36.9 ps, BC setup +1154.8 ps,
-                                                                                BC hold +22.9 ps
-``cz_key_intake``           1        9b92701   24.6 x 24.6  0:04:38   0.43 GB   stopped in clock tree hold repair at the
-                                                                                resizer's buffer limit
-``cz_key_intake``           2        7f40c28   24.6 x 24.6                      clock tree passed with one hold buffer,
-                                                                                global route without overflow, stopped
-                                                                                by hand in detailed routing, no figures
-``cz_key_intake``           3        b494288   24.5 x 24.5  0:09:50   1.70 GB   pass: routed, 0 DRC, WC setup +1194.8 ps,
-                                                                                WC hold +82.6 ps, BC setup +1479.9 ps,
-                                                                                BC hold +30.7 ps
-``cz_priority_tree``        1        9b92701   27.9 x 27.9  0:05:29   0.43 GB   stopped in clock tree hold repair at the
-                                                                                resizer's buffer limit
-``cz_priority_tree``        2        b494288   27.8 x 27.8  0:09:54   1.78 GB   pass: routed, 0 DRC, WC setup +1051.1 ps,
-                                                                                WC hold +70.2 ps, BC setup +1437.1 ps,
-                                                                                BC hold +24.2 ps
-``cz_regs``                 1        b494288   45.8 x 45.8  1:15:12   3.08 GB   pass: routed, 0 DRC, WC setup +1064.3 ps,
-                                                                                WC hold +66.6 ps, BC setup +1432.0 ps,
-                                                                                BC hold +18.1 ps
-``cz_result_resolver``      1        ff457ae   484 x 484    51 min    1.6 GB    stopped by hand in clock tree hold repair
-                                                                                at -463.1 ps on an action RAM ``ce_in``,
-                                                                                with the RAMs placed by the macro placer
-``cz_result_resolver``      2        7940dc9   425 x 370                        hold +20.0 ps after the clock tree (4,304
-                                                                                hold buffers) and after global route (no
-                                                                                overflow on 16,709 nets), no setup
-                                                                                violation, then its detailed routing was
-                                                                                killed for lack of memory after 1:10:04
-                                                                                and a second detailed routing was stopped
-                                                                                by hand, no figures
-``cz_bucket_bank_group``    1        9b92701   151.7 sq.    0:26:54   0.82 GB   stopped in clock tree hold repair at the
-                                                                                resizer's buffer limit, -36.8 ps on a
-                                                                                slot RAM address pin
-``cz_bucket_bank_group``    2        f1b9edd   151.7 sq.                        32 hold buffers after the clock tree,
-                                                                                168 more after global route (no
-                                                                                overflow), setup +116.0 ps, stopped by
-                                                                                hand in detailed routing, no figures
-``cz_bucket_bank_group``    3        b494288   151.7 sq.    1:32:55   8.82 GB   32 hold buffers after the clock tree, 168
-                                                                                more after global route (no overflow),
-                                                                                setup +116.0 ps and hold +20.2 ps, then
-                                                                                killed by the kernel for lack of memory
-                                                                                halfway through the first detailed
-                                                                                routing pass, no figures
-``cz_bucket_control``       1        b494288   93.4 x 93.4  2:50:31   8.58 GB   pass: routed, 0 DRC, WC setup +82.8 ps,
-                                                                                WC hold +67.3 ps, BC setup +325.0 ps,
-                                                                                BC hold +19.2 ps
-``cz_result_resolver``      3        b494288   425 x 370                        506 hold buffers after the clock tree, 15
-                                                                                more after global route (no overflow),
-                                                                                setup +165.4 ps and hold +20.1 ps, then
-                                                                                stopped by hand at 10% of the first
-                                                                                detailed routing pass (17 minutes,
-                                                                                8.7 GB), which at that rate would not
-                                                                                have finished while the build machine
-                                                                                was available, no figures
-``cz_hit_counter_bank``     1        84d71ae   600 x 430                        RAMs in four bands of the macro array,
-                                                                                ended in global placement when the
-                                                                                shell that started it ended, no figures
-``cz_overflow_group``       1        54816d2   100 x 100                        setup +609.9 ps and hold +20.0 ps after
-                                                                                the clock tree, then the flow was killed
-                                                                                in global routing when the shell that
-                                                                                started it ended
-``cz_epoch_ctrl``           1        b494288   192 x 370                        first detailed routing pass ended with
-                                                                                5,134 violations, then the flow ended in
-                                                                                the second pass when the shell that
-                                                                                started it ended, no figures
-``cz_overflow_group``       2        b494288   99.4 sq.                         ended at 50% of its first detailed routing
-                                                                                pass (1,740 violations) when the shell
-                                                                                that started it ended, no figures
-``cz_update_back``          1        9dce8ca   102.2 sq.                        worst setup -118.5 ps at the
-                                                                                ``shadow_leaf[7]`` output with 1,654
-                                                                                failing endpoints in clock tree setup
-                                                                                repair, then ended there when the shell
-                                                                                that started it ended, no figures
-``cz_completion_writer``    1        751a87e   67.7 x 67.7  1:12:23   4.99 GB   pass: routed, 0 DRC, WC setup +330.4 ps,
-                                                                                WC hold +82.8 ps, BC setup +1089.0 ps, BC
-                                                                                hold +25.3 ps
-``cz_update_back``          2        e653a4b                                    worst setup -42.3 ps at the
-                                                                                ``match_write[379]`` output after clock
-                                                                                tree setup repair (566 failing endpoints),
-                                                                                then stopped by hand in global routing so
-                                                                                that the back end of ``c88f127`` could be
-                                                                                laid out, no figures
-``cz_epoch_ctrl``           2        751a87e   192 x 370                        setup +52.3 ps and hold +21.2 ps after
-                                                                                global route (no overflow, 3.9% of the
-                                                                                routing resources, 91 hold buffers), first
-                                                                                detailed routing pass ended with 5,134
-                                                                                violations after 85 minutes at 13.4 GB,
-                                                                                then stopped by hand in the second pass to
-                                                                                free memory for the gate-level test, no
-                                                                                figures
-``cz_update_back``          3        c88f127                                    33 hold buffers after the clock tree,
-                                                                                setup +6.0 ps and hold +20.2 ps after
-                                                                                global route (no overflow, 18.2% of the
-                                                                                routing resources), 1,037 violations left
-                                                                                after the second detailed routing pass, in
-                                                                                its third pass when this was written
-==========================  =======  ========  ===========  ========  ========  ==========================================
+For a top that has not been routed, the table gives the worst setup and
+hold slack of the ORFS global route report (``5_global_route.rpt``), taken
+after hold repair to its 20 ps margin.
 
-The small tops first stopped because a direct flop-to-flop step has about
-61 ps of data delay at the fast corner, so with 50 ps of hold uncertainty and
-the 20 ps hold margin each needed about two ``BUFx2`` hold buffers, more than
-the resizer's limit of 20% of the instances in a top that is mostly pipeline
-flops. The bucket bank group failed the same way on the bare register
-outputs that drive about 1,000 macro inputs. Hold is checked on one clock
-edge, so the SDC gives hold its own 20 ps of uncertainty, and the config lets
-hold repair use the HB hold buffers. With both, the key intake and the
-priority tree passed with one hold buffer and none.
+.. list-table::
+   :header-rows: 1
 
-The earlier bucket bank group run used the module's default LEAVES, because
-``syn/syn.mk`` did not yet pass LEAVES to that top. The runs on
-``b494288`` and later take every build parameter from ``syn/syn.mk``.
+   * - top
+     - commit
+     - die (um)
+     - wall
+     - memory
+     - result
+   * - ``cz_key_intake``
+     - b494288
+     - 24.5 x 24.5
+     - 0:09:50
+     - 1.70 GB
+     - pass: routed, 0 DRC, WC setup +1194.8 ps, WC hold +82.6 ps, BC setup
+       +1479.9 ps, BC hold +30.7 ps
+   * - ``cz_tree_index``
+     - 9b92701
+     - 53.4 x 53.4
+     - 2:20:20
+     - 4.37 GB
+     - pass: routed, 0 DRC, WC setup +556.9 ps, WC hold +36.9 ps, BC setup
+       +1154.8 ps, BC hold +22.9 ps
+   * - ``cz_priority_tree``
+     - b494288
+     - 27.8 x 27.8
+     - 0:09:54
+     - 1.78 GB
+     - pass: routed, 0 DRC, WC setup +1051.1 ps, WC hold +70.2 ps, BC setup
+       +1437.1 ps, BC hold +24.2 ps
+   * - ``cz_bucket_bank_group``
+     - b494288
+     - 151.7 x 151.7
+     -
+     - 8.82 GB
+     - not routed: 32 hold buffers after the clock tree and 168 more after
+       global route (no overflow), setup +116.0 ps, hold +20.2 ps. Detailed
+       routing ran out of memory halfway through its first pass.
+   * - ``cz_overflow_group``
+     - 54816d2
+     - 100 x 100
+     -
+     -
+     - not routed: setup +609.9 ps and hold +20.0 ps after the clock tree.
+       No run has finished detailed routing.
+   * - ``cz_bucket_control``
+     - b494288
+     - 93.4 x 93.4
+     - 2:50:31
+     - 8.58 GB
+     - pass: routed, 0 DRC, WC setup +82.8 ps, WC hold +67.3 ps, BC setup
+       +325.0 ps, BC hold +19.2 ps
+   * - ``cz_completion_writer``
+     - 751a87e
+     - 67.7 x 67.7
+     - 1:12:23
+     - 4.99 GB
+     - pass: routed, 0 DRC, WC setup +330.4 ps, WC hold +82.8 ps, BC setup
+       +1089.0 ps, BC hold +25.3 ps
+   * - ``cz_descriptor_reader``
+     -
+     -
+     -
+     -
+     - not run
+   * - ``cz_regs``
+     - b494288
+     - 45.8 x 45.8
+     - 1:15:12
+     - 3.08 GB
+     - pass: routed, 0 DRC, WC setup +1064.3 ps, WC hold +66.6 ps, BC setup
+       +1432.0 ps, BC hold +18.1 ps
+   * - ``cz_result_resolver``
+     - b494288
+     - 425 x 370
+     -
+     - 8.7 GB
+     - not routed: 506 hold buffers after the clock tree and 15 more after
+       global route (no overflow), setup +165.4 ps, hold +20.1 ps. The
+       first detailed routing pass reached 10% in 17 minutes.
+   * - ``cz_epoch_ctrl``
+     - 751a87e
+     - 192 x 370
+     -
+     - 13.4 GB
+     - not routed: 91 hold buffers, setup +52.3 ps and hold +21.2 ps after
+       global route (no overflow, 3.9% of the routing resources). The first
+       detailed routing pass ended with 5,134 violations after 85 minutes.
+   * - ``cz_update_front``
+     -
+     -
+     -
+     -
+     - not run
+   * - ``cz_placement``
+     -
+     -
+     -
+     -
+     - not run
+   * - ``cz_update_back``
+     - c88f127
+     -
+     -
+     -
+     - not routed yet: 33 hold buffers after the clock tree, setup +6.0 ps
+       and hold +20.2 ps after global route (no overflow, 18.2% of the
+       routing resources), 1,037 violations left after the second detailed
+       routing pass
+   * - ``cz_hit_counter_bank``
+     - 84d71ae
+     - 600 x 430
+     -
+     -
+     - not placed: RAMs in four bands of the macro array, no run past
+       global placement
 
-The setup and hold figures of an unfinished run are the worst slacks of the
-ORFS global route report (``5_global_route.rpt``), taken after hold repair
-to its 20 ps margin. No fourth run of ``cz_bucket_bank_group`` and no
-third run of ``cz_overflow_group`` has been made.
+Top-level timing
+----------------
 
-Detailed routing takes far more memory than the earlier stages. The third
-bucket bank group run (18,835 cells) grew from 1.1 GB to 8.8 GB during the
-first detailed routing pass, while global routing had left no overflow and
-used 14.5% of the routing resources. It was killed by the kernel when the
-other layouts and builds on the 23 GiB machine took the rest, so a top of
-this size must have about 9 GB to itself for detailed routing.
+``make synth-top`` synthesizes and times the whole design at one build,
+``default`` unless you name another with ``SYNTH_BUILD``. A flat synthesis
+of ``cz_acl_top`` at the default build would give Yosys more than two
+million cells in one module, so the design is synthesized one unit at a
+time and the netlists are linked:
 
-The descriptor reader (``cz_descriptor_reader``, with its 128-entry
-buffer) and the update engine's ``cz_update_front`` and ``cz_placement``
-have not been laid out. The runs on ``751a87e`` and later shared the build
-machine with seven builds and two layouts at a time (load average 25 to 30),
-which made detailed routing about three times slower than in the runs on
-``b494288``.
+1. Each distinct layout top of ``PNR_UNITS`` is synthesized once, through
+   the ORFS Yosys steps with the config, SDC, libraries and options of
+   ``make synth``.
+2. The top's own logic is synthesized with those units as black boxes
+   (the ORFS ``SYNTH_BLACKBOXES`` setting). It holds the reset
+   synchronizer, the write encoders, and whatever of the bucket lanes, the
+   overflow array, the hit counters, the update engine and the ring fetch
+   lies outside their units.
+3. The netlists are concatenated into one hierarchical netlist
+   (``$(BUILD)/synth-top/<build>/cz_acl_top.v``), in which every instance
+   of a unit refers to the single netlist of that unit.
+4. One OpenSTA run (``syn/top_sta.tcl``) times the linked netlist at the
+   slow corner with an ideal clock, and like ``make synth`` it times data
+   pins only by cutting the paths through the driver of the synchronized
+   reset.
+
+Every path that crosses a unit port is timed through to the flop or macro
+on the other side. The SDC's port delays (1,200 ps in and out) apply only
+to the ports of ``cz_acl_top``. ``make synth-top-netlist`` stops after the
+link. For example::
+
+    make synth-top BUILD=/path/out
+    make synth-top BUILD=/path/out SYNTH_BUILD=min
+
+Instances of a unit that differed only in a constant take it as a strapped
+input port, so that they share one netlist.
+
+========================  =================  ===============================================
+unit                      strapped port      value
+========================  =================  ===============================================
+``cz_bucket_bank_group``  ``bank_memory``    memory identifiers of its two slot banks
+``cz_bucket_control``     ``bank_memory``    memory identifiers of the lane's slot banks and
+                                             visibility RAM
+``cz_overflow_group``     ``first_entry``    array index of the group's first entry
+``cz_result_resolver``    ``action_memory``  memory identifier of the lane's action table
+``cz_hit_counter_bank``   ``bank_memory``    memory identifier of the lane's counter bank
+========================  =================  ===============================================
+
+A unit netlist is made again only when it is older than a source file of
+the unit's own hierarchy or than ``syn/config.mk``. slang writes the list
+of those files beside each netlist (``units/<unit>.d``), and the build
+parameters are fixed by the build folder. The top's own logic is
+synthesized again after any RTL change. A second run with no change
+therefore only links and times the netlist, and a change to one unit adds
+that unit and the top's own logic. At ``min``, touching
+``rtl/cz_regs.sv`` made ``make synth-top-netlist`` synthesize exactly
+those two again, in 99 s.
+
+The report (``cz_acl_top_sta.log`` in the build folder) gives the cell,
+flop and macro counts, the worst path of each path group (``clk`` for
+internal paths, ``inputs``, ``outputs`` and ``feedthrough`` for the top's
+ports), every endpoint with less than 100 ps of setup slack, the worst path
+into and out of a macro, the worst slack through the ports of each unit,
+and the worst path between each pair of neighbouring units. The slack
+through a unit port is the worst slack of the leaf pins on its net: the
+loads inside the unit for an input, and the loads in the top's own logic or
+at a top port for an output. An output that drives another unit directly
+is counted as that unit's input, and the clock and reset ports are left
+out. Each pair's path is then found with ``-through`` its worst pin. In
+the pair list, ``top`` is the top's own logic and ``port`` a top port, so
+a path from one unit through the top's own logic into another appears
+under two pairs.
+
+The table gives each run of ``make synth-top``. Both are on commit
+``d685a0f``, on the 8-core, 23 GiB build machine shared with other builds.
+Synthesis is the sum of the Yosys steps of every unit and the top's own
+logic, as the ORFS logs give them, and no Yosys step took more than
+264 MB. OpenSTA memory is the peak resident size that ``/usr/bin/time``
+reports.
+
+===============================  ======================  ==========================
+figure                           ``min``                 ``default``
+===============================  ======================  ==========================
+cells (of them macros)           819,458 (687)           2,320,883 (1,199)
+flops                            121,138                 310,882
+unit instances                   41                      105
+cells of the top's own logic     10,957                  11,154
+synthesis, all units             3,014 s                 1,390 s
+OpenSTA                          203 s, 3.0 GiB          216 s to time, then killed
+                                                         at 1,424 s, 8.2 GiB
+second run, every unit reused    207 s                   not run
+worst internal path              +314.1 ps               +426.7 ps
+worst path through a unit port   +651.4 ps               +671.8 ps
+worst top input, top output      +739.7 ps, +1178.4 ps   +739.7 ps, +1178.4 ps
+endpoints within 100 ps          none                    none
+===============================  ======================  ==========================
+
+No path misses the 3.0 ns clock and no endpoint comes within 100 ps of it,
+so no RTL was changed for timing. At both builds the worst internal path
+runs in the result resolver from its write queue's ``count_q[0]`` to the
+write data pins of the action RAM. Yosys buffered one net of it (30 loads,
+136 fF) with a single ``HB1xp67`` hold buffer, which takes 1,328 ps alone.
+The config lets the HB cells through the dont-use list for hold repair
+(see Constraints), so synthesis uses them too. Before that change the
+resolver met 3.0 ns by 1,434.5 ps at ``default`` (Synthesis and slow-corner
+timing), but its RTL has changed since, so the effect of the change alone
+has not been measured.
+
+The ``default`` run's OpenSTA ran out of machine memory after the
+cell counts, the path groups, the 100 ps list and the slack through every
+unit port had been printed, and after 53 of the pairs of neighbours. Other
+builds had taken the rest of the machine by then (it started with 12 GiB
+available). The pairs are printed worst first, so every pair that was not
+reached has more than +2170.2 ps. The worst path out of a macro and the
+full print of the worst unit crossing were not reached either. At ``min``
+the worst path out of a macro has +2389.3 ps (a counter bank register file
+to its read decode).
+
+The worst slack through the ports of each unit at ``default``:
+
+=========================  ==========  ===========
+unit                       inputs      outputs
+=========================  ==========  ===========
+``cz_key_intake``          +2645.6 ps  +2164.1 ps
+``cz_tree_index``          +2164.1 ps  +1674.4 ps
+``cz_priority_tree``       +2304.0 ps  +2803.0 ps
+``cz_bucket_bank_group``   +1674.4 ps  +2209.9 ps
+``cz_overflow_group``      +1235.8 ps  +1830.4 ps
+``cz_bucket_control``      +1198.5 ps  +1198.5 ps
+``cz_completion_writer``   +891.6 ps   +1178.4 ps
+``cz_descriptor_reader``   +739.7 ps   +1068.5 ps
+``cz_regs``                +671.8 ps   +1569.6 ps
+``cz_result_resolver``     +1931.4 ps  +671.8 ps
+``cz_epoch_ctrl``          +1000.0 ps  +1198.5 ps
+``cz_update_front``        +1394.1 ps  +1394.1 ps
+``cz_placement``           +1235.7 ps  +1431.0 ps
+``cz_update_back``         +1431.0 ps  +1000.0 ps
+``cz_hit_counter_bank``    +1795.7 ps  +1435.9 ps
+=========================  ==========  ===========
+
+The worst path between each pair of neighbours at ``default``, as far as
+the run got, with the instance and register at each end:
+
+========================  ========================  ==========  ========================================================================================================================
+from                      to                        slack (ps)  start and end point
+========================  ========================  ==========  ========================================================================================================================
+top logic                 ``cz_regs``               +671.8      ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_regs/u_protection_regs.inject_armed_q``
+``cz_result_resolver``    top logic                 +671.8      ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_regs/u_protection_regs.inject_armed_q``
+top port                  ``cz_descriptor_reader``  +739.7      ``m_axi_rvalid`` (port) to ``u_reader/u_descriptor_buffer.count[0]``
+top port                  ``cz_completion_writer``  +891.6      ``m_axi_bresp[1]`` (port) to ``u_writer/ring_full_q``
+``cz_update_back``        ``cz_epoch_ctrl``         +1000.0     ``u_back/lookup_head_q`` to ``u_epoch_ctrl/g_shadow[1].u_ram (macro wd_in)``
+``cz_descriptor_reader``  top logic                 +1068.5     ``m_axi_rvalid`` (port) to ``u_regs/u_protection_regs.inject_armed_q``
+``cz_completion_writer``  top port                  +1178.4     ``u_writer/u_record_buffer.head_q[1]`` to ``m_axi_wdata[104]`` (port)
+top logic                 ``cz_bucket_control``     +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+``cz_bucket_control``     top logic                 +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+``cz_epoch_ctrl``         top logic                 +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+top logic                 ``cz_epoch_ctrl``         +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+``cz_update_back``        ``cz_placement``          +1235.7     ``u_back/u_issue.write_stage[233]`` to ``u_placement/g_counter[3].u_ram (macro wdata_in)``
+top logic                 ``cz_overflow_group``     +1235.8     ``u_back/u_issue.write_stage[316]`` to ``u_group/entry_word_q[2902]``
+``cz_update_back``        top logic                 +1235.8     ``u_back/u_issue.write_stage[316]`` to ``u_group/entry_word_q[2902]``
+``cz_update_front``       ``cz_descriptor_reader``  +1394.1     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
+top logic                 ``cz_update_front``       +1394.1     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
+``cz_placement``          ``cz_update_back``        +1431.0     ``u_placement/decision_location[24]`` to ``u_group/entry_word_q[2902]``
+``cz_hit_counter_bank``   top logic                 +1435.9     ``u_bank/init_done`` to ``u_reader/command_head[15]``
+top port                  ``cz_regs``               +1471.8     ``s_axil_wvalid`` (port) to ``u_regs/u_axil_subordinate.write_data[25]``
+``cz_regs``               top port                  +1569.6     ``u_regs/u_axil_subordinate.s_axil_rvalid`` to ``s_axil_rvalid`` (port)
+``cz_update_front``       ``cz_placement``          +1570.1     ``u_front/decode_command_q[867]`` to ``u_placement/eligible[1]``
+``cz_update_front``       ``cz_epoch_ctrl``         +1575.4     ``u_back/u_issue.commit_complete`` to ``u_epoch_ctrl/u_log_ram (macro wd_in)``
+``cz_update_back``        ``cz_update_front``       +1575.4     ``u_back/u_issue.commit_complete`` to ``u_epoch_ctrl/u_log_ram (macro wd_in)``
+``cz_regs``               ``cz_update_front``       +1575.6     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_front/u_directory.u_ram (macro wd_in)``
+``cz_epoch_ctrl``         top port                  +1617.6     ``u_epoch_ctrl/epoch[8]`` to ``acl_action_epoch[8]`` (port)
+``cz_regs``               ``cz_descriptor_reader``  +1621.6     ``u_regs/command_size[0]`` to ``u_reader/u_read_bursts.entry_q[771]``
+``cz_result_resolver``    top port                  +1626.2     ``u_result_resolver/out_result[96]`` to ``acl_action_tag[15]`` (port)
+``cz_descriptor_reader``  top port                  +1626.3     ``u_reader/m_axi_arlen[6]`` to ``m_axi_arlen[7]`` (port)
+``cz_bucket_control``     ``cz_bucket_bank_group``  +1674.4     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[10]``
+``cz_tree_index``         ``cz_bucket_control``     +1674.4     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[10]``
+``cz_update_front``       top logic                 +1716.3     ``u_front/u_directory.sweep_q`` to ``u_reader/command_head[15]``
+``cz_update_front``       ``cz_update_back``        +1725.7     ``u_front/u_payload.head_q[1]`` to ``u_group/g_entry_terms[2].profile``
+``cz_regs``               ``cz_epoch_ctrl``         +1753.5     ``u_regs/u_protection_regs.inject_memory_q[11]`` to ``u_epoch_ctrl/u_free_ram (macro wd_in)``
+``cz_regs``               ``cz_hit_counter_bank``   +1795.7     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_bank/g_group[1].u_group.write_data_q[95]``
+``cz_regs``               ``cz_bucket_control``     +1808.8     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_bank_group/g_bank[1].u_slot_ram (macro wd_in)``
+top logic                 ``cz_update_back``        +1827.9     ``u_epoch_ctrl/init_done`` to ``u_back/u_lanes.u_free.entry_q[10]``
+``cz_regs``               ``cz_completion_writer``  +1828.3     ``u_regs/completion_size[2]`` to ``u_writer/write_index_q[4]``
+``cz_overflow_group``     ``cz_update_back``        +1830.4     ``u_group/visibility[0]`` to ``u_group/visibility[6]``
+``cz_update_back``        ``cz_completion_writer``  +1856.6     ``u_back/u_write.u_completion.count[3]`` to ``u_writer/ring_full_q``
+``cz_placement``          ``cz_update_front``       +1886.0     ``u_placement/sweep_q`` to ``u_reader/command_head[15]``
+top logic                 ``cz_descriptor_reader``  +1895.5     ``u_epoch_ctrl/init_done`` to ``u_reader/load_index_q[3]``
+``cz_regs``               ``cz_result_resolver``    +1931.4     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_result_resolver/u_action_ram (macro wd_in)``
+``cz_tree_index``         ``cz_overflow_group``     +2014.9     ``u_tree_index/out_valid_s3`` to ``u_group/g_lane[1].match_s4[0]``
+top logic                 ``cz_hit_counter_bank``   +2029.3     ``u_bank/init_done`` to ``u_bank/request_pending_q``
+top logic                 ``cz_result_resolver``    +2040.5     ``u_back/u_lanes.u_action_queue.head_q`` to ``u_result_resolver/u_write_queue.entry_q[186]``
+``cz_epoch_ctrl``         ``cz_update_back``        +2055.5     ``u_epoch_ctrl/g_shadow[1].u_ram.u_decode.read_code_q[23]`` to ``u_back/u_issue.decide_stage[0]``
+``cz_update_front``       ``cz_regs``               +2069.5     ``u_placement/ecc_event[30]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_pick_address_q[10]``
+``cz_regs``               ``cz_placement``          +2109.8     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_placement/g_counter[3].u_ram (macro wdata_in)``
+``cz_result_resolver``    ``cz_hit_counter_bank``   +2120.9     ``u_result_resolver/context_valid_q[20]`` to ``u_bank/scrub_address_q[13]``
+``cz_bucket_control``     ``cz_result_resolver``    +2141.0     ``u_control/u_priority_tree.out_candidate[15]`` to ``u_result_resolver/u_priority_tree.g_level[0].stage_candidate_q[0]``
+``cz_epoch_ctrl``         ``cz_placement``          +2153.7     ``u_epoch_ctrl/u_cleanup.release_valid`` to ``u_placement/tree_count[39]``
+``cz_key_intake``         ``cz_tree_index``         +2164.1     ``u_key_intake/out_lookup_s2[352]`` to ``u_tree_index/out_leaf_s3[26]``
+``cz_tree_index``         ``cz_result_resolver``    +2170.2     ``u_tree_index/out_valid_s3`` to ``u_result_resolver/context_q[28]``
+========================  ========================  ==========  ========================================================================================================================
+
+The units and their synthesis, with the Yosys time of each at ``min`` and
+``default``. Cells include macros, which are given in parentheses.
+
+=========================  =========  ==============  ======  ==============  ======
+unit                       instances  cells, min      time    cells, default  time
+                           (default)
+=========================  =========  ==============  ======  ==============  ======
+top's own logic            1          10,957          51 s    11,154          95 s
+``cz_key_intake``          2          1,185           6 s     1,185           8 s
+``cz_tree_index``          2          8,974           24 s    24,062          79 s
+``cz_priority_tree``       2          1,734           7 s     5,811           19 s
+``cz_bucket_bank_group``   64         18,835 (4)      89 s    20,565 (8)      87 s
+``cz_overflow_group``      16         27,599          186 s   27,599          83 s
+``cz_bucket_control``      8          22,367          180 s   20,529 (4)      33 s
+``cz_completion_writer``   1          12,751          142 s   12,751          32 s
+``cz_descriptor_reader``   1          44,818 (13)     347 s   44,818 (13)     221 s
+``cz_regs``                1          5,598           31 s    6,329           45 s
+``cz_result_resolver``     2          8,921 (27)      26 s    9,920 (27)      32 s
+``cz_epoch_ctrl``          1          21,912 (12)     187 s   14,929 (28)     96 s
+``cz_update_front``        1          44,825 (32)     282 s   45,007 (32)     100 s
+``cz_placement``           1          25,725          334 s   49,752 (16)     172 s
+``cz_update_back``         1          29,667          341 s   51,922          212 s
+``cz_hit_counter_bank``    2          40,197 (256)    777 s   40,197 (256)    76 s
+=========================  =========  ==============  ======  ==============  ======
+
+The ``min`` syntheses ran while several layouts and regressions shared the
+machine, so their times are longer than those of ``default``. The top's own
+logic at ``min`` was synthesized again after the reuse check above.

@@ -367,11 +367,11 @@ module cz_lookup_result_formal
 
     cz_result_resolver #(
       .TREES       (TREES),
-      .LANE        (lane),
       .ACTION_DEPTH(ACTION_DEPTH)
     ) u_result_resolver (
       .clk               (clk),
       .rst_n             (rst_n),
+      .action_memory     (memory_id(MEMORY_ACTION, lane, 0, 0)),
       .in_valid_s3       (valid_s3[lane]),
       .in_lookup_s3      (lookup_s3[lane]),
       .bucket_valid      (lane_bucket_valid),
