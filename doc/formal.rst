@@ -45,12 +45,12 @@ cz_update_lanes        47
 cz_write_queue         2
 =====================  ========
 
-The lookup result proofs and the reach run were timed on their own on the
-same shared machine (load average 13 to 40 on 8 cores).
-``make formal-cz_lookup_reach`` passed in 326 s of wall time and 99 s of
-CPU time. ``make formal-cz_lookup_result`` runs its two lane tasks side by
-side and passed in 236 s of wall time and 221 s of CPU time. They were
-not timed on a quiet machine.
+The lookup result proof and the reach run were timed on their own on the
+same shared machine (load average 8 to 14 on 8 cores).
+``make formal-cz_lookup_result`` runs its two lane tasks side by side and
+passed in 134 s of wall time and 224 s of CPU time.
+``make formal-cz_lookup_reach`` passed in 105 s of wall time and 96 s of
+CPU time.
 
 The ring proofs run their tasks side by side. Their longest tasks were
 ``read_order`` (266 s of wall time, 70 s of CPU time) and ``write_order``
