@@ -5,7 +5,8 @@
 # Each probe's fault is applied to its own copy of rtl/ by the mutant runner,
 # which also runs every named test once on the unchanged RTL first. A probe
 # fires when its test stops on one of the probe's assertions. ONLY, when set,
-# keeps the probes whose name contains one of its words.
+# keeps the probes whose name matches one of its words, each a name or a shell
+# pattern such as counter_*.
 set -uo pipefail
 
 table=$1
@@ -23,7 +24,8 @@ while IFS=$'\t' read -r name file old new test expect; do
   case "$name" in \#*) continue ;; esac
   if [ -n "${ONLY:-}" ]; then
     keep=0
-    for word in $ONLY; do [[ "$name" == *"$word"* ]] && keep=1; done
+    read -ra words <<< "$ONLY"
+    for word in "${words[@]}"; do [[ "$name" == $word ]] && keep=1; done
     [ $keep = 1 ] || continue
   fi
   found=$(OLD=$old awk '{ text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text);
