@@ -174,7 +174,20 @@ runner (``dv/mutants/run.sh``), which first runs every named test on the
 unchanged RTL, and then checks that the first assertion failure of the run
 is one of those named. It never touches ``rtl/``. Verilator stops a run at
 the first failed assertion, so a run shows one assertion even when the
-fault breaks several in the same cycle.
+fault breaks several in the same cycle. A row that begins with ``#`` is
+not run.
+
+To run some of the probes, call the runner with ``ONLY`` set to their
+names or to shell patterns, and with a work folder of your own, for
+example::
+
+   ONLY="counter_* tree_index_extra_cut_bit" JOBS=2 \
+     dv/checkers/run_probes.sh dv/checkers/probes.tsv build/probes_some
+
+The runner builds the bench of every named test once on the unchanged RTL
+and runs the test, and each fault then rebuilds only the objects that it
+changes. Group the probes that share a build in one call, because every
+call builds its baselines again.
 
 The checkers share three small modules. ``cz_check_start`` raises
 ``reset_seen`` at the first reset, which every checker's
@@ -185,11 +198,23 @@ counter checkers share. A failure in a shared module is reported from its
 own file under the instance that the checker names (for example
 ``u_axil_checker.u_r_held.assert_held``).
 
-The table gives the result of each probe that has been run. The seven
-descriptor reader probes came from ``dv/checkers/run_probes.sh``. The others were built and
-run by hand with the build and run steps of ``dv/mutants/run.sh``, against
-the baseline builds of that run, because its process ended before it
-reached them.
+Probe results
+~~~~~~~~~~~~~
+
+The results come from two rounds. In the first, the seven descriptor reader
+probes ran through ``dv/checkers/run_probes.sh``, and the others of that
+round were built and run by hand with the build and run steps of
+``dv/mutants/run.sh``, against the baseline builds of that run, because its
+process ended before it reached them. Every other row ran in the second
+round through ``dv/checkers/run_probes.sh`` at ``JOBS=2``, in three calls
+grouped by build, except ``resolver_ignores_overflow``, which was added
+last and built and run the same way by hand against the baseline objects of
+the third call. The first call was stopped after eight rows to free memory
+on the shared machine, and its other five rows ran in the third. The summary
+lines of the first two calls were lost with that stop and with an edit of
+the runner during the second, so their results were read from each run's
+log with the runner's rule. A twin is another assertion that checks the same rule in the
+same cycle and stopped the run first.
 
 .. list-table::
    :header-rows: 1
@@ -228,12 +253,12 @@ reached them.
      - read burst address queue of 2 entries
      - ``random_mix_min_birch``
      - ``u_ring_fetch.u_reader.u_read_bursts.u_update_fifo_checker.assert_push_not_full``
-     - did not fire (another assertion first)
+     - did not fire (twin first)
    * - ``read_bursts_pop_every_beat``
      - read burst queue popped on every beat
      - ``random_mix_min_birch``
      - ``u_ring_fetch.u_reader.u_read_bursts.u_update_fifo_checker.assert_pop_not_empty``
-     - did not fire (another assertion first)
+     - did not fire (twin first)
    * - ``buffer_pop_when_empty``
      - descriptor load without checking the buffer
      - ``random_mix_min_birch``
@@ -241,14 +266,19 @@ reached them.
      - fired
    * - ``records_push_when_full``
      - completion_ready ignores a full record buffer
-     - ``random_mix_min_birch``
-     - none
-     - did not fire (test passed)
+     - ``completion_backpressure_min_puffin``
+     - ``u_ring_fetch.u_writer.u_record_buffer.u_update_fifo_checker.assert_push_not_full``
+     - did not fire (twin first)
+   * - ``records_drain_when_empty``
+     - record buffer drained past empty after a write error
+     - ``bus_error_completion_default_yarrow``
+     - ``u_ring_fetch.u_writer.u_record_buffer.u_update_fifo_checker.assert_pop_not_empty``
+     - did not fire (twin first)
    * - ``write_issue_when_full``
      - write burst issued with the burst queue full
-     - ``random_mix_min_birch``
-     - none
-     - did not fire (test passed)
+     - ``completion_backpressure_min_puffin``
+     - ``u_ring_fetch.u_writer.u_write_bursts.u_update_fifo_checker.assert_push_not_full``
+     - did not fire (twin first)
    * - ``write_bursts_pop_on_last_beat``
      - write burst queue popped at WLAST instead of the response
      - ``random_mix_min_birch``
@@ -256,19 +286,19 @@ reached them.
      - fired
    * - ``write_bursts_queue_of_sixteen``
      - write burst queue of 16 entries
-     - ``random_mix_min_birch``
-     - none
-     - did not fire (test passed)
+     - ``completion_backpressure_min_puffin``
+     - ``u_axi_checker.assert_writes_limit``
+     - fired
    * - ``aw_burst_nine_records``
      - write bursts of up to 9 records
-     - ``random_mix_min_birch``
-     - none
-     - did not fire (test passed)
+     - ``completion_backpressure_min_puffin``
+     - ``u_axi_checker.assert_aw_form``
+     - fired
    * - ``wlast_early``
      - WLAST also on the second to last beat
      - ``random_mix_min_birch``
      - ``u_axi_checker.assert_w_count``
-     - did not fire (another assertion first)
+     - did not fire (twin first)
    * - ``update_fifo_head_from_tail``
      - FIFO head read from the tail entry
      - ``random_mix_min_birch``
@@ -279,15 +309,30 @@ reached them.
      - ``random_mix_min_birch``
      - ``g_tree[0].u_bucket_match.g_lane[1].u_lane.u_control.u_priority_tree.u_priority_tree_checker.assert_best``
      - fired
+   * - ``key_intake_drops_bypass``
+     - bypass lookups dropped at stage 2
+     - ``first_cycle_default_willow``
+     - ``g_front[1].u_key_intake.u_key_intake_checker.assert_latency``
+     - fired
    * - ``tree_index_extra_cut_bit``
      - one cut bit past the cut count is used
-     - ``random_mix_min_birch``
-     - none
-     - did not fire (test passed)
+     - ``cut_positions_unused_min_saffron``
+     - ``g_front[1].u_tree_index.u_tree_index_checker.assert_leaf``
+     - fired
+   * - ``bucket_lane_queue_waits_for_scrub``
+     - lane write queue held while scrubbing is enabled
+     - ``r11_lane_scrub_ecc_default_meadow``
+     - ``g_tree[0].u_bucket_match.u_bucket_drain_checker.assert_full_bound``
+     - fired
    * - ``resolver_drops_back_to_back``
      - result of a lookup right behind another dropped
      - ``random_mix_min_birch``
      - ``u_lookup_checker.g_lane[1].assert_result_due``
+     - did not fire (twin first)
+   * - ``resolver_ignores_overflow``
+     - overflow candidates left out of the resolve
+     - ``random_mix_min_birch``
+     - ``g_back[0].u_result_resolver.u_resolver_order_checker.assert_best``
      - fired
    * - ``overflow_pair_high_wrong_entry``
      - single-entry overflow write also writes the next entry
@@ -303,7 +348,12 @@ reached them.
      - a commit also waits for a cycle without a batch log push
      - ``random_mix_min_birch``
      - none
-     - did not fire (test passed)
+     - did not fire (test passed), kept out of the run because the fault changes nothing (see below)
+   * - ``epoch_commit_waits_for_empty_log``
+     - a commit waits until the batch log is empty
+     - ``random_mix_min_birch``
+     - ``u_epoch_ctrl.u_epoch_commit_checker.assert_commit_bound``
+     - fired
    * - ``epoch_free_return_in_drain``
      - freed action index returned before the drain ends
      - ``random_mix_min_birch``
@@ -319,10 +369,20 @@ reached them.
      - ``lane_fairness_default_nutmeg``
      - none
      - did not fire (test passed)
+   * - ``lanes_push_into_full_match_queue``
+     - lane push ignores a full bucket match queue
+     - ``random_mix_min_birch``
+     - ``u_update_engine.u_back.u_lanes.u_update_lanes_checker.assert_match_credit``
+     - fired
    * - ``axil_read_response_dropped``
      - RVALID dropped without RREADY
      - ``random_mix_min_birch``
      - ``u_axil_checker.u_r_held.assert_held``
+     - fired
+   * - ``axil_write_response_dropped``
+     - BVALID dropped without BREADY
+     - ``random_mix_min_birch``
+     - ``u_axil_checker.u_b_held.assert_held``
      - fired
    * - ``axil_read_exokay``
      - read response EXOKAY
@@ -334,30 +394,296 @@ reached them.
      - ``random_mix_min_birch``
      - ``u_axil_checker.assert_b_follows``
      - fired
+   * - ``axil_read_unrequested``
+     - read response with no read address taken
+     - ``random_mix_min_birch``
+     - ``u_axil_checker.assert_r_requested``
+     - fired
    * - ``ar_dropped_before_ready``
      - ARVALID dropped without ARREADY
      - ``random_mix_min_birch``
      - ``u_axi_checker.u_ar_held.assert_held``
      - fired
+   * - ``aw_dropped_before_ready``
+     - AWVALID dropped without AWREADY
+     - ``random_mix_min_birch``
+     - ``u_axi_checker.u_aw_held.assert_held``
+     - fired
+   * - ``w_partial_strobe``
+     - completion beats with a partial strobe
+     - ``random_mix_min_birch``
+     - ``u_axi_checker.assert_w_full_strobe``
+     - fired
+   * - ``command_dropped_before_ready``
+     - engine command dropped before it is taken
+     - ``random_mix_min_birch``
+     - ``u_update_engine.u_update_checker.u_command_held.assert_held``
+     - fired
+   * - ``bucket_write_under_lookup``
+     - lane RAM written in a cycle a lookup reads it
+     - ``random_mix_min_birch``
+     - ``g_tree[0].u_bucket_match.u_bucket_match_checker.g_lane[0].assert_write_idle``
+     - fired
+   * - ``write_queue_head_from_other_entry``
+     - write queue head read from the other entry
+     - ``random_mix_min_birch``
+     - ``u_update_engine.u_back.u_lanes.g_lane[0].u_queue.u_write_queue_checker.assert_head_order``
+     - fired
+   * - ``action_event_both_classes``
+     - an uncorrectable action read also reported corrected
+     - ``action_ecc_min_cypress``
+     - ``g_back[1].u_result_resolver.u_result_resolver_checker.assert_event_one_class``
+     - fired
+   * - ``overflow_free_ignores_odd_plane``
+     - an overflow entry visible only in the odd epoch counted free
+     - ``random_mix_min_birch``
+     - ``u_overflow_array.u_overflow_checker.assert_word_into_free``
+     - fired
+   * - ``counter_scrub_under_hit``
+     - counter scrub issued in a cycle with a hit
+     - ``random_mix_min_birch``
+     - ``u_hit_counters.g_bank[0].u_bank.u_hit_counter_bank_checker.assert_issue_free_cycle``
+     - fired
+   * - ``counter_ready_while_busy``
+     - counter request accepted while one is in progress
+     - ``random_mix_min_birch``
+     - ``u_hit_counters.u_hit_counters_checker.assert_ready_idle``
+     - fired
+   * - ``counter_response_held``
+     - counter response valid held after its cycle
+     - ``random_mix_min_birch``
+     - ``u_hit_counters.u_hit_counters_checker.u_response.assert_response_expected``
+     - fired
+   * - ``completion_tail_one_ahead``
+     - CPL_TAIL one record ahead after each write response
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_ring_order_checker.assert_completion_tail``
+     - fired
+   * - ``tree_index_extra_cut_bit_default``
+     - the same fault
+     - ``first_cycle_default_willow``
+     - ``g_front[1].u_tree_index.u_tree_index_checker.assert_leaf``
+     - fired
 
-Some faults stop on a twin of the assertion they were aimed at. The
-read burst queue of the descriptor reader is a ``cz_update_fifo``, whose own
-checker asserts the same push and pop rules as ``assert_read_bursts_push``
-and ``assert_read_bursts_pop`` and fires first. ``assert_descriptors_limit``
-of ``cz_axi_checker`` counts the same descriptors as
-``assert_descriptors_open`` of ``cz_ring_read_checker``, which fires first
-in the same cycle, so it has not been seen to fail. The early WLAST
-stops on ``assert_w_count``, the burst length check, before
-``assert_w_last``.
+Results per checker
+~~~~~~~~~~~~~~~~~~~
 
-The write-side limits and queue checks did not fire in
-``random_mix_min_birch``. At its memory latencies of 2 to 24 cycles the
-record buffer never fills, fewer than 9 records coalesce into one burst and
-fewer than 9 bursts wait for a response, so the faults that allow more are
-not reached. ``completion_backpressure`` reaches both limits (see Directed
-top-level tests), but these probes have not been run against it. The fixed-priority arbiter passes both ``lane_fairness``
-runs, as listed in the README known issues. Why ``epoch_commit_waits_for_log`` and
-``tree_index_extra_cut_bit`` pass ``random_mix_min_birch`` has not been
-traced.
+Every bound checker has at least one probe. The table gives the result per
+checker. ``cz_check_start`` and ``cz_checker_stats_pkg`` hold no
+assertion. A shared module counts under its own name, with the instances
+that fired.
 
-These probes have not been run yet: ``records_drain_when_empty``, ``key_intake_drops_bypass``, ``bucket_lane_queue_waits_for_scrub``, ``axil_write_response_dropped``, ``axil_read_unrequested``, ``aw_dropped_before_ready``, ``w_partial_strobe``, ``command_dropped_before_ready``.
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - probes
+     - result
+   * - ``cz_axi_checker``
+     - ``ar_burst_five_descriptors``, ``ar_length_one_beat_long``,
+       ``wlast_early``, ``w_partial_strobe``, ``write_bursts_queue_of_sixteen``,
+       ``aw_burst_nine_records``
+     - fired, including ``assert_aw_form`` and ``assert_writes_limit``
+   * - ``cz_axil_checker``
+     - ``axil_read_exokay``, ``axil_write_response_lost``,
+       ``axil_read_unrequested``
+     - fired
+   * - ``cz_bucket_drain_checker``
+     - ``bucket_lane_queue_waits_for_scrub``
+     - fired
+   * - ``cz_bucket_match_checker``
+     - ``bucket_write_under_lookup``
+     - fired
+   * - ``cz_completion_writer_checker``
+     - ``records_push_when_full``, ``records_drain_when_empty``,
+       ``write_issue_when_full``, ``write_bursts_pop_on_last_beat``
+     - fired (``assert_write_bursts_pop``), the other three behind their
+       twins
+   * - ``cz_descriptor_reader_checker``
+     - ``read_claim_ignores_buffer``, ``buffer_pop_when_empty``,
+       ``read_bursts_queue_of_two``, ``read_bursts_pop_every_beat``
+     - fired, ``assert_read_bursts_push`` and ``assert_read_bursts_pop``
+       behind their twins
+   * - ``cz_epoch_checker``
+     - ``epoch_steps_by_two``, ``epoch_free_return_in_drain``
+     - fired
+   * - ``cz_epoch_commit_checker``
+     - ``epoch_commit_waits_for_empty_log``, ``epoch_commit_waits_for_log``
+     - fired (``epoch_commit_waits_for_empty_log``), the other fault
+       changes nothing
+   * - ``cz_handshake_checker``
+     - ``axil_read_response_dropped``, ``axil_write_response_dropped``,
+       ``ar_dropped_before_ready``, ``aw_dropped_before_ready``,
+       ``command_dropped_before_ready``
+     - fired in ``u_r_held``, ``u_b_held``, ``u_ar_held``, ``u_aw_held`` and
+       ``u_command_held``
+   * - ``cz_hit_counter_bank_checker``
+     - ``counter_scrub_under_hit``
+     - fired
+   * - ``cz_hit_counters_checker``
+     - ``counter_ready_while_busy``
+     - fired
+   * - ``cz_key_intake_checker``
+     - ``key_intake_drops_bypass``
+     - fired
+   * - ``cz_lookup_checker``
+     - ``resolver_drops_back_to_back``
+     - fired
+   * - ``cz_overflow_checker``
+     - ``overflow_free_ignores_odd_plane``
+     - fired
+   * - ``cz_overflow_visibility_checker``
+     - ``overflow_pair_high_wrong_entry``
+     - fired
+   * - ``cz_priority_tree_checker``
+     - ``priority_tree_loser_wins``
+     - fired
+   * - ``cz_resolver_order_checker``
+     - ``resolver_ignores_overflow``
+     - fired
+   * - ``cz_response_checker``
+     - ``counter_response_held``
+     - fired in ``u_response`` of ``cz_hit_counters_checker``
+   * - ``cz_result_resolver_checker``
+     - ``action_event_both_classes``, ``resolver_drops_back_to_back``
+     - fired (``action_event_both_classes``)
+   * - ``cz_ring_order_checker``
+     - ``completion_tail_one_ahead``
+     - fired
+   * - ``cz_ring_read_checker``
+     - ``read_claim_ignores_requested``, ``read_buffer_one_over``
+     - fired
+   * - ``cz_tree_index_checker``
+     - ``tree_index_extra_cut_bit``, ``tree_index_extra_cut_bit_default``
+     - fired on both
+   * - ``cz_update_checker``
+     - ``command_dropped_before_ready``, ``lanes_fixed_priority_min``,
+       ``lanes_fixed_priority_default``
+     - fired in ``u_command_held``, the lane grant bound did not fire
+   * - ``cz_update_fifo_checker``
+     - ``update_fifo_head_from_tail``
+     - fired
+   * - ``cz_update_lanes_checker``
+     - ``lanes_push_into_full_match_queue``, ``lanes_fixed_priority_min``,
+       ``lanes_fixed_priority_default``
+     - fired (``lanes_push_into_full_match_queue``), the lane grant bound
+       did not fire
+   * - ``cz_write_queue_checker``
+     - ``write_queue_head_from_other_entry``
+     - fired
+
+
+Twins and write-side limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some faults stop on a twin of the assertion they were aimed at, and
+Verilator stops at the first. The read burst queue of the descriptor reader
+and the record buffer of the completion writer are ``cz_update_fifo``
+instances, whose own checker asserts the same push and pop rules as
+``assert_read_bursts_push``, ``assert_read_bursts_pop`` and
+``assert_records_pop`` and fires first. ``assert_descriptors_limit`` of
+``cz_axi_checker`` counts the same descriptors as
+``assert_descriptors_open`` of ``cz_ring_read_checker``, which fires first,
+so it has not been seen to fail. The early WLAST stops on
+``assert_w_count``, the burst length check, before ``assert_w_last``. The
+dropped result of ``resolver_drops_back_to_back`` stops on the port check of
+``cz_lookup_checker`` before the latency check of
+``cz_result_resolver_checker``.
+
+``completion_backpressure_min_puffin`` (a write response latency of 1,200
+cycles and responses at least 200 cycles apart) fills the record buffer and
+the write burst queue, which ``random_mix_min_birch`` never did at its memory
+latencies of 2 to 24 cycles. In ``random_mix_min_birch`` all four write-side
+faults had passed. On the new run the nine-record burst fired
+``assert_aw_form`` and the 16-entry burst queue fired
+``assert_writes_limit``. The faults that push into a full record buffer or a
+full write burst queue stopped on ``assert_push_not_full`` of the queue's
+own ``cz_update_fifo_checker``, so ``assert_records_push`` and
+``assert_write_bursts_push`` of ``cz_completion_writer_checker`` have not
+been seen to fail, although both queues now fill.
+
+The fixed-priority lane arbiter passes both ``lane_fairness`` runs, as listed
+in the README known issues.
+
+Tree index: the extra cut bit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tree_index_extra_cut_bit`` widens the gather of ``cz_tree_index`` from the
+cut bits below the count to the bits up to and including it. The reasoning
+below is not a formal proof. It is backed by the probe runs in the table.
+
+The gather covers leaf address bits 0 to log2(LEAVES) - 1, so the fault
+changes only bit ``count`` of a cut set whose count is below log2(LEAVES).
+That bit becomes the key bit at ``position[count]``. The update engine checks
+only the positions below the count (Interface, "Commands": positions at and
+above the count are ignored) and stores all twelve as the tree-cut wrote
+them, so a tree-cut can put any position from 0 to 511 there. When that
+position is a key bit of the profile that lookups vary, every lookup with the
+bit set reads leaf ``leaf + 2^count``, while placement put the rule at
+``leaf`` (Interface, "Placement": address bits at and above the count are
+0). The lookup misses the rule, so the fault is not equivalent. For example,
+at the default build the testbench's default cut set has count 8 and
+position 8 at 0, and an IPv4 lookup with source address bit 0 set reads a
+leaf 256 above the right one. A cut set whose count is log2(LEAVES), or whose
+position at the count lies past the key or in IPv4 key bits 148 and up (which
+the key intake clears), gives no difference.
+
+``random_mix_min_birch`` cannot show the fault. At the minimum build
+log2(LEAVES) is 6, and every tree-cut of the random mix is the testbench's
+default cut set, whose count is log2(LEAVES) capped at 8, so every cut set it
+programs has the full count of 6 and the gather never reaches past it. The
+lookups start only after these cuts, so the reset cut sets (count 0) are
+never read either. ``cz_tree_index_checker`` compares every leaf address
+with its own gather and would have failed on the first changed bit, so the
+assertion was not weak. The stimulus never made a cut set that the fault
+changes.
+
+Three runs now fail on the fault, each on ``assert_leaf`` of
+``cz_tree_index_checker``. ``cut_positions_unused_min_saffron`` programs
+counts below log2(LEAVES) with key bits that vary past the count, and
+stopped at cycle 328,765. ``first_cycle_default_willow`` sends lookups from the first ready cycle,
+before any tree-cut, and stopped at cycle 115 on a reset cut set (count 0
+and position 0, so the extra bit is source address bit 0).
+``cut_positions_unused_default_thistle`` stopped too, in a run that the
+verification of the new test made with a one-row copy of the probe table.
+``random_mix_default_amber`` was not run on the fault.
+
+Epoch controller: a commit that waits for the batch log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``epoch_commit_waits_for_log`` adds ``!log_push`` to ``commit_accept`` of
+``cz_epoch_ctrl``, so a commit would wait for a cycle without a batch log
+push. The fault does not even delay a commit by one cycle, because a commit
+request and a log push never meet.
+
+Proof. ``log_push`` is ``write_effect`` of ``cz_update_write``, which is
+high only with ``write_valid``, the write stage of the update engine's back
+pipeline (read from the RTL). ``cz_update_issue`` starts a commit only when
+the back pipeline is empty, and while the commit is requested it lets no
+command or clear pass in. ``dv/checkers/proofs/commit_alone.sby`` proves
+with SymbiYosys (k-induction, depth 8, smtbmc with yices) that
+``commit_request`` and ``write_valid`` of ``cz_update_issue`` are never high
+together after reset, with every input of the module left free. To check
+that the proof can fail, the same property was run on a copy of
+``cz_update_issue`` whose commit barrier leaves out ``back_busy``, and it
+failed from reset at step 6. Run the proof with::
+
+   cd dv/checkers/proofs && sby -f --prefix ../../../build/proofs/commit_alone commit_alone.sby
+
+The fault therefore never changes ``commit_accept``, and no test can see it.
+The probe row is kept in ``dv/checkers/probes.tsv`` as a comment with this
+reason. Note that the same exclusion also protects the batch log count,
+which takes the commit over a push in the same cycle and would lose that
+push's record.
+
+A delay of one cycle would be seen. ``assert_commit_bound`` of
+``cz_epoch_commit_checker`` fails when a commit request waits two cycles with
+the table write queues of the bucket match units and the resolvers empty, the
+controller idle and no ``commit_done``, so it allows only the one cycle from
+acceptance to ``commit_done``. The
+probe ``epoch_commit_waits_for_empty_log``, whose fault holds any commit with
+a batch logged, fired it in ``random_mix_min_birch``. No
+top-level test bounds the latency that tightly. ``commit_latency`` allows 64
+cycles from the batch's last lane push to the flip, and the host driver only
+checks that the new epoch shows at the lookup ports between the last beat of
+the commit descriptor and the data beat of its completion record.
