@@ -152,8 +152,14 @@ test                           builds            what it drives and checks
                                                  cycles of the batch's last lane push.
 =============================  ================  ==================================================
 
+The ports do not show when a table write lands, so ``commit_latency`` takes
+the batch's last lane push from the update engine's push nets, which the
+testbench probes at the top level as ``update_rate_mix`` does. A push comes
+before its write lands, so this measure is the stricter one.
+
 The memory model checks the write side of the memory port in every run.
-More than 8 write bursts outstanding is an error, and so is a burst of fewer
+More than 8 write bursts outstanding is an error, and so is a burst of more
+than 8 records, a burst outside the completion ring, and a burst of fewer
 than 8 records that does not end at the ring end or a 4 KB boundary when at
 least five other bursts were outstanding for the 16 cycles before its
 AWVALID rose. The fifth burst allows for a burst formed just before the
