@@ -213,14 +213,14 @@ round were built and run by hand with the build and run steps of
 ``dv/mutants/run.sh``, against the baseline builds of that run, because its
 process ended before it reached them. Every other row ran in the second
 round through ``dv/checkers/run_probes.sh`` at ``JOBS=2``, in three calls
-grouped by build, except ``resolver_ignores_overflow``, which was added
-last and built and run the same way by hand against the baseline objects of
-the third call. The first call was stopped after eight rows to free memory
-on the shared machine, and its other five rows ran in the third. The summary
+grouped by build, except ``resolver_ignores_overflow``, which was added last
+and built and run the same way by hand against the baseline objects of the
+third call. The first call was stopped after eight rows to free memory on
+the shared machine, and its other five rows ran in the third. The summary
 lines of the first two calls were lost with that stop and with an edit of
-the runner during the second, so their results were read from each run's
-log with the runner's rule. A twin is another assertion that checks the same rule in the
-same cycle and stopped the run first.
+the runner during the second, so their results were read from each run's log
+with the runner's rule. A twin is another assertion that checks the same
+rule in the same cycle and stopped the run first.
 
 .. list-table::
    :header-rows: 1
@@ -598,9 +598,9 @@ dropped result of ``resolver_drops_back_to_back`` stops on the port check of
 
 ``completion_backpressure_min_puffin`` (a write response latency of 1,200
 cycles and responses at least 200 cycles apart) fills the record buffer and
-the write burst queue, which ``random_mix_min_birch`` never did at its memory
-latencies of 2 to 24 cycles. In ``random_mix_min_birch`` all four write-side
-faults had passed. On the new run the nine-record burst fired
+the write burst queue, which ``random_mix_min_birch`` never did at its
+memory latencies of 2 to 24 cycles. In ``random_mix_min_birch`` all four
+write-side faults had passed. On the new run the nine-record burst fired
 ``assert_aw_form`` and the 16-entry burst queue fired
 ``assert_writes_limit``. The faults that push into a full record buffer or a
 full write burst queue stopped on ``assert_push_not_full`` of the queue's
@@ -608,8 +608,8 @@ own ``cz_update_fifo_checker``, so ``assert_records_push`` and
 ``assert_write_bursts_push`` of ``cz_completion_writer_checker`` have not
 been seen to fail, although both queues now fill.
 
-The fixed-priority lane arbiter passes both ``lane_fairness`` runs, as listed
-in the README known issues.
+The fixed-priority lane arbiter passes both ``lane_fairness`` runs, as
+listed in the README known issues.
 
 Tree index: the extra cut bit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -620,25 +620,25 @@ below is not a formal proof. It is backed by the probe runs in the table.
 
 The gather covers leaf address bits 0 to log2(LEAVES) - 1, so the fault
 changes only bit ``count`` of a cut set whose count is below log2(LEAVES).
-That bit becomes the key bit at ``position[count]``. The update engine checks
-only the positions below the count (Interface, "Commands": positions at and
-above the count are ignored) and stores all twelve as the tree-cut wrote
-them, so a tree-cut can put any position from 0 to 511 there. When that
-position is a key bit of the profile that lookups vary, every lookup with the
-bit set reads leaf ``leaf + 2^count``, while placement put the rule at
-``leaf`` (Interface, "Placement": address bits at and above the count are
+That bit becomes the key bit at ``position[count]``. The update engine
+checks only the positions below the count (Interface, "Commands": positions
+at and above the count are ignored) and stores all twelve as the tree-cut
+wrote them, so a tree-cut can put any position from 0 to 511 there. When
+that position is a key bit of the profile that lookups vary, every lookup
+with the bit set reads leaf ``leaf + 2^count``, while placement put the rule
+at ``leaf`` (Interface, "Placement": address bits at and above the count are
 0). The lookup misses the rule, so the fault is not equivalent. For example,
 at the default build the testbench's default cut set has count 8 and
 position 8 at 0, and an IPv4 lookup with source address bit 0 set reads a
-leaf 256 above the right one. A cut set whose count is log2(LEAVES), or whose
-position at the count lies past the key or in IPv4 key bits 148 and up (which
-the key intake clears), gives no difference.
+leaf 256 above the right one. A cut set whose count is log2(LEAVES), or
+whose position at the count lies past the key or in IPv4 key bits 148 and up
+(which the key intake clears), gives no difference.
 
 ``random_mix_min_birch`` cannot show the fault. At the minimum build
 log2(LEAVES) is 6, and every tree-cut of the random mix is the testbench's
-default cut set, whose count is log2(LEAVES) capped at 8, so every cut set it
-programs has the full count of 6 and the gather never reaches past it. The
-lookups start only after these cuts, so the reset cut sets (count 0) are
+default cut set, whose count is log2(LEAVES) capped at 8, so every cut set
+it programs has the full count of 6 and the gather never reaches past it.
+The lookups start only after these cuts, so the reset cut sets (count 0) are
 never read either. ``cz_tree_index_checker`` compares every leaf address
 with its own gather and would have failed on the first changed bit, so the
 assertion was not weak. The stimulus never made a cut set that the fault
@@ -647,12 +647,12 @@ changes.
 Three runs now fail on the fault, each on ``assert_leaf`` of
 ``cz_tree_index_checker``. ``cut_positions_unused_min_saffron`` programs
 counts below log2(LEAVES) with key bits that vary past the count, and
-stopped at cycle 328,765. ``first_cycle_default_willow`` sends lookups from the first ready cycle,
-before any tree-cut, and stopped at cycle 115 on a reset cut set (count 0
-and position 0, so the extra bit is source address bit 0).
-``cut_positions_unused_default_thistle`` stopped too, in a run that the
-verification of the new test made with a one-row copy of the probe table.
-``random_mix_default_amber`` was not run on the fault.
+stopped at cycle 328,765. ``first_cycle_default_willow`` sends lookups from
+the first ready cycle, before any tree-cut, and stopped at cycle 115 on a
+reset cut set (count 0 and position 0, so the extra bit is source address
+bit 0). ``cut_positions_unused_default_thistle`` stopped too, in a run that
+the verification of the new test made with a one-row copy of the probe
+table. ``random_mix_default_amber`` was not run on the fault.
 
 Epoch controller: a commit that waits for the batch log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -683,13 +683,13 @@ which takes the commit over a push in the same cycle and would lose that
 push's record.
 
 A delay of one cycle would be seen. ``assert_commit_bound`` of
-``cz_epoch_commit_checker`` fails when a commit request waits two cycles with
-the table write queues of the bucket match units and the resolvers empty, the
-controller idle and no ``commit_done``, so it allows only the one cycle from
-acceptance to ``commit_done``. The
-probe ``epoch_commit_waits_for_empty_log``, whose fault holds any commit with
-a batch logged, fired it in ``random_mix_min_birch``. No
-top-level test bounds the latency that tightly. ``commit_latency`` allows 64
-cycles from the batch's last lane push to the flip, and the host driver only
-checks that the new epoch shows at the lookup ports between the last beat of
-the commit descriptor and the data beat of its completion record.
+``cz_epoch_commit_checker`` fails when a commit request waits two cycles
+with the table write queues of the bucket match units and the resolvers
+empty, the controller idle and no ``commit_done``, so it allows only the one
+cycle from acceptance to ``commit_done``. The probe
+``epoch_commit_waits_for_empty_log``, whose fault holds any commit with a
+batch logged, fired it in ``random_mix_min_birch``. No top-level test bounds
+the latency that tightly. ``commit_latency`` allows 64 cycles from the
+batch's last lane push to the flip, and the host driver only checks that the
+new epoch shows at the lookup ports between the last beat of the commit
+descriptor and the data beat of its completion record.
