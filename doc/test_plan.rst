@@ -219,8 +219,22 @@ third call. The first call was stopped after eight rows to free memory on
 the shared machine, and its other five rows ran in the third. The summary
 lines of the first two calls were lost with that stop and with an edit of
 the runner during the second, so their results were read from each run's log
-with the runner's rule. A twin is another assertion that checks the same
-rule in the same cycle and stopped the run first.
+with the runner's rule.
+
+The descriptor buffer has since grown to 128 entries with 32 descriptors in
+flight, and three descriptor reader rows no longer found their old lines, so
+``make probes`` stopped at its table check.
+``read_claim_ignores_requested``, ``read_claim_ignores_buffer`` and
+``read_bursts_queue_of_two`` were moved to the new lines and run again by
+hand against the baseline objects of the write-side rerun. The
+in-flight descriptors now have a limit of their own, so leaving them out of
+the buffer claim overfills the buffer, and ``read_claim_ignores_requested``
+also lists ``assert_buffer_push``. The other descriptor reader results are
+from before the change. The four write-side rows on
+``completion_backpressure_min_puffin`` were run a second time after the
+memory model's burst checks were merged, with the same results. A twin is
+another assertion that checks the same rule in the same cycle and stopped
+the run first.
 
 .. list-table::
    :header-rows: 1
@@ -243,7 +257,7 @@ rule in the same cycle and stopped the run first.
    * - ``read_claim_ignores_requested``
      - the buffer claim leaves out the descriptors in flight
      - ``random_mix_min_birch``
-     - ``u_ring_fetch.u_ring_read_checker.assert_descriptors_open``
+     - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_buffer_push``
      - fired
    * - ``read_buffer_one_over``
      - a read burst may fill the descriptor buffer to 33
@@ -558,7 +572,7 @@ that fired.
      - fired
    * - ``cz_ring_read_checker``
      - ``read_claim_ignores_requested``, ``read_buffer_one_over``
-     - fired
+     - fired, before the descriptor buffer grew
    * - ``cz_tree_index_checker``
      - ``tree_index_extra_cut_bit``, ``tree_index_extra_cut_bit_default``
      - fired on both
