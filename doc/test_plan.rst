@@ -226,15 +226,26 @@ flight, and three descriptor reader rows no longer found their old lines, so
 ``make probes`` stopped at its table check.
 ``read_claim_ignores_requested``, ``read_claim_ignores_buffer`` and
 ``read_bursts_queue_of_two`` were moved to the new lines and run again by
-hand against the baseline objects of the write-side rerun. The
-in-flight descriptors now have a limit of their own, so leaving them out of
-the buffer claim overfills the buffer, and ``read_claim_ignores_requested``
-also lists ``assert_buffer_push``. The other descriptor reader results are
-from before the change. The four write-side rows on
+hand against the baseline objects of the write-side rerun. The in-flight
+descriptors now have a limit of their own, so leaving them out of the buffer
+claim overfills the buffer, and ``read_claim_ignores_requested`` also lists
+``assert_buffer_push``. The other descriptor reader results are from before
+the change. The four write-side rows on
 ``completion_backpressure_min_puffin`` were run a second time after the
 memory model's burst checks were merged, with the same results. A twin is
 another assertion that checks the same rule in the same cycle and stopped
 the run first.
+
+A later change turned the overflow group's first entry and the memory
+identifiers into strapped input ports and touched the files of nine rows.
+The overflow pair row was moved to its new line.
+``overflow_pair_high_wrong_entry``, ``resolver_ignores_overflow``,
+``counter_scrub_under_hit`` and ``bucket_write_under_lookup`` were run again
+on the changed RTL through ``dv/checkers/run_probes.sh``, and all four fired
+the same assertions as before. ``bucket_lane_queue_waits_for_scrub``,
+``counter_ready_while_busy``, ``counter_response_held``,
+``resolver_drops_back_to_back`` and ``action_event_both_classes`` were not
+run again, and their results are from the RTL before that change.
 
 .. list-table::
    :header-rows: 1
