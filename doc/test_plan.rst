@@ -64,6 +64,28 @@ The bound checkers start at the first reset that reaches the flops. Until
 then the flops hold their random initial values, and the internal reset may
 not have been asserted yet.
 
+Plain and coverage builds
+-------------------------
+
+A plain and a coverage build of one run must give the same run, so that a
+failure seen in ``make coverage`` repeats in ``make test``. The comparison
+takes the end time and the closing result count of every run from both
+builds, with the same plus-args and initial state, from ``make test JOBS=2``
+and the coverage regression of ``bash .ci/run`` on the same testbench. All
+15 unit runs gave the same end time and result count. The top-level runs do
+not. Each of the 9 runs that ended in both builds ends at a different cycle
+with a different lookup count, and most with the same completion counts (for
+example ``r3_barriers_default_harbor`` ends at cycle 35,339 with 3,340
+lookups checked in the plain build, and at 35,324 with 3,344 in the coverage
+build). The first difference is already in the initialization poll, before
+the first command or lookup. ``r3_barriers_default_harbor`` reads INIT_DONE
+32,813 cycles after reset in the plain build and 32,800 in the coverage
+build, and the other eight runs differ there by 1 to 46 cycles. The
+testbench polls STATUS every 64 cycles through the AXI4-Lite driver, so the
+difference comes from the register reads or from the block's own
+initialization. Its cause has not been found, and the remaining 41 top-level
+runs have not been compared. This stays listed in Known issues.
+
 Cover points
 ------------
 
@@ -634,7 +656,7 @@ own ``cz_update_fifo_checker``, so ``assert_records_push`` and
 been seen to fail, although both queues now fill.
 
 The fixed-priority lane arbiter passes both ``lane_fairness`` runs, as
-listed in the README known issues.
+listed in Known issues.
 
 Tree index: the extra cut bit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -718,3 +740,96 @@ the latency that tightly. ``commit_latency`` allows 64 cycles from the
 batch's last lane push to the flip, and the host driver only checks that the
 new epoch shows at the lookup ports between the last beat of the commit
 descriptor and the data beat of its completion record.
+
+CI cost
+-------
+
+CI has 120 minutes, and ``bash .ci/run`` must finish within 100 minutes on
+two cores and should take about 30 minutes on eight. The runners print the
+wall time and CPU seconds of every build, run and proof, and ``make ci``
+prints both for each of its five targets, so you can find the cost of each
+part in the CI log. The table gives the CPU seconds measured on two cores
+(``taskset -c 0,1``, ``nproc`` reporting 2) on a clean clone, as CI runs
+it, on the shared 8-core build machine. A CPU figure does not depend on the
+machine's load, but a wall time there was several times the CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - measured
+     - CPU seconds
+     - make target
+   * - lint
+     - Verilator and slang on three builds
+     - 78
+     - ``make lint``
+   * - elab and formal
+     - two Yosys elaborations and 12 proofs
+     - at most 1,180 (the phase took 590 s of wall time on two cores);
+       357 in a second run in which four ring fetch tasks hit their
+       time-out
+     - ``make elab formal``
+   * - coverage, unit benches
+     - 10 builds and 15 runs
+     - 1,088 and 143
+     - ``make coverage``
+   * - coverage, top-level builds
+     - minimum and default with coverage
+     - 260 and 489
+     - ``make coverage``
+   * - coverage, top-level maximum build
+     - plain, 197 MB of C++
+     - 888
+     - ``make coverage``
+   * - coverage, top-level runs
+     - 12 of 50, the first in list order whose builds were ready
+     - 526, a mean of 44; the other runs of the now 55 estimated at
+       that mean and ``random_mix_max_cobalt`` at its 297 s in ``make
+       test``, 2,663 in all
+     - ``make coverage``
+   * - mutants, baseline
+     - 5 builds and 7 runs
+     - 981 and 16
+     - ``make mutants``
+   * - mutants, rows
+     - 12 of 30 built and run
+     - 479, so about 1,198 for all 30
+     - ``make mutants``
+
+The run as CI runs it had not finished after 130 minutes, at a load average
+of 28 to 68, so its wall time is not a CI figure. The parts measured come to
+5,305 CPU seconds. With the estimates in the table the whole CI takes
+about 9,000 CPU seconds. Because the five targets of ``make ci`` now run
+side by side, both cores stay busy until the end, which gives about
+75 minutes on two cores of their own. The coverage report, which the
+run did not reach, is not counted. On eight cores the same CPU time is
+about 19 minutes, and the longest single chain, the maximum build's
+compile (on two of the eight jobs) and its run, takes about 12 minutes, so
+the aim of 30 minutes holds if the estimates do. The top-level runs are
+estimated high, because the runs measured include the two update-rate
+mixes and the Table I placement, the heaviest runs of the list.
+
+Four changes cut the cost:
+
+* ``make ci`` starts coverage, mutants, formal, elab and lint together. In
+  the serial order a core idled whenever a phase was down to its last job,
+  for example the single-threaded end of a top-level build, the coverage
+  report, and the mutant runner's waits for its slowest baseline build and
+  run.
+* Coverage and mutants run at nice 10 in CI, because the ring fetch proofs
+  stop at 600 s of wall time (Known issues).
+* The mutant builds compile the run-once code at ``-O0``, as the
+  regression does. The top-level baseline build of the mutants took 512
+  CPU seconds with every file at ``-O1`` and 489 with the run-once code at
+  ``-O0``, so the saving is small. The coverage build of the same bench
+  takes 260, because it compiles 12 large files where the mutant build
+  compiles 227, one per module, so that a mutant can reuse all but the
+  files its change touches.
+* A top-level mutant run stops at its first error instead of its
+  twentieth. The killed runs measured took under 7 CPU seconds either way
+  (6 s for m09 with both limits), so this saves little.
+
+No test, run, mutant or target was dropped, and no stimulus was shortened.
+The largest remaining duplicate is the mutants' own plain build of five
+benches that the coverage regression also builds (Known issues).
