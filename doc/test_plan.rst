@@ -381,7 +381,7 @@ run again, and their results are from the RTL before that change.
      - result of a lookup right behind another dropped
      - ``random_mix_min_birch``
      - ``u_lookup_checker.g_lane[1].assert_result_due``
-     - did not fire (twin first)
+     - fired
    * - ``resolver_ignores_overflow``
      - overflow candidates left out of the resolve
      - ``random_mix_min_birch``
