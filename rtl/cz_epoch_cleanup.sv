@@ -7,9 +7,10 @@ module cz_epoch_cleanup
   parameter  int unsigned LEAVES         = LEAVES_DEFAULT,
   parameter  int unsigned SLOTS          = SLOTS_DEFAULT,
   parameter  int unsigned OVERFLOW       = OVERFLOW_DEFAULT,
+  parameter  int unsigned BATCH_LIMIT    = BATCH_MAX,
   localparam int unsigned LEAF_ADDRESS_W = $clog2(LEAVES),
-  localparam int unsigned LOG_ADDRESS_W  = $clog2(BATCH_MAX),
-  localparam int unsigned LOG_COUNT_W    = $clog2(BATCH_MAX + 1),
+  localparam int unsigned LOG_ADDRESS_W  = $clog2(BATCH_LIMIT),
+  localparam int unsigned LOG_COUNT_W    = $clog2(BATCH_LIMIT + 1),
   localparam int unsigned PLANE_W        = 2 * SLOTS
 ) (
   input logic clk,

@@ -3,10 +3,12 @@
 module cz_epoch_ctrl
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES    = TREES_DEFAULT,
-  parameter int unsigned LEAVES   = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS    = SLOTS_DEFAULT,
-  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT
+  parameter int unsigned TREES        = TREES_DEFAULT,
+  parameter int unsigned LEAVES       = LEAVES_DEFAULT,
+  parameter int unsigned SLOTS        = SLOTS_DEFAULT,
+  parameter int unsigned OVERFLOW     = OVERFLOW_DEFAULT,
+  parameter int unsigned BATCH_LIMIT  = BATCH_MAX,
+  parameter int unsigned ACTION_DEPTH = ACTION_ENTRIES
 ) (
   input logic clk,
   input logic rst_n,
@@ -68,9 +70,9 @@ module cz_epoch_ctrl
 
   localparam int unsigned LEAF_ADDRESS_W = $clog2(LEAVES);
   localparam int unsigned PLANE_W = 2 * SLOTS;
-  localparam int unsigned LOG_ADDRESS_W = $clog2(BATCH_MAX);
-  localparam int unsigned LOG_COUNT_W = $clog2(BATCH_MAX + 1);
-  localparam int unsigned FREE_ADDRESS_W = $clog2(ACTION_ENTRIES);
+  localparam int unsigned LOG_ADDRESS_W = $clog2(BATCH_LIMIT);
+  localparam int unsigned LOG_COUNT_W = $clog2(BATCH_LIMIT + 1);
+  localparam int unsigned FREE_ADDRESS_W = $clog2(ACTION_DEPTH);
   localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_CYCLES + 1);
 
   // Scrub and error report targets: shadow RAMs, then free list, then batch log
@@ -83,7 +85,7 @@ module cz_epoch_ctrl
 
   // The sweep covers the deepest RAM, the free list
   localparam int unsigned SWEEP_W = FREE_ADDRESS_W;
-  localparam logic [SWEEP_W-1:0] SWEEP_LAST = SWEEP_W'(ACTION_ENTRIES - 1);
+  localparam logic [SWEEP_W-1:0] SWEEP_LAST = SWEEP_W'(ACTION_DEPTH - 1);
 
   typedef enum logic {
     STATE_SWEEP = 1'b0,
@@ -216,7 +218,7 @@ module cz_epoch_ctrl
   assign idle = idle_now;
 
   // Batch log append
-  assign log_accept = log_push && engine_allowed && log_count_q != LOG_COUNT_W'(BATCH_MAX);
+  assign log_accept = log_push && engine_allowed && log_count_q != LOG_COUNT_W'(BATCH_LIMIT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,10 +231,11 @@ module cz_epoch_ctrl
   end
 
   cz_epoch_cleanup #(
-    .TREES   (TREES),
-    .LEAVES  (LEAVES),
-    .SLOTS   (SLOTS),
-    .OVERFLOW(OVERFLOW)
+    .TREES      (TREES),
+    .LEAVES     (LEAVES),
+    .SLOTS      (SLOTS),
+    .OVERFLOW   (OVERFLOW),
+    .BATCH_LIMIT(BATCH_LIMIT)
   ) u_cleanup (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -353,7 +356,9 @@ module cz_epoch_ctrl
   end
 
   // Action free list
-  cz_epoch_free_list u_free_list (
+  cz_epoch_free_list #(
+    .ACTION_DEPTH(ACTION_DEPTH)
+  ) u_free_list (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .fill                  (init_done),
@@ -410,7 +415,7 @@ module cz_epoch_ctrl
 
   cz_ecc_ram #(
     .DATA_W(ACTION_INDEX_W),
-    .DEPTH (ACTION_ENTRIES)
+    .DEPTH (ACTION_DEPTH)
   ) u_free_ram (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -441,7 +446,7 @@ module cz_epoch_ctrl
     log_ram_address = '0;
     log_ram_write_data = '0;
     if (sweep) begin
-      log_ram_enable = 32'(sweep_address_q) < BATCH_MAX;
+      log_ram_enable = 32'(sweep_address_q) < BATCH_LIMIT;
       log_ram_write = 1'b1;
       log_ram_address = sweep_address_q[LOG_ADDRESS_W-1:0];
     end else if (cleanup_log_read) begin
@@ -476,7 +481,7 @@ module cz_epoch_ctrl
 
   cz_ecc_ram #(
     .DATA_W(BATCH_RECORD_W),
-    .DEPTH (BATCH_MAX)
+    .DEPTH (BATCH_LIMIT)
   ) u_log_ram (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -531,9 +536,9 @@ module cz_epoch_ctrl
     if (32'(scrub_target_q) < TREES) begin
       scrub_last = SCRUB_ADDRESS_W'(LEAVES - 1);
     end else if (32'(scrub_target_q) == TARGET_FREE) begin
-      scrub_last = SCRUB_ADDRESS_W'(ACTION_ENTRIES - 1);
+      scrub_last = SCRUB_ADDRESS_W'(ACTION_DEPTH - 1);
     end else begin
-      scrub_last = SCRUB_ADDRESS_W'(BATCH_MAX - 1);
+      scrub_last = SCRUB_ADDRESS_W'(BATCH_LIMIT - 1);
     end
   end
 

@@ -3,8 +3,9 @@
 module cz_epoch_free_list
   import cz_acl_pkg::*;
 #(
-  localparam int unsigned FREE_ADDRESS_W = $clog2(ACTION_ENTRIES),
-  localparam int unsigned FREE_COUNT_W   = $clog2(ACTION_ENTRIES + 1)
+  parameter  int unsigned ACTION_DEPTH   = ACTION_ENTRIES,
+  localparam int unsigned FREE_ADDRESS_W = $clog2(ACTION_DEPTH),
+  localparam int unsigned FREE_COUNT_W   = $clog2(ACTION_DEPTH + 1)
 ) (
   input logic clk,
   input logic rst_n,
@@ -33,7 +34,7 @@ module cz_epoch_free_list
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned PREFETCH_POINTER_W = $clog2(PREFETCH_DEPTH);
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam logic [FREE_ADDRESS_W-1:0] LAST_ADDRESS = FREE_ADDRESS_W'(ACTION_ENTRIES - 1);
+  localparam logic [FREE_ADDRESS_W-1:0] LAST_ADDRESS = FREE_ADDRESS_W'(ACTION_DEPTH - 1);
 
   logic                                              filled_q;
   logic [    FREE_ADDRESS_W-1:0]                     head_q;
@@ -72,7 +73,7 @@ module cz_epoch_free_list
         filled_q <= 1'b1;
         head_q <= '0;
         tail_q <= '0;
-        stored_q <= FREE_COUNT_W'(ACTION_ENTRIES);
+        stored_q <= FREE_COUNT_W'(ACTION_DEPTH);
       end else begin
         if (push) begin
           tail_q <= tail_q == LAST_ADDRESS ? '0 : tail_q + 1'b1;

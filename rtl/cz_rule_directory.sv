@@ -3,7 +3,8 @@
 module cz_rule_directory
   import cz_acl_pkg::*;
 #(
-  localparam int unsigned ADDRESS_W = $clog2(RULE_IDS)
+  parameter  int unsigned RULE_ID_COUNT = RULE_IDS,
+  localparam int unsigned ADDRESS_W     = $clog2(RULE_ID_COUNT)
 ) (
   input logic clk,
   input logic rst_n,
@@ -71,7 +72,7 @@ module cz_rule_directory
       sweep_address_q <= '0;
     end else if (sweep_q) begin
       sweep_address_q <= sweep_address_q + 1'b1;
-      if (sweep_address_q == ADDRESS_W'(RULE_IDS - 1)) begin
+      if (sweep_address_q == ADDRESS_W'(RULE_ID_COUNT - 1)) begin
         sweep_q <= 1'b0;
       end
     end
@@ -138,11 +139,11 @@ module cz_rule_directory
       ram_write_data = ram_read_data;
     end else if (write) begin
       ram_write = 1'b1;
-      ram_address = write_id;
+      ram_address = ADDRESS_W'(write_id);
       ram_write_data = write_entry;
     end else begin
       ram_enable = read && read_ready;
-      ram_address = read_id;
+      ram_address = ADDRESS_W'(read_id);
     end
   end
 
@@ -163,7 +164,7 @@ module cz_rule_directory
 
   cz_ecc_ram #(
     .DATA_W(DIRECTORY_ENTRY_W),
-    .DEPTH (RULE_IDS)
+    .DEPTH (RULE_ID_COUNT)
   ) u_ram (
     .clk               (clk),
     .rst_n             (rst_n),

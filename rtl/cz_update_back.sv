@@ -6,6 +6,8 @@ module cz_update_back
   parameter  int unsigned TREES       = TREES_DEFAULT,
   parameter  int unsigned SLOTS       = SLOTS_DEFAULT,
   parameter  int unsigned OVERFLOW    = OVERFLOW_DEFAULT,
+  parameter  int unsigned RULE_COUNT  = RULES,
+  parameter  int unsigned BATCH_LIMIT = BATCH_MAX,
   parameter  int unsigned BACK_STAGES = 5,
   localparam int unsigned BUSY_IDS    = BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH
 ) (
@@ -249,6 +251,7 @@ module cz_update_back
     .TREES           (TREES),
     .SLOTS           (SLOTS),
     .BACK_STAGES     (BACK_STAGES),
+    .BATCH_LIMIT     (BATCH_LIMIT),
     .BATCH_COUNT_W   (BATCH_COUNT_W),
     .COMPLETION_DEPTH(COMPLETION_DEPTH),
     .FREE_DEPTH      (FREE_DEPTH),
@@ -342,6 +345,7 @@ module cz_update_back
     .TREES           (TREES),
     .SLOTS           (SLOTS),
     .OVERFLOW        (OVERFLOW),
+    .RULE_COUNT      (RULE_COUNT),
     .BATCH_COUNT_W   (BATCH_COUNT_W),
     .COMPLETION_DEPTH(COMPLETION_DEPTH),
     .back_t          (back_t)

@@ -3,10 +3,13 @@
 module cz_update_engine
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES    = TREES_DEFAULT,
-  parameter int unsigned LEAVES   = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS    = SLOTS_DEFAULT,
-  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT
+  parameter int unsigned TREES         = TREES_DEFAULT,
+  parameter int unsigned LEAVES        = LEAVES_DEFAULT,
+  parameter int unsigned SLOTS         = SLOTS_DEFAULT,
+  parameter int unsigned OVERFLOW      = OVERFLOW_DEFAULT,
+  parameter int unsigned RULE_COUNT    = RULES,
+  parameter int unsigned RULE_ID_COUNT = RULE_IDS,
+  parameter int unsigned BATCH_LIMIT   = BATCH_MAX
 ) (
   input logic clk,
   input logic rst_n,
@@ -131,6 +134,7 @@ module cz_update_engine
   cz_update_front #(
     .TREES        (TREES),
     .LEAVES       (LEAVES),
+    .RULE_ID_COUNT(RULE_ID_COUNT),
     .BACK_STAGES  (BACK_STAGES),
     .PAYLOAD_DEPTH(PAYLOAD_DEPTH)
   ) u_front (
@@ -228,6 +232,8 @@ module cz_update_engine
     .TREES      (TREES),
     .SLOTS      (SLOTS),
     .OVERFLOW   (OVERFLOW),
+    .RULE_COUNT (RULE_COUNT),
+    .BATCH_LIMIT(BATCH_LIMIT),
     .BACK_STAGES(BACK_STAGES)
   ) u_back (
     .clk                      (clk),

@@ -5,6 +5,7 @@ module cz_update_front
 #(
   parameter  int unsigned TREES         = TREES_DEFAULT,
   parameter  int unsigned LEAVES        = LEAVES_DEFAULT,
+  parameter  int unsigned RULE_ID_COUNT = RULE_IDS,
   parameter  int unsigned BACK_STAGES   = 5,
   parameter  int unsigned PAYLOAD_DEPTH = 8,
   localparam int unsigned BUSY_IDS      = BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH
@@ -306,7 +307,9 @@ module cz_update_front
     directory_write_entry_q <= directory_write_entry;
   end
 
-  cz_rule_directory u_directory (
+  cz_rule_directory #(
+    .RULE_ID_COUNT(RULE_ID_COUNT)
+  ) u_directory (
     .clk          (clk),
     .rst_n        (rst_n),
     .read_ready   (directory_read_ready),

@@ -6,6 +6,7 @@ module cz_update_issue
   parameter int unsigned TREES            = TREES_DEFAULT,
   parameter int unsigned SLOTS            = SLOTS_DEFAULT,
   parameter int unsigned BACK_STAGES      = 5,
+  parameter int unsigned BATCH_LIMIT      = BATCH_MAX,
   parameter int unsigned BATCH_COUNT_W    = 9,
   parameter int unsigned COMPLETION_DEPTH = 8,
   parameter int unsigned FREE_DEPTH       = 4,
@@ -145,7 +146,7 @@ module cz_update_issue
 
     if (fatal || lookup_uncorrectable) begin
       issue_status = STATUS_FATAL;
-    end else if (lookup_head.front.counted && batch_count_q >= BATCH_COUNT_W'(BATCH_MAX)) begin
+    end else if (lookup_head.front.counted && batch_count_q >= BATCH_COUNT_W'(BATCH_LIMIT)) begin
       issue_status = STATUS_BATCH_FULL;
     end else if (lookup_head.front.bad) begin
       issue_status = STATUS_BAD_COMMAND;

@@ -6,6 +6,7 @@ module cz_update_write
   parameter int unsigned TREES            = TREES_DEFAULT,
   parameter int unsigned SLOTS            = SLOTS_DEFAULT,
   parameter int unsigned OVERFLOW         = OVERFLOW_DEFAULT,
+  parameter int unsigned RULE_COUNT       = RULES,
   parameter int unsigned BATCH_COUNT_W    = 9,
   parameter int unsigned COMPLETION_DEPTH = 8,
   parameter type         back_t           = logic
@@ -114,7 +115,7 @@ module cz_update_write
     stage_status = write_stage.status;
     if (fatal && !write_stage.clear_pass) begin
       stage_status = STATUS_FATAL;
-    end else if (write_stage.active && write_stage.front.insert && live_q >= (RULE_ID_W + 1)'(RULES)) begin
+    end else if (write_stage.active && write_stage.front.insert && live_q >= (RULE_ID_W + 1)'(RULE_COUNT)) begin
       stage_status = STATUS_FULL;
     end
     fill_needed = write_stage.active && !write_stage.clear_pass &&
