@@ -35,3 +35,23 @@ bind cz_epoch_ctrl cz_epoch_commit_checker u_epoch_commit_checker (
 
 bind cz_overflow_array cz_overflow_visibility_checker #(.OVERFLOW(OVERFLOW)) u_overflow_visibility_checker (
   .clk, .rst_n, .write_valid, .write, .visibility);
+
+bind cz_epoch_free_list cz_free_list_checker #(.ACTION_DEPTH(ACTION_DEPTH)) u_free_list_checker (
+  .clk, .rst_n, .fill, .filled(filled_q), .push, .push_index, .prefetch_pop, .free_index,
+  .dropped(read_pending_q[1] && ram_read_uncorrectable), .stored(stored_q), .read_pending(read_pending_q),
+  .prefetch_used(prefetch_used_q));
+
+bind cz_acl_top cz_leaf_count_checker #(.TREES(TREES), .LEAVES(LEAVES), .SLOTS(SLOTS)) u_leaf_count_checker (
+  .clk, .rst_n(rst_sync_n), .epoch(epoch_active), .init_done, .engine_idle(engine_regs_idle),
+  .epoch_idle(epoch_engine_idle), .batch_open(engine_regs_batch_open),
+  .fatal(engine_regs_fatal || epoch_engine_fatal), .engine_allowed(u_epoch_ctrl.engine_allowed),
+  .engine_shadow_write(engine_epoch_shadow_write), .engine_shadow_leaf(engine_epoch_shadow_leaf),
+  .engine_shadow_data(engine_epoch_shadow_write_data), .cleanup_shadow_write(u_epoch_ctrl.cleanup_shadow_write),
+  .cleanup_shadow_leaf(u_epoch_ctrl.cleanup_shadow_write_leaf),
+  .cleanup_shadow_data(u_epoch_ctrl.cleanup_shadow_write_data),
+  .count_write(u_update_engine.u_placement.count_write),
+  .count_write_leaf(u_update_engine.u_placement.count_write_leaf),
+  .count_write_data(u_update_engine.u_placement.count_write_data),
+  .directory_write(u_update_engine.u_front.u_directory.write),
+  .directory_write_id(u_update_engine.u_front.u_directory.write_id),
+  .directory_write_entry(u_update_engine.u_front.u_directory.write_entry));

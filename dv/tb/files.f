@@ -28,6 +28,8 @@ dv/checkers/cz_bucket_drain_checker.sv
 dv/checkers/cz_resolver_order_checker.sv
 dv/checkers/cz_epoch_commit_checker.sv
 dv/checkers/cz_overflow_visibility_checker.sv
+dv/checkers/cz_free_list_checker.sv
+dv/checkers/cz_leaf_count_checker.sv
 dv/tb/cz_tb_if.sv
 dv/tb/cz_lookup_if.sv
 dv/tb/cz_axil_if.sv

@@ -1,0 +1,360 @@
+// Leaf counter and directory proof
+
+module cz_leaf_count_formal
+  import cz_acl_pkg::*;
+#(
+  parameter  int unsigned TREES         = 2,
+  parameter  int unsigned LEAVES        = 2,
+  parameter  int unsigned SLOTS         = 4,
+  parameter  int unsigned OVERFLOW      = 2,
+  parameter  int unsigned RULE_COUNT    = 4,
+  parameter  int unsigned RULE_ID_COUNT = 4,
+  parameter  int unsigned BATCH_LIMIT   = 4,
+  localparam int unsigned ACTION_DEPTH  = RULE_COUNT + BATCH_LIMIT,
+  localparam int unsigned PLANE_W       = 2 * SLOTS,
+  localparam int unsigned COUNT_W       = SLOT_W + 1,
+  localparam int unsigned ID_BITS       = $clog2(RULE_ID_COUNT),
+  localparam int unsigned TREE_BITS     = $clog2(TREES),
+  localparam int unsigned QUIET_CYCLES  = 6,
+  localparam int unsigned OWNER_W       = $clog2(RULE_ID_COUNT + 1) + 1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // Commands, restricted to the fields that reach placement
+  input logic                 command_valid,
+  input logic [          2:0] command_opcode,
+  input logic                 command_profile,
+  input logic [  ID_BITS-1:0] command_rule_id,
+  input logic [          1:0] command_value,
+  input logic [          1:0] command_mask,
+  input logic [TREE_BITS-1:0] command_cut_tree,
+  input logic [          1:0] command_cut_count,
+  input logic                 command_cut_position,
+  input logic                 command_reserved,
+  input logic                 completion_ready,
+
+  // Lane queues and scrubbing, left free
+  input logic [TREES-1:0] match_push_full,
+  input logic             resolver_push_full,
+  input logic             queues_empty,
+  input logic             scrub_enable,
+  input logic             scrub_tick
+);
+
+  // Command from the free fields
+  command_t command;
+
+  always_comb begin
+    command = '0;
+    command.opcode = 8'(command_opcode);
+    command.rule.profile = command_profile;
+    command.rule.rule_id = RULE_ID_W'(command_rule_id);
+    command.rule.value[1:0] = command_value;
+    command.rule.mask[1:0] = command_mask;
+    command.cut_tree = TREE_W'(command_cut_tree);
+    command.cut_profile = command_profile;
+    command.cut_count = CUT_COUNT_W'(command_cut_count);
+    command.cut_position[0] = CUT_POSITION_W'(command_cut_position);
+    command.reserved_nonzero = command_reserved;
+  end
+
+  // Engine and epoch controller
+  logic                                            engine_init_done;
+  logic                                            epoch_init_done;
+  logic                                            command_ready;
+  logic                                            completion_valid;
+  completion_t                                     completion;
+  logic                                            engine_overflow_write_valid;
+  overflow_write_t                                 engine_overflow_write;
+  logic                                            epoch_overflow_write_valid;
+  overflow_write_t                                 epoch_overflow_write;
+  logic             [OVERFLOW-1:0][           1:0] overflow_visibility;
+  logic             [   TREES-1:0]                 shadow_read;
+  logic             [   TREES-1:0]                 shadow_write;
+  logic             [   TREES-1:0][    LEAF_W-1:0] shadow_leaf;
+  logic             [   TREES-1:0][     VIS_W-1:0] shadow_write_data;
+  logic             [   TREES-1:0][     VIS_W-1:0] shadow_read_data;
+  logic                                            free_available;
+  logic             [ACTION_INDEX_W-1:0]           free_index;
+  logic                                            free_pop;
+  logic                                            log_push;
+  batch_record_t                                   log_record;
+  logic                                            commit_request;
+  logic                                            commit_done;
+  logic             [ EPOCH_W-1:0]                 epoch;
+  logic                                            epoch_busy;
+  logic                                            epoch_idle;
+  logic                                            release_valid;
+  logic             [  TREE_W-1:0]                 release_tree;
+  logic             [  LEAF_W-1:0]                 release_leaf;
+  logic             [    SLOT_W:0]                 release_count;
+  logic                                            epoch_fatal;
+  logic             [   TREES-1:0]                 shadow_read_uncorrectable;
+  logic                                            engine_idle;
+  logic                                            engine_fatal;
+  logic                                            batch_open;
+
+  cz_update_engine #(
+    .TREES        (TREES),
+    .LEAVES       (LEAVES),
+    .SLOTS        (SLOTS),
+    .OVERFLOW     (OVERFLOW),
+    .RULE_COUNT   (RULE_COUNT),
+    .RULE_ID_COUNT(RULE_ID_COUNT),
+    .BATCH_LIMIT  (BATCH_LIMIT)
+  ) u_engine (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .init_done                (engine_init_done && epoch_init_done),
+    .command_valid            (command_valid),
+    .command                  (command),
+    .command_ready            (command_ready),
+    .completion_valid         (completion_valid),
+    .completion               (completion),
+    .completion_ready         (completion_ready),
+    .cut                      (),
+    .match_push               (),
+    .match_write              (),
+    .match_push_full          (match_push_full),
+    .resolver_push            (),
+    .resolver_write           (),
+    .resolver_push_full       (resolver_push_full),
+    .overflow_write_valid     (engine_overflow_write_valid),
+    .overflow_write           (engine_overflow_write),
+    .overflow_visibility      (overflow_visibility),
+    .shadow_read              (shadow_read),
+    .shadow_write             (shadow_write),
+    .shadow_leaf              (shadow_leaf),
+    .shadow_write_data        (shadow_write_data),
+    .shadow_read_data         (shadow_read_data),
+    .free_available           (free_available),
+    .free_index               (free_index),
+    .free_pop                 (free_pop),
+    .log_push                 (log_push),
+    .log_record               (log_record),
+    .commit_request           (commit_request),
+    .commit_done              (commit_done),
+    .epoch                    (epoch),
+    .epoch_busy               (epoch_busy),
+    .epoch_idle               (epoch_idle),
+    .release_valid            (release_valid),
+    .release_tree             (release_tree),
+    .release_leaf             (release_leaf),
+    .release_count            (release_count),
+    .epoch_fatal              (epoch_fatal),
+    .shadow_read_uncorrectable(shadow_read_uncorrectable),
+    .engine_idle              (engine_idle),
+    .engine_fatal             (engine_fatal),
+    .batch_open               (batch_open),
+    .live_rules               (),
+    .engine_init_done         (engine_init_done),
+    .scrub_enable             (scrub_enable),
+    .scrub_tick               (scrub_tick),
+    .inject                   ('0),
+    .inject_taken             (),
+    .ecc_event                ()
+  );
+
+  cz_epoch_ctrl #(
+    .TREES       (TREES),
+    .LEAVES      (LEAVES),
+    .SLOTS       (SLOTS),
+    .OVERFLOW    (OVERFLOW),
+    .BATCH_LIMIT (BATCH_LIMIT),
+    .ACTION_DEPTH(ACTION_DEPTH)
+  ) u_epoch (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .epoch                    (epoch),
+    .commit_request           (commit_request),
+    .commit_done              (commit_done),
+    .queues_empty             (queues_empty),
+    .busy                     (epoch_busy),
+    .idle                     (epoch_idle),
+    .shadow_read              (shadow_read),
+    .shadow_write             (shadow_write),
+    .shadow_leaf              (shadow_leaf),
+    .shadow_write_data        (shadow_write_data),
+    .shadow_read_data         (shadow_read_data),
+    .free_available           (free_available),
+    .free_index               (free_index),
+    .free_pop                 (free_pop),
+    .log_push                 (log_push),
+    .log_record               (log_record),
+    .match_push               (),
+    .match_write              (),
+    .match_push_full          (match_push_full),
+    .overflow_write_valid     (epoch_overflow_write_valid),
+    .overflow_write           (epoch_overflow_write),
+    .overflow_visibility      (overflow_visibility),
+    .release_valid            (release_valid),
+    .release_tree             (release_tree),
+    .release_leaf             (release_leaf),
+    .release_count            (release_count),
+    .engine_idle              (engine_idle),
+    .fatal                    (epoch_fatal),
+    .shadow_read_uncorrectable(shadow_read_uncorrectable),
+    .init_done                (epoch_init_done),
+    .scrub_enable             (scrub_enable),
+    .scrub_tick               (scrub_tick),
+    .inject                   ('0),
+    .inject_taken             (),
+    .ecc_event                ()
+  );
+
+  // Overflow visibility bits as the overflow array keeps them, the cleanup's
+  // write taking the port over the engine's
+  logic            overflow_write_valid;
+  overflow_write_t overflow_write;
+
+  assign overflow_write_valid = epoch_overflow_write_valid || engine_overflow_write_valid;
+  assign overflow_write = epoch_overflow_write_valid ? epoch_overflow_write : engine_overflow_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_visibility <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
+        if (overflow_write_valid && overflow_write.entry == ENTRY_W'(entry)) begin
+          overflow_visibility[entry] <= overflow_write.visibility_low;
+        end else if (overflow_write_valid && overflow_write.pair && overflow_write.entry == ENTRY_W'(entry - 1)) begin
+          overflow_visibility[entry] <= overflow_write.visibility_high;
+        end
+      end
+    end
+  end
+
+  // Start in reset
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) first_q <= 1'b0;
+
+  always_comb begin
+    if (first_q) assume (!rst_n);
+  end
+
+  // Cycles with no command in flight and no cleanup open
+  logic [2:0] quiet_q;
+  logic       quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (engine_init_done && epoch_init_done && engine_idle && epoch_idle && !epoch_busy) begin
+      quiet_q <= quiet_q == 3'(QUIET_CYCLES) ? quiet_q : quiet_q + 1'b1;
+    end else begin
+      quiet_q <= '0;
+    end
+  end
+
+  assign quiet = quiet_q == 3'(QUIET_CYCLES);
+
+  // State read from the RAMs
+  logic             [TREES-1:0][LEAVES-1:0][PLANE_W-1:0] shadow_word;
+  logic             [TREES-1:0][LEAVES-1:0][COUNT_W-1:0] leaf_count;
+  directory_entry_t [RULE_ID_COUNT-1:0]                  directory;
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_tree
+    for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
+      assign shadow_word[tree][leaf] = u_epoch.g_shadow[tree].u_ram.u_ram.memory[leaf][PLANE_W-1:0];
+      assign leaf_count[tree][leaf] = u_engine.u_placement.g_counter[tree].u_ram.u_ram.memory[leaf][COUNT_W-1:0];
+    end
+  end
+
+  for (genvar id = 0; id < RULE_ID_COUNT; id++) begin : g_id
+    assign directory[id] = u_engine.u_front.u_directory.u_ram.u_ram.memory[id][DIRECTORY_ENTRY_W-1:0];
+  end
+
+  // Directory entries covering each slot and each overflow entry
+  logic [TREES-1:0][LEAVES-1:0][SLOTS-1:0][OWNER_W-1:0] slot_owners;
+  logic [OVERFLOW-1:0][OWNER_W-1:0]                     entry_owners;
+
+  always_comb begin
+    slot_owners = '0;
+    entry_owners = '0;
+    for (int unsigned id = 0; id < RULE_ID_COUNT; id++) begin
+      for (int unsigned tree = 0; tree < TREES; tree++) begin
+        for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
+          for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+            if (directory[id].present && !directory[id].location.overflow &&
+                directory[id].location.tree == TREE_W'(tree) && directory[id].location.leaf == LEAF_W'(leaf) &&
+                (directory[id].location.slot == ENTRY_W'(slot) ||
+                 (directory[id].location.pair && directory[id].location.slot + 1'b1 == ENTRY_W'(slot)))) begin
+              slot_owners[tree][leaf][slot] = slot_owners[tree][leaf][slot] + 1'b1;
+            end
+          end
+        end
+      end
+      for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
+        if (directory[id].present && directory[id].location.overflow &&
+            (directory[id].location.slot == ENTRY_W'(entry) ||
+             (directory[id].location.pair && directory[id].location.slot + 1'b1 == ENTRY_W'(entry)))) begin
+          entry_owners[entry] = entry_owners[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic [COUNT_W-1:0] occupied_slots(input logic [PLANE_W-1:0] word);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) count = count + COUNT_W'(word[slot] || word[SLOTS+slot]);
+    return count;
+  endfunction
+
+  // Properties. With no command in flight and the cleanup done, each leaf
+  // counter equals the slots set in either plane, and the directory entries
+  // cover exactly the slots and overflow entries set in the plane being
+  // built. Outside a batch the two planes are equal.
+  logic built;
+
+  assign built = !epoch[0];
+
+  always_comb begin
+    if (rst_n && !first_q && quiet) begin
+      for (int unsigned tree = 0; tree < TREES; tree++) begin
+        for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
+          assert (leaf_count[tree][leaf] == occupied_slots(shadow_word[tree][leaf]));
+          for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+            assert (slot_owners[tree][leaf][slot] == OWNER_W'(shadow_word[tree][leaf][32'(built)*SLOTS+slot]));
+          end
+          assert (batch_open || shadow_word[tree][leaf][SLOTS-1:0] == shadow_word[tree][leaf][PLANE_W-1:SLOTS]);
+        end
+      end
+      for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
+        assert (entry_owners[entry] == OWNER_W'(overflow_visibility[entry][built]));
+        assert (batch_open || overflow_visibility[entry][0] == overflow_visibility[entry][1]);
+      end
+    end
+  end
+
+  // Reach a full leaf, an insert placed in the overflow and a commit, and
+  // then a state where the properties are checked
+  logic full_leaf_seen_q;
+  logic spill_seen_q;
+  logic commit_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_leaf_seen_q <= 1'b0;
+      spill_seen_q <= 1'b0;
+      commit_seen_q <= 1'b0;
+    end else begin
+      full_leaf_seen_q <= full_leaf_seen_q || (quiet && leaf_count[0][0] == COUNT_W'(SLOTS));
+      spill_seen_q <= spill_seen_q || (completion_valid && completion_ready && completion.opcode == OPCODE_INSERT &&
+                                       completion.status == STATUS_OK && completion.location.overflow);
+      commit_seen_q <= commit_seen_q || commit_done;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !first_q) begin
+      cover (quiet && leaf_count[0][0] == COUNT_W'(SLOTS));
+      cover (spill_seen_q);
+      cover (commit_seen_q && quiet);
+      cover (full_leaf_seen_q && spill_seen_q && commit_seen_q && quiet);
+    end
+  end
+
+endmodule
