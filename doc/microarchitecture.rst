@@ -590,4 +590,12 @@ checker                           what it asserts
                                   fail actions, one counter request per hit
 ``cz_epoch_commit_checker``       a commit with its writes landed flips within 4
                                   cycles
+``cz_leaf_count_checker``         with no command in flight and the cleanup
+                                  done, every leaf counter equal to the slots set
+                                  in either plane, the directory covering exactly
+                                  the slots of the plane being built, and equal
+                                  planes outside a batch
+``cz_free_list_checker``          an action entry handed out only while on the
+                                  list and returned only while off it, and the
+                                  list holding as many entries as are listed
 ================================  ==============================================

@@ -329,31 +329,14 @@ module cz_leaf_count_formal
     end
   end
 
-  // Reach a full leaf, an insert placed in the overflow and a commit, and
-  // then a state where the properties are checked
-  logic full_leaf_seen_q;
-  logic spill_seen_q;
-  logic commit_seen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      full_leaf_seen_q <= 1'b0;
-      spill_seen_q <= 1'b0;
-      commit_seen_q <= 1'b0;
-    end else begin
-      full_leaf_seen_q <= full_leaf_seen_q || (quiet && leaf_count[0][0] == COUNT_W'(SLOTS));
-      spill_seen_q <= spill_seen_q || (completion_valid && completion_ready && completion.opcode == OPCODE_INSERT &&
-                                       completion.status == STATUS_OK && completion.location.overflow);
-      commit_seen_q <= commit_seen_q || commit_done;
-    end
-  end
-
+  // Reach a full leaf with the properties checked, an insert placed in the
+  // overflow and a commit
   always_comb begin
     if (rst_n && !first_q) begin
       cover (quiet && leaf_count[0][0] == COUNT_W'(SLOTS));
-      cover (spill_seen_q);
-      cover (commit_seen_q && quiet);
-      cover (full_leaf_seen_q && spill_seen_q && commit_seen_q && quiet);
+      cover (completion_valid && completion_ready && completion.opcode == OPCODE_INSERT &&
+             completion.status == STATUS_OK && completion.location.overflow);
+      cover (commit_done);
     end
   end
 

@@ -4,7 +4,7 @@ depth 40
 timeout 600
 
 [engines]
-smtbmc yices
+btor btormc
 
 [script]
 read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_leaf_count_formal --max-constexpr-steps 100000000 cz_leaf_count_formal.sv
