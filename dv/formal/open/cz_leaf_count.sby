@@ -2,6 +2,7 @@
 mode bmc
 depth 40
 timeout 600
+vcd_sim on
 
 [engines]
 abc bmc3
