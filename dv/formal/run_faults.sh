@@ -47,9 +47,10 @@ while IFS=$'\t' read -r name proof file old new search; do
       -e "s#^\(\.\./\)\?\([a-z_]*_formal\.sv\)\$#$root/dv/formal/\2#" \
       "dv/formal/$proof.sby" > "$fault_dir/$proof.sby"
 
-  # A sixth field "bmc N" searches N cycles from reset with smtbmc instead,
-  # for proofs whose engine is slow to find a deep counterexample. The search
-  # drops the induction helpers, so that the property itself must fail.
+  # A sixth field "bmc N" searches N cycles from reset instead, with smtbmc in
+  # place of abc pdr, for proofs whose engine is slow to find a deep
+  # counterexample. The search drops the induction helpers, so that the
+  # property itself must fail.
   if [[ "${search:-}" =~ ^bmc\ ([0-9]+)$ ]]; then
     sed -i -E -e '/^([a-z_]+: )?depth /d' -e "s/^([a-z_]+: )?mode (prove|bmc)/\1mode bmc\n\1depth ${BASH_REMATCH[1]}/" \
         -e "s/^([a-z_]+: )?abc pdr/\1smtbmc yices/" -e 's/ -D [A-Z_]+_HELPERS//g' "$fault_dir/$proof.sby"
