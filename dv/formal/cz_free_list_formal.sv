@@ -3,7 +3,7 @@
 module cz_free_list_formal
   import cz_acl_pkg::*;
 #(
-  parameter  int unsigned ACTION_DEPTH = 6,
+  parameter  int unsigned ACTION_DEPTH   = 6,
   localparam int unsigned ADDRESS_W      = $clog2(ACTION_DEPTH),
   localparam int unsigned COUNT_W        = $clog2(ACTION_DEPTH + 1),
   localparam int unsigned CHECK_W        = secded_check_bits(ACTION_INDEX_W),
@@ -149,13 +149,13 @@ module cz_free_list_formal
 
   // Copies of each entry: list positions from the head, the two reads in
   // flight, the prefetch buffer and the engine
-  logic [ACTION_DEPTH-1:0][ACTION_INDEX_W+CHECK_W-1:0] list_code;
-  logic [ACTION_DEPTH-1:0]                             list_live;
-  logic [ACTION_DEPTH-1:0][       CHECK_W-1:0]        list_expected_check;
-  logic [ACTION_INDEX_W+CHECK_W-1:0]                    first_read_code;
-  logic [ACTION_INDEX_W+CHECK_W-1:0]                    second_read_code;
-  logic [PREFETCH_DEPTH-1:0]                            prefetch_live;
-  logic [ACTION_DEPTH-1:0][COUNT_W+2:0]               copies;
+  logic [  ACTION_DEPTH-1:0][ACTION_INDEX_W+CHECK_W-1:0] list_code;
+  logic [  ACTION_DEPTH-1:0]                             list_live;
+  logic [  ACTION_DEPTH-1:0][               CHECK_W-1:0] list_expected_check;
+  logic [ACTION_INDEX_W+CHECK_W-1:0]                     first_read_code;
+  logic [ACTION_INDEX_W+CHECK_W-1:0]                     second_read_code;
+  logic [PREFETCH_DEPTH-1:0]                             prefetch_live;
+  logic [  ACTION_DEPTH-1:0][             COUNT_W+2:0] copies;
 
   assign first_read_code = u_ram.u_ram.read_data;
   assign second_read_code = u_ram.u_decode.read_code_q;

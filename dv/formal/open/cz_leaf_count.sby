@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 40
+depth 48
 timeout 600
 vcd_sim on
 

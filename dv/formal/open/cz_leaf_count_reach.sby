@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 40
+depth 48
 timeout 600
 
 [engines]
