@@ -4,7 +4,7 @@ depth 4
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -f rtl/cz_acl.f --no-synthesis-define -D FREE_LIST_HELPERS --top cz_free_list_formal --max-constexpr-steps 100000000 cz_free_list_formal.sv
