@@ -18,8 +18,8 @@ Running the proofs
 task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``make formal-<name>`` runs one proof, for example
 ``make formal-cz_lookup_latency``. The proofs need ``sby``, Yosys with
-``read_slang``, and the ``yices`` solver. Each proof stops after 600 seconds
-and then counts as failed.
+``read_slang`` and the ``yices`` solver, and the free list proof also needs
+``bitwuzla``. Each proof stops after 600 seconds and then counts as failed.
 
 Run it as ``make -j2 formal`` to use two proofs at a time. On a machine
 shared with other jobs (load average 22 to 35 on 8 cores), ``make -j2
@@ -67,7 +67,44 @@ and ``cz_bucket_compare``. Every
 behaviour of the real design is a behaviour of the cut design, so a safety
 property proved on the cut design holds on the real one. The converse does
 not hold, so a property that depends on RAM contents cannot be proved this
-way, and none of the proofs below does.
+way, and none of the proofs below does, except the two that follow.
+
+The leaf counter proof and the free list proof depend on RAM contents, so
+they keep every RAM as a memory and read the words by hierarchical
+reference. They run at sizes small enough for that. The update engine, its
+parts, the epoch controller and the free list take the sizes that the
+specification fixes as parameters, which default to the specification's
+values and which only these proofs lower:
+
+=================  ====================================  =======  =========
+parameter          size                                  shipped  proof
+=================  ====================================  =======  =========
+``RULE_COUNT``     live rules before an insert is FULL   16,384   4
+``RULE_ID_COUNT``  rule directory words                  32,768   4
+``BATCH_LIMIT``    counted commands in a batch, batch    256      4
+                   log words
+``ACTION_DEPTH``   action entries on the free list       16,640   8 and 6
+=================  ====================================  =======  =========
+
+The leaf counter proof drives only the command fields that reach placement:
+the opcode (any value from 0 to 7, so unknown opcodes too), the profile, a
+rule ID below 4, key bits 1 and 0 of value and mask, and for a tree-cut the
+tree, a count from 0 to 3 and a first position of 0 or 1, with the reserved
+flag free. Priority, action, counter index and the other key bits are zero,
+and no descriptor arrives uncorrectable. Priority, action and counter index
+do not reach the shadow words, the leaf counters or the directory, and the
+key bits reach them only through eligibility and the leaf address. A cut at bit 0 or 1 makes a tree eligible
+at either leaf or not eligible, but cuts on port bits (ranges that cross a
+cut bit) are not covered. The lane queue flags (``match_push_full``,
+``resolver_push_full`` and ``queues_empty``), ``completion_ready`` and the
+scrub controls are free in every cycle, and no error is injected. The
+harness keeps the overflow visibility bits as ``cz_overflow_array`` does.
+
+The free list proof takes ``cz_epoch_free_list`` with its SECDED list RAM.
+The harness writes each list position's own index before ``fill`` rises, as
+the epoch controller's sweep does, and injects no error, so the
+uncorrectable read that drops an entry (and stops the engine) is not
+covered.
 
 The drain proof also frees the epoch controller's initialization sweep
 counter (the Yosys ``abstract -state`` pass), so the sweep can end in any
@@ -138,7 +175,10 @@ cycle. The assumptions are the contracts of the units' neighbours:
   left free, because the unit uses it only to choose the address that
   BUS_ERROR_ADDR reports, which no ring fetch proof checks;
 * a bypass lookup reaches the resolver with no candidate and no error, and
-  the miss and fail actions do not change during the proof.
+  the miss and fail actions do not change during the proof;
+* the engine pops a free action entry only while one is offered, and the
+  cleanup returns only entries that the engine holds, each once, and only
+  after the list has taken the sweep.
 
 Proofs
 ------
@@ -260,6 +300,15 @@ bound checker that carries the concurrent form.
      - unbounded
      - pass
      - ``cz_update_lanes_checker``
+   * - every action entry is exactly once in the free list (its list RAM
+       from the head, the two reads in flight and the prefetch buffer) or
+       held by the engine, and the offered entry is a valid index
+     - ``cz_epoch_free_list`` with its SECDED list RAM
+     - ``ACTION_DEPTH`` 6
+     - k-induction
+     - depth 4
+     - pass
+     - ``cz_free_list_checker``
    * - read requests are INCR bursts of 1 to 4 whole descriptors, aligned,
        at or above the command ring base, inside one 4 KB page and held until
        accepted
@@ -334,7 +383,9 @@ assertion that failed. The fault in the lookup latency proof is searched
 with a bounded run of 30 cycles from reset (``smtbmc``) instead, because
 ``abc pdr`` took close to the limit to find it, and the drain fault with a
 bounded run of 32 cycles and the two ring read faults with runs of 16 and
-20 cycles, so that they fail with a trace from reset. These bounded runs
+20 cycles, so that they fail with a trace from reset. The free list fault is
+searched with a bounded run of 16 cycles, and the leaf counter fault on the
+open leaf counter proof with ``abc bmc3`` over 30 cycles. These bounded runs
 leave out the induction helpers, so the property itself must fail. A fault counts as caught
 when the proof ends in FAIL with a counterexample, or in UNKNOWN when its
 induction step fails. The epoch faults are of the second kind, because no
@@ -422,6 +473,18 @@ commit can happen within the base case's depth after reset.
      - ``cz_ring_fetch`` (``cz_ring_write``)
      - WLAST is also set on the second to last beat
      - WLAST is set on exactly the last beat of the burst
+   * - ``free_list_read_beside_return``
+     - ``cz_epoch_free_list``
+     - a prefetch read is issued in the cycle of a return, so the read is
+       lost and the prefetch buffer takes the previous read's data again
+     - each entry is exactly once in the list or held (16 cycles from
+       reset)
+   * - ``leaf_count_pair_counted_once``
+     - ``cz_update_write``
+     - an IPv6 rule placed in a leaf adds one to the leaf counter instead of
+       two
+     - the leaf counter equals the slots set in either plane (open proof,
+       30 cycles from reset)
 
 Four of the bound checkers were also shown to fire in simulation with the
 minimum-build random test (``random_mix_min_birch``) on a copy of the RTL. A
@@ -438,6 +501,16 @@ read descriptors by the interface rule, passed in
 ``update_rate_mix_latency`` (memory latency 300 cycles). The probes of the
 other checkers, some of them with the faults above, are listed in the test
 plan under Assertion probes.
+
+Neither ``cz_free_list_checker`` nor ``cz_leaf_count_checker`` has been
+shown to fire in simulation yet. ``random_mix_min_birch`` passed on a copy of
+the RTL with ``free_list_read_beside_return`` applied. In the block the fault
+takes effect only when a return meets a prefetch read, which needs room in
+the prefetch buffer. The cleanup returns entries only after the drain, and
+the engine takes no entry while the cleanup runs, so the buffer has refilled
+by then unless the list holds fewer entries than the buffer, which that test
+does not reach. The free list proof drives pops and returns in any order and
+catches it.
 
 Not proved
 ----------
@@ -478,10 +551,51 @@ These properties have no proof yet and rest on simulation.
 * The update engine's lane credits (no push into a full lane or action
   queue) are an assumption of the lane queue proof. ``cz_update_lanes_checker``
   asserts them in simulation.
-* Exclusive ownership (one rule per slot or overflow entry, a leaf counter
-  equal to its valid slots), because the placement unit's counters live in
-  RAM and the proof needs a model of that RAM and of the rule directory. It
-  was not attempted.
-* The action free list holding each free index once, because the list RAM
-  has 16,640 entries and a cut RAM cannot carry it. It was not attempted,
-  not even at a small size.
+* The leaf counter invariant, in ``dv/formal/open/cz_leaf_count.sby``
+  (run by ``make formal-open``). Its harness (``cz_leaf_count_formal``)
+  connects ``cz_update_engine`` and ``cz_epoch_ctrl`` with every RAM kept:
+  the rule directory, the leaf counters, the shadow words, the batch log and
+  the free list. At TREES 2, LEAVES 2, SLOTS 4, OVERFLOW 2, four rule IDs,
+  ``RULE_COUNT`` 4, ``BATCH_LIMIT`` 4 and ``ACTION_DEPTH`` 8, it asserts
+  that whenever no command is in flight and the cleanup is done (six cycles
+  with ``engine_idle``, the controller idle and not busy):
+
+  * each leaf counter equals the slots set in either plane of its shadow
+    word;
+  * the present directory entries cover exactly the slots, and the overflow
+    entries, whose bit is set in the plane being built (parity of the active
+    epoch plus one), each once;
+  * outside a batch (``batch_open`` clear) the two planes of every shadow
+    word and of every overflow entry are equal.
+
+  Commands arrive in any order, inserts, deletes, modifies, tree-cuts,
+  commits, unknown opcodes and commands with the reserved flag, so spills
+  to the overflow and every reject (FULL, DUPLICATE_ID, NOT_FOUND,
+  BATCH_FULL, TREE_NOT_EMPTY, BAD_COMMAND) are included. The proof is a
+  bounded search from reset (``abc bmc3``, depth 48) and has no induction
+  helpers. ``dv/formal/open/cz_leaf_count_reach.sby`` covers a quiet state
+  with a full leaf, an insert placed in the overflow and a commit (``btor
+  btormc``, depth 48).
+
+  The search is not deep enough yet. A simulation of the harness by hand,
+  with four IPv6 inserts, a modify (rejected with BATCH_FULL, because
+  ``BATCH_LIMIT`` is 4) and a commit given as early as the engine takes
+  them, ended initialization in cycle 10, completed the first insert in
+  cycle 22, filled leaf 0 of tree 0 in cycle 34 and completed the commit in
+  cycle 44. No assertion of the harness failed in that run. The proof must therefore reach about 45 cycles. On the shared
+  machine (load average about 45 on 8 cores) the bounded search found no
+  counterexample in cycles 0 to 29 within a 1,200-second limit and in cycles
+  0 to LC_LONG_DEPTH within a 3,600-second limit, and the cover run reached
+  bound 20 in 600 seconds without covering any of the three states. Each
+  cycle took one to five minutes at those depths. With its 600-second limit
+  the proof ends in TIMEOUT, so ``make formal-open`` fails, and the depth it
+  would need on a quiet machine has not been measured. The planted fault
+  ``leaf_count_pair_counted_once`` fails the counter assertion at cycle 28
+  (447 seconds), so the property does catch a wrong count once a command
+  has completed. Closing the proof needs either more time per run or
+  k-induction with helper assertions over the back pipeline and the cleanup
+  walk, which were not written.
+  In simulation ``cz_leaf_count_checker`` asserts the same three
+  properties in every top-level test, against mirrors of the shadow, counter
+  and directory writes.
+
