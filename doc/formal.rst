@@ -49,6 +49,12 @@ The ring proofs run their tasks side by side. Their longest tasks were
 (368 s and 155 s). The load inflated these wall times, and the proofs were
 not timed on a quiet machine.
 
+``cz_free_list`` was added after that run. Timed alone with ``make
+formal-cz_free_list`` at a load average of about 25 on 8 cores, it passed
+in 46 seconds of wall time and 33 seconds of CPU time. With ``yices`` the
+same induction step took from 4 minutes to more than the 600-second limit,
+so the proof uses ``bitwuzla``.
+
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
 never touches ``rtl/``. ``make formal-open`` runs the proofs in
@@ -305,7 +311,7 @@ bound checker that carries the concurrent form.
        held by the engine, and the offered entry is a valid index
      - ``cz_epoch_free_list`` with its SECDED list RAM
      - ``ACTION_DEPTH`` 6
-     - k-induction
+     - k-induction with ``smtbmc bitwuzla``
      - depth 4
      - pass
      - ``cz_free_list_checker``
