@@ -585,22 +585,24 @@ These properties have no proof yet and rest on simulation.
 
   The search is not deep enough yet. A simulation of the harness by hand,
   with four IPv6 inserts, a modify (rejected with BATCH_FULL, because
-  ``BATCH_LIMIT`` is 4) and a commit given as early as the engine takes
+  ``BATCH_LIMIT`` is 4) and a commit given as early as the engine took
   them, ended initialization in cycle 10, completed the first insert in
-  cycle 22, filled leaf 0 of tree 0 in cycle 34 and completed the commit in
-  cycle 44. No assertion of the harness failed in that run. The proof must therefore reach about 45 cycles. On the shared
-  machine (load average about 45 on 8 cores) the bounded search found no
-  counterexample in cycles 0 to 29 within a 1,200-second limit and in cycles
-  0 to LC_LONG_DEPTH within a 3,600-second limit, and the cover run reached
-  bound 20 in 600 seconds without covering any of the three states. Each
-  cycle took one to five minutes at those depths. With its 600-second limit
-  the proof ends in TIMEOUT, so ``make formal-open`` fails, and the depth it
-  would need on a quiet machine has not been measured. The planted fault
-  ``leaf_count_pair_counted_once`` fails the counter assertion at cycle 28
-  (447 seconds), so the property does catch a wrong count once a command
-  has completed. Closing the proof needs either more time per run or
-  k-induction with helper assertions over the back pipeline and the cleanup
-  walk, which were not written.
+  cycle 22, filled leaf 0 of tree 0 in cycle 34 and flipped the epoch in
+  cycle 44, and no assertion of the harness failed in it. A spill needs one
+  more insert after two leaves are full, so the proof must reach about 45
+  cycles. On the shared machine (load average 25 to 45 on 8 cores) the
+  bounded search found no counterexample in cycles 0 to 29 within a
+  1,200-second limit and in cycles 0 to 36 within a 3,600-second
+  limit, and each cycle took one to five minutes at those depths. The cover
+  run reached bound 20 in 600 seconds without covering any of the three
+  states. With its 600-second limit the proof ends in TIMEOUT, so ``make
+  formal-open`` fails. The planted fault ``leaf_count_pair_counted_once``
+  fails the counter assertion at cycle 28 (447 and 505 seconds in two runs,
+  close to the 600-second limit), so the property catches a wrong count
+  once a command has completed. Closing the proof needs either far more
+  time per run or k-induction with helper assertions over the back pipeline
+  and the cleanup walk, which were not written.
+
   In simulation ``cz_leaf_count_checker`` asserts the same three
   properties in every top-level test, against mirrors of the shadow, counter
   and directory writes.
