@@ -597,8 +597,9 @@ These properties have no proof yet and rest on simulation.
   run reached bound 20 in 600 seconds without covering any of the three
   states. With its 600-second limit the proof ends in TIMEOUT, so ``make
   formal-open`` fails. The planted fault ``leaf_count_pair_counted_once``
-  fails the counter assertion at cycle 28 (447 and 505 seconds in two runs,
-  close to the 600-second limit), so the property catches a wrong count
+  fails the counter assertion at cycle 28 (in 447, 505 and 155 seconds in
+  three runs, the first two close to the 600-second limit), so the property
+  catches a wrong count
   once a command has completed. Closing the proof needs either far more
   time per run or k-induction with helper assertions over the back pipeline
   and the cleanup walk, which were not written.
