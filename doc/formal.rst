@@ -596,7 +596,8 @@ These properties have no proof yet and rest on simulation.
   limit, and each cycle took one to five minutes at those depths. The cover
   run reached bound 20 in 600 seconds without covering any of the three
   states. With its 600-second limit the proof ends in TIMEOUT, so ``make
-  formal-open`` fails. The planted fault ``leaf_count_pair_counted_once``
+  formal-open`` fails. At a load average of about 20 the 600-second run
+  (``dv/formal/run_proof.sh`` on the open proof) checked cycles 0 to 34. The planted fault ``leaf_count_pair_counted_once``
   fails the counter assertion at cycle 28 (in 447, 505 and 155 seconds in
   three runs, the first two close to the 600-second limit), so the property
   catches a wrong count
