@@ -45,7 +45,7 @@ module cz_placement
   output logic      [   TREES-1:0][SLOTS-1:0]  decision_fill,        // slots filled per tree, zero unless placed
   output logic      [OVERFLOW-1:0]             decision_overflow_fill,  // overflow entries filled, zero unless placed
 
-  // Leaf counter updates, five cycles after the counter read of the leaf
+  // Leaf counter updates, six cycles after the counter read of the leaf
   input  logic [ADJUST_PORTS-1:0]             adjust_valid,   // add a signed change to the leaf read in a tree
   input  logic [ADJUST_PORTS-1:0][TREE_W-1:0] adjust_tree,    // tree of the changed leaf
   input  logic [ADJUST_PORTS-1:0][       2:0] adjust_delta,   // change from -2 to +2, two's complement
@@ -149,11 +149,11 @@ module cz_placement
   // macros hang on a flop and not on the engine's issue logic or the release
   // port. The stages below count from that RAM read, one cycle after the
   // request. A command requests its leaves at its stage 0 and writes them at
-  // its stage 5, and a release requests at its stage 0 and writes at its
+  // its stage 6, and a release requests at its stage 0 and writes at its
   // stage 4. Every held count takes the writes made to its leaf after its
   // read, so a command sees the count left by every earlier command and
   // release. A write in the request cycle lands before the read.
-  localparam int unsigned WRITE_STAGE = 4;
+  localparam int unsigned WRITE_STAGE = 5;
   localparam int unsigned DATA_STAGE = 2;
   localparam int unsigned RELEASE_STAGE = 3;
   localparam int unsigned DECIDE_STAGE = 3;
@@ -284,7 +284,7 @@ module cz_placement
 
     assign ram_read = engine_read_q || release_read_q || scrub_read_q;
 
-    // Counter write of a command at stage 5 or a release at its stage 4. The stage flags alone pick the
+    // Counter write of a command at stage 6 or a release at its stage 4. The stage flags alone pick the
     // address and data, and the adjust compare gates only the enable, to keep the adjust ports off the
     // macro address pins. The engine never starts a release whose write meets a command of that tree.
     always_comb begin
@@ -410,7 +410,7 @@ module cz_placement
     .inject_taken(inject_taken)
   );
 
-  // Stop the engine on a bad counter that no command carries to stage 5
+  // Stop the engine on a bad counter that no command carries to stage 6
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fatal <= 1'b0;
@@ -601,7 +601,7 @@ module cz_placement
     end
   end
 
-  // Decode the filled slots and entries here, so the engine's stage 5 sets its words from flops
+  // Decode the filled slots and entries here, so the engine's stage 6 sets its words from flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decision_fill <= '0;

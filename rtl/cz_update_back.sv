@@ -6,7 +6,7 @@ module cz_update_back
   parameter  int unsigned TREES       = TREES_DEFAULT,
   parameter  int unsigned SLOTS       = SLOTS_DEFAULT,
   parameter  int unsigned OVERFLOW    = OVERFLOW_DEFAULT,
-  parameter  int unsigned BACK_STAGES = 5,
+  parameter  int unsigned BACK_STAGES = 6,
   localparam int unsigned BUSY_IDS    = BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH
 ) (
   input logic clk,
@@ -36,7 +36,7 @@ module cz_update_back
   input  logic        [   TREES-1:0]             tree_empty,                // no occupied slot per tree
   output logic        [   TREES-1:0]             count_read,                // leaf counter read per tree
   output logic        [   TREES-1:0][LEAF_W-1:0] count_read_leaf,
-  input  logic        [   TREES-1:0]             count_read_uncorrectable,  // bad counter at stage 4
+  input  logic        [   TREES-1:0]             count_read_uncorrectable,  // bad counter at stage 5
   output logic                                   decide_valid,
   output logic                                   decide_pair,
   output logic        [   TREES-1:0]             decide_eligible,
@@ -149,9 +149,9 @@ module cz_update_back
 
   assign engine_fatal = fatal_q;
 
-  // Register the neighbours' flags before they reach issue, the lanes or stage 5.
-  // The counter error is taken at stage 4, so it lines up with stage 5 here. The
-  // epoch changes only while a commit holds the pipeline empty, so stage 5 and
+  // Register the neighbours' flags before they reach issue, the lanes or stage 6.
+  // The counter error is taken at stage 5, so it lines up with stage 6 here. The
+  // epoch changes only while a commit holds the pipeline empty, so stage 6 and
   // the completions see the current epoch.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,12 +228,15 @@ module cz_update_back
   logic  [$clog2(COMPLETION_DEPTH):0]                completion_count;
   logic                                              completion_empty;
   logic                                              overflow_pending;
+  logic                                              shadow_pending;
   logic                                              back_enter;
   // Stage records carry fields that only some stages read
   /* verilator lint_off UNUSEDSIGNAL */
   back_t                                             back_entry;
   back_t                                             decide_stage;
+  back_t                                             next_write_stage;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                              next_write_valid;
   logic                                              write_valid;
   back_t                                             write_stage;
   logic  [         BATCH_COUNT_W-1:0]                batch_count;
@@ -273,7 +276,7 @@ module cz_update_back
     .action_empty      (action_empty),
     .free_count        (free_count),
     .completion_count  (completion_count),
-    .overflow_pending  (overflow_pending),
+    .write_pending     (overflow_pending || shadow_pending),
     .epoch_busy        (epoch_busy_q),
     .epoch_idle        (epoch_idle_q),
     .commit_done       (commit_done),
@@ -284,6 +287,8 @@ module cz_update_back
     .back_entry        (back_entry),
     .decide_valid      (decide_valid),
     .decide_stage      (decide_stage),
+    .next_write_valid  (next_write_valid),
+    .next_write_stage  (next_write_stage),
     .write_valid       (write_valid),
     .write_stage       (write_stage),
     .busy_valid        (stage_busy_valid),
@@ -309,8 +314,8 @@ module cz_update_back
     end
   end
 
-  // Stop on a bad shadow word or leaf counter at its own stage 5. The other units' flags, the epoch
-  // controller's too, reach the stage-5 write enables one cycle after they rise, so a command at stage 5 in
+  // Stop on a bad shadow word or leaf counter at its own stage 6. The other units' flags, the epoch
+  // controller's too, reach the stage-6 write enables one cycle after they rise, so a command at stage 6 in
   // that cycle still completes. None of these flags belongs to that command.
   assign fatal_now = fatal_q || directory_fatal_q || placement_fatal_q || counter_error_q != '0 ||
                      (write_valid && write_stage.word_error);
@@ -328,7 +333,30 @@ module cz_update_back
   assign decide_eligible = decide_stage.fill_tree;
   assign decide_leaf = decide_stage.leaf;
 
-  // State writes at stage 5 and completions
+  // Register the placement decision at stage 5, so that the stage-6 writes start from flops. The stage-5
+  // command still shows its decision to the overflow view of stage 3 straight from the ports.
+  logic                          decision_valid_q;
+  logic                          decision_full_q;
+  location_t                     decision_location_q;
+  logic      [TREES-1:0][SLOTS-1:0] decision_fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_valid_q <= 1'b0;
+    end else begin
+      decision_valid_q <= decision_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decision_valid) begin
+      decision_full_q <= decision_full;
+      decision_location_q <= decision_location;
+      decision_fill_q <= decision_fill;
+    end
+  end
+
+  // State writes at stage 6 and completions
   logic          [ACTION_INDEX_W-1:0]              free_head;
   logic                                            free_take;
   logic          [         TREES-1:0]              tree_word_write;
@@ -352,11 +380,15 @@ module cz_update_back
     .epoch                (epoch_q),
     .write_valid          (write_valid),
     .write_stage          (write_stage),
-    .decision_valid       (decision_valid),
-    .decision_full        (decision_full),
-    .decision_location    (decision_location),
-    .decision_fill        (decision_fill),
-    .decision_overflow_fill(decision_overflow_fill),
+    .decision_valid       (decision_valid_q),
+    .decision_full        (decision_full_q),
+    .decision_location    (decision_location_q),
+    .decision_fill        (decision_fill_q),
+    .next_write_valid     (next_write_valid),
+    .next_write_stage     (next_write_stage),
+    .next_decision_valid  (decision_valid),
+    .next_decision_full   (decision_full),
+    .next_decision_overflow_fill(decision_overflow_fill),
     .payload_head         (payload_head),
     .free_head            (free_head),
     .payload_pop          (payload_pop),
@@ -391,14 +423,38 @@ module cz_update_back
     .completion_empty     (completion_empty)
   );
 
-  // Shadow RAM ports: reads at pipeline entry, writes at stage 5, never in one cycle. Stage 5 falls in the
-  // other phase from entry, so its flag picks the leaf and the decision input stays off the address.
+  // Shadow RAM ports: reads at pipeline entry, writes one cycle after stage 6. The RAM has one port, and
+  // stage 6 falls in the entry phase, so the write waits in a register for the other phase. The leaf
+  // interlock covers that cycle, because the next command that may read the leaf enters a cycle later.
+  logic [TREES-1:0]              shadow_write_q;
+  logic [TREES-1:0][LEAF_W-1:0]  shadow_leaf_q;
+  logic [TREES-1:0][VIS_W-1:0]   shadow_write_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_write_q <= '0;
+    end else begin
+      shadow_write_q <= tree_word_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned tree = 0; tree < TREES; tree++) begin
+      if (tree_word_write[tree]) begin
+        shadow_leaf_q[tree] <= write_stage.read_leaf[tree];
+        shadow_write_data_q[tree] <= VIS_W'(tree_word[tree]);
+      end
+    end
+  end
+
+  assign shadow_pending = shadow_write_q != '0;
+
   always_comb begin
     for (int unsigned tree = 0; tree < TREES; tree++) begin
       shadow_read[tree] = back_enter && back_entry.read_tree[tree];
-      shadow_write[tree] = tree_word_write[tree];
-      shadow_leaf[tree] = write_valid ? write_stage.read_leaf[tree] : back_entry.read_leaf[tree];
-      shadow_write_data[tree] = VIS_W'(tree_word[tree]);
+      shadow_write[tree] = shadow_write_q[tree];
+      shadow_leaf[tree] = shadow_write_q[tree] ? shadow_leaf_q[tree] : back_entry.read_leaf[tree];
+      shadow_write_data[tree] = shadow_write_data_q[tree];
     end
   end
 

@@ -73,7 +73,7 @@ module cz_update_engine
 );
 
   localparam int unsigned PAYLOAD_DEPTH = 8;
-  localparam int unsigned BACK_STAGES = 5;
+  localparam int unsigned BACK_STAGES = 6;
   localparam int unsigned BUSY_IDS = BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH;
 
   // Front end to back end

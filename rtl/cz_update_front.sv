@@ -5,7 +5,7 @@ module cz_update_front
 #(
   parameter  int unsigned TREES         = TREES_DEFAULT,
   parameter  int unsigned LEAVES        = LEAVES_DEFAULT,
-  parameter  int unsigned BACK_STAGES   = 5,
+  parameter  int unsigned BACK_STAGES   = 6,
   parameter  int unsigned PAYLOAD_DEPTH = 8,
   localparam int unsigned BUSY_IDS      = BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH
 ) (
@@ -286,9 +286,9 @@ module cz_update_front
     end
   end
 
-  // Register the back end's directory writes, so its stage 5 stays off the directory RAM and the read
+  // Register the back end's directory writes, so its stage 6 stays off the directory RAM and the read
   // grant. The write lands a cycle late, which the busy IDs cover, because they hold the rule ID one cycle
-  // after its stage 5 here.
+  // after its stage 6 here.
   logic                             directory_write_q;
   logic             [RULE_ID_W-1:0] directory_write_id_q;
   directory_entry_t                 directory_write_entry_q;

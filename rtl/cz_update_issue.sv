@@ -5,7 +5,7 @@ module cz_update_issue
 #(
   parameter int unsigned TREES            = TREES_DEFAULT,
   parameter int unsigned SLOTS            = SLOTS_DEFAULT,
-  parameter int unsigned BACK_STAGES      = 5,
+  parameter int unsigned BACK_STAGES      = 6,
   parameter int unsigned BATCH_COUNT_W    = 9,
   parameter int unsigned COMPLETION_DEPTH = 8,
   parameter int unsigned FREE_DEPTH       = 4,
@@ -37,7 +37,7 @@ module cz_update_issue
   input logic                                   action_empty,
   input logic [      $clog2(FREE_DEPTH):0]      free_count,
   input logic [$clog2(COMPLETION_DEPTH):0]      completion_count,
-  input logic                                   overflow_pending,  // an overflow clear still to write
+  input logic                                   write_pending,     // a write of the last command still to land
 
   // Epoch controller, flags a cycle old
   input  logic                        epoch_busy,
@@ -47,11 +47,13 @@ module cz_update_issue
   input  logic [TREES-1:0][VIS_W-1:0] shadow_read_data,
   input  logic [TREES-1:0]            read_uncorrectable, // bad shadow word, with the data
 
-  // Back pipeline entry, read stage, decision stage and write stage
+  // Back pipeline entry, read stage, decision stage and the last two stages
   output logic  back_enter,
   output back_t back_entry,
   output logic  decide_valid,
   output back_t decide_stage,
+  output logic  next_write_valid,
+  output back_t next_write_stage,
   output logic  write_valid,
   output back_t write_stage,
 
@@ -108,7 +110,7 @@ module cz_update_issue
   logic                                        commit_start;
   logic                                        cut_tree_empty;
 
-  assign back_busy = (|back_valid_q) || clear_pending_q || overflow_pending;
+  assign back_busy = (|back_valid_q) || clear_pending_q || write_pending;
   assign cut = cut_q;
   assign batch_count = batch_count_q;
   assign commit_active = commit_active_q;
@@ -340,7 +342,8 @@ module cz_update_issue
 
   assign commit_request = commit_active_q && !fatal;
 
-  // Back pipeline: shadow read at entry, data at stage 2, placement at stages 3 and 4, state writes at stage 5
+  // Back pipeline: shadow read at entry, data at stage 2, placement at stages 3 and 4, the decision
+  // registered at stage 5, state writes at stage 6
   assign back_enter = (issue && !commit_start) || issue_clear_pass;
   assign back_entry = issue_clear_pass ? clear_pass_q : issue_stage;
 
@@ -372,6 +375,8 @@ module cz_update_issue
   assign decide_stage = back_q[3];
   assign decide_valid = back_valid_q[3] && back_q[3].active && !back_q[3].clear_pass &&
                         (back_q[3].front.insert || back_q[3].front.modify);
+  assign next_write_stage = back_q[BACK_STAGES-1];
+  assign next_write_valid = back_valid_q[BACK_STAGES-1];
   assign write_stage = back_q[BACK_STAGES];
   assign write_valid = back_valid_q[BACK_STAGES];
 

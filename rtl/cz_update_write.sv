@@ -15,8 +15,8 @@ module cz_update_write
   input logic               fatal,  // engine stopped, including this cycle
   input logic [EPOCH_W-1:0] epoch,
 
-  // Write stage and the placement decision
-  // The write stage record and the payload carry fields that earlier stages read
+  // Write stage with its registered decision, and the stage before it with the decision as it arrives
+  // The stage records and the payload carry fields that earlier stages read
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic                           write_valid,
   input  back_t                          write_stage,
@@ -24,7 +24,11 @@ module cz_update_write
   input  logic                           decision_full,
   input  location_t                      decision_location,
   input  logic      [   TREES-1:0][SLOTS-1:0] decision_fill,          // slots the decision fills per tree
-  input  logic      [OVERFLOW-1:0]            decision_overflow_fill, // overflow entries the decision fills
+  input  logic                           next_write_valid,
+  input  back_t                          next_write_stage,
+  input  logic                           next_decision_valid,
+  input  logic                           next_decision_full,
+  input  logic      [OVERFLOW-1:0]            next_decision_overflow_fill,  // overflow entries the decision fills
   input  command_t                       payload_head,       // payload of the oldest command
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic      [ACTION_INDEX_W-1:0] free_head,          // next free action index
@@ -109,7 +113,7 @@ module cz_update_write
   assign fill_action = free_head;
   assign live_rules = live_q;
 
-  // Final status. The decision comes from the placement late in the cycle, so it enters last.
+  // Final status
   always_comb begin
     stage_status = write_stage.status;
     if (fatal && !write_stage.clear_pass) begin
@@ -162,9 +166,8 @@ module cz_update_write
       lane_write[tree].leaf = write_stage.read_leaf[tree];
     end
 
-    // Clear the old copy, in its own pass for a move between leaves of one tree. The word is cleared before
-    // the decision is known, and only a modify's write enables wait for it, to keep the placement's ports
-    // off the shadow data.
+    // Clear the old copy, in its own pass for a move between leaves of one tree. A modify clears it only
+    // once it is placed.
     if ((effect_ready && write_stage.front.remove) ||
         (effect_ready && write_stage.front.modify && !write_stage.dual) ||
         (write_valid && write_stage.clear_pass && clear_pass_ok_q && !fatal)) begin
@@ -264,7 +267,8 @@ module cz_update_write
     log_record.free_index = write_stage.old.action_index;
   end
 
-  // Overflow writes: the fill at stage 5, a clear in the same command one cycle later
+  // Overflow writes: the fill at stage 6, a clear in the same command one cycle later. A pending clear never
+  // meets a fill, because stage 6 holds a command only every other cycle.
   logic            overflow_fill;
   logic            overflow_clear;
   logic            overflow_pending_q;
@@ -319,31 +323,59 @@ module cz_update_write
   assign overflow_write_valid = overflow_fill || overflow_clear || overflow_pending_q;
   assign overflow_write = overflow_fill ? overflow_fill_write : overflow_clear_write;
 
-  // Apply the overflow writes of this cycle to the decision's view, a clear over a fill. A pending clear
-  // never meets a fill, because stage 5 holds a command only every other cycle. The fill comes decoded from
-  // the placement, and only a modify's clear waits for the decision, so the placement's ports reach the
-  // output through a few gates.
-  logic                  clear_ready;
-  logic                  move_ready;
-  logic                  overflow_clear_now;
-  logic [ENTRY_BITS-1:0] clear_entry;
+  // Show the decision at stage 3 the overflow as it will be after a pending clear from stage 7 and the
+  // writes of the command at stage 5. That command writes only next cycle, so its fill and a modify's
+  // clear come from the placement's decision ports, which pass only the last two gates of each entry.
+  // Its status is checked here as stage 6 will check it, without the fatal flag, which also stops the
+  // command that reads this view. The fill goes last, because it may take an entry that the pending
+  // clear frees.
+  logic                               next_ready;
+  logic                               next_fill;
+  logic                               next_clear;
+  logic                               next_move;
+  logic                               next_placed;
+  logic [ENTRY_BITS-1:0]              next_entry;
+  logic [ENTRY_BITS-1:0]              pending_entry;
+  logic [  OVERFLOW-1:0][1:0]         view_cleared;
+  logic [  OVERFLOW-1:0]              view_move;
 
-  assign clear_ready = write_valid && stage_status == STATUS_OK && write_stage.active && !write_stage.clear_pass &&
-                       old_location.overflow;
-  assign move_ready = clear_ready && write_stage.front.modify;
-  assign overflow_clear_now = overflow_pending_q || (clear_ready && write_stage.front.remove) ||
-                              (move_ready && decision_ok);
-  assign clear_entry = overflow_clear_write.entry[ENTRY_BITS-1:0];
+  assign next_entry = next_write_stage.old.location.slot[ENTRY_BITS-1:0];
+  assign pending_entry = overflow_pending_q_write.entry[ENTRY_BITS-1:0];
+  assign next_ready = next_write_valid && next_write_stage.status == STATUS_OK && next_write_stage.active &&
+                      !next_write_stage.clear_pass &&
+                      !(next_write_stage.front.insert && live_q >= (RULE_ID_W + 1)'(RULES));
+  assign next_fill = next_ready && (next_write_stage.front.insert || next_write_stage.front.modify);
+  assign next_clear = next_ready && next_write_stage.old.location.overflow && next_write_stage.front.remove;
+  assign next_move = next_ready && next_write_stage.old.location.overflow && next_write_stage.front.modify;
+  assign next_placed = next_decision_valid && !next_decision_full;
 
+  // Apply the clears known from flops, and mark the entries a placed modify frees
+  always_comb begin
+    logic pending_hit;
+    logic next_hit;
+
+    for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
+      pending_hit = overflow_pending_q && (pending_entry == ENTRY_BITS'(entry) ||
+          (overflow_pending_q_write.pair && (pending_entry | ENTRY_BITS'(1)) == ENTRY_BITS'(entry)));
+      next_hit = next_entry == ENTRY_BITS'(entry) ||
+          (next_write_stage.old.location.pair && (next_entry | ENTRY_BITS'(1)) == ENTRY_BITS'(entry));
+      view_cleared[entry] = overflow_visibility[entry];
+      if (pending_hit || (next_clear && next_hit)) begin
+        view_cleared[entry] = overflow_visibility[entry] & ~parity_bit(new_parity);
+      end
+      view_move[entry] = next_move && next_hit;
+    end
+  end
+
+  // Apply the stage-5 decision
   always_comb begin
     for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
-      decide_visibility[entry] = overflow_visibility[entry];
-      if (fill_ready && decision_overflow_fill[entry]) begin
-        decide_visibility[entry] = parity_bit(new_parity);
+      decide_visibility[entry] = view_cleared[entry];
+      if (next_placed && view_move[entry]) begin
+        decide_visibility[entry] = view_cleared[entry] & ~parity_bit(new_parity);
       end
-      if (overflow_clear_now && (clear_entry == ENTRY_BITS'(entry) ||
-                                 (overflow_clear_write.pair && (clear_entry | ENTRY_BITS'(1)) == ENTRY_BITS'(entry)))) begin
-        decide_visibility[entry] = overflow_visibility[entry] & ~parity_bit(new_parity);
+      if (next_fill && next_decision_overflow_fill[entry]) begin
+        decide_visibility[entry] = parity_bit(new_parity);
       end
     end
   end

@@ -11,7 +11,8 @@ module tb_placement;
 
   localparam int unsigned ADJUST_PORTS = 2;
   localparam int unsigned DECIDE_STAGE = 3;
-  localparam int unsigned WRITE_STAGE = 5;
+  localparam int unsigned DECISION_STAGE = 5;
+  localparam int unsigned WRITE_STAGE = 6;
   localparam int unsigned RELEASE_WRITE_STAGE = 4;
   localparam int unsigned COUNT_W = SLOT_W + 1;
   localparam int unsigned COUNT_CODE_W = COUNT_W + secded_check_bits(COUNT_W);
@@ -55,7 +56,7 @@ module tb_placement;
     bit          pair;
   } placed_t;
 
-  // One command in the unit's five-stage counter pipeline: a placement, a
+  // One command in the unit's six-stage counter pipeline: a placement, a
   // delete, or both as a modify does
   typedef struct {
     longint      issued;
@@ -319,7 +320,7 @@ module tb_placement;
           decide_occupancy[tree][2*SLOTS-1:0] = (2*SLOTS)'(generator.next64());
         end
       end
-      entry.due = cycle + WRITE_STAGE - DECIDE_STAGE;
+      entry.due = cycle + DECISION_STAGE - DECIDE_STAGE;
       entry.request = request;
       entry.placement = model.decide(decide_pair, request.eligible, request.leaf);
       operation.placement = entry.placement;
@@ -357,7 +358,7 @@ module tb_placement;
     end
   endtask
 
-  // Stage 5 of a command: counter changes of the fill and of the delete
+  // Stage 6 of a command: counter changes of the fill and of the delete
   function automatic void write_stage(operation_t operation);
     if (operation.place && !operation.placement.full && !operation.placement.location.overflow) begin
       adjust_valid[0] = 1'b1;
