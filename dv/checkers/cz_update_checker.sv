@@ -6,11 +6,13 @@ module cz_update_checker
   parameter int unsigned TREES = TREES_DEFAULT,
   parameter int unsigned LEAVES = LEAVES_DEFAULT,
   parameter int unsigned SLOTS = SLOTS_DEFAULT,
-  parameter int unsigned BACK_STAGES = 5,
+  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT,
+  parameter int unsigned BACK_STAGES = 6,
   localparam int unsigned COUNT_W = SLOT_W + 1,
   localparam int unsigned LEAF_BITS = $clog2(LEAVES),
   localparam int unsigned TREE_BITS = $clog2(TREES),
-  localparam int unsigned WAIT_W = $clog2(TREES + 1) + 1
+  localparam int unsigned WAIT_W = $clog2(TREES + 1) + 1,
+  localparam int unsigned ENTRY_BITS = $clog2(OVERFLOW)
 ) (
   input logic                               clk,
   input logic                               rst_n,
@@ -26,6 +28,8 @@ module cz_update_checker
   input logic                               resolver_push,
   input logic                               resolver_push_full,
   input logic                               overflow_write_valid,
+  input overflow_write_t                    overflow_write,
+  input logic [OVERFLOW-1:0][1:0]           overflow_visibility,
   input logic [TREES-1:0]                   shadow_read,
   input logic [TREES-1:0]                   shadow_write,
   input logic [TREES-1:0][LEAF_W-1:0]       shadow_leaf,
@@ -54,6 +58,18 @@ module cz_update_checker
   input logic [BACK_STAGES:1]               back_active,
   input logic [BACK_STAGES:1]               back_clear_pass,
   input logic [BACK_STAGES:1][RULE_ID_W-1:0] back_rule_id,
+  input logic                               issue,
+  input logic                               issue_active,
+  input logic [TREES-1:0]                   issue_fill_tree,
+  input logic [TREES-1:0]                   issue_old_tree,
+  input logic [TREES-1:0][LEAF_W-1:0]       issue_leaf,
+  input logic [LEAF_W-1:0]                  issue_old_leaf,
+  input logic [TREES-1:0]                   write_fill_tree,
+  input logic [TREES-1:0]                   write_old_tree,
+  input logic [TREES-1:0][LEAF_W-1:0]       write_leaf,
+  input logic [LEAF_W-1:0]                  write_old_leaf,
+  input logic                               write_fill_ready,
+  input logic                               decision_registered,
   input logic                               decide_word_valid,
   input logic                               decide_word_error,
   input logic [TREES-1:0]                   decide_read_tree,
@@ -160,7 +176,7 @@ module cz_update_checker
   assert_tree_cut_sees_counts: assert property (tree_cut_issue |-> tree_empty_seen == tree_empty)
     else $error("tree-cut issued on stale tree_empty flags %b, live %b", tree_empty_seen, tree_empty);
 
-  // Stage 5 and the completions use the epoch a cycle late, so it must not change under them
+  // Stage 6 and the completions use the epoch a cycle late, so it must not change under them
   assert_epoch_seen_in_time: assert property (epoch != epoch_seen |-> back_valid == '0 && !commit_complete)
     else $error("epoch changed while the back pipeline or a commit completion used it");
 
@@ -171,12 +187,16 @@ module cz_update_checker
     else $error("engine_fatal cleared without reset");
 
   // The epoch controller's fatal flag stops the engine one cycle later, and
-  // nothing is written at stage 5 after that
+  // nothing is written at stage 6 after that
   assert_epoch_fatal_stops: assert property (epoch_fatal |=> engine_fatal)
     else $error("engine_fatal not set the cycle after epoch_fatal");
 
-  assert_no_write_after_fatal: assert property (engine_fatal |-> shadow_write == '0 && !log_push)
-    else $error("stage-5 state write after engine_fatal");
+  assert_no_write_after_fatal: assert property (engine_fatal |-> !log_push)
+    else $error("stage-6 state write after engine_fatal");
+
+  // A shadow write lands one cycle after its stage 6
+  assert_no_shadow_write_after_fatal: assert property (engine_fatal |=> shadow_write == '0)
+    else $error("shadow write landed after engine_fatal");
 
   // No two commands in the back pipeline on one rule ID
   for (genvar first = 1; first <= BACK_STAGES; first++) begin : g_first
@@ -188,6 +208,40 @@ module cz_update_checker
         else $error("stages %0d and %0d hold rule ID %0d together", first, second, back_rule_id[first]);
     end
   end
+
+  // Stage 6: the registered decision belongs to the command there, and the leaf interlock holds a
+  // command that meets a leaf of it. The stage-6 command's shadow write lands a cycle later still.
+  assert_decision_with_fill: assert property (write_fill_ready |-> decision_registered)
+    else $error("stage-6 fill without a registered decision");
+
+  assert_decision_at_write_stage: assert property (decision_registered |-> back_valid[BACK_STAGES])
+    else $error("decision registered with no command at stage 6");
+
+  function automatic logic leaf_shared(input logic this_fill, input logic [LEAF_W-1:0] this_leaf,
+                                       input logic this_old, input logic [LEAF_W-1:0] this_old_leaf,
+                                       input logic that_fill, input logic [LEAF_W-1:0] that_leaf,
+                                       input logic that_old, input logic [LEAF_W-1:0] that_old_leaf);
+    return (this_fill && that_fill && this_leaf == that_leaf) ||
+           (this_fill && that_old && this_leaf == that_old_leaf) ||
+           (this_old && that_fill && this_old_leaf == that_leaf) ||
+           (this_old && that_old && this_old_leaf == that_old_leaf);
+  endfunction
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_interlock
+    assert_interlock_write_stage: assert property (
+      issue && issue_active && back_valid[BACK_STAGES] && back_active[BACK_STAGES] |->
+      !leaf_shared(issue_fill_tree[tree], issue_leaf[tree], issue_old_tree[tree], issue_old_leaf,
+                   write_fill_tree[tree], write_leaf[tree], write_old_tree[tree], write_old_leaf))
+      else $error("tree %0d command issued on a leaf of the command at stage 6", tree);
+  end
+
+  // A filled overflow entry is free in the array before its write, so the decision saw every earlier
+  // command's overflow writes
+  assert_overflow_fill_free: assert property (
+    overflow_write_valid && overflow_write.word_write |->
+    overflow_visibility[overflow_write.entry[ENTRY_BITS-1:0]] == 2'b00 &&
+    (!overflow_write.pair || overflow_visibility[overflow_write.entry[ENTRY_BITS-1:0] | ENTRY_BITS'(1)] == 2'b00))
+    else $error("overflow fill of entry %0d, which is not free", overflow_write.entry);
 
   // One completion per command, in ring order
   logic [15:0] pending_ring_index[$];
@@ -226,6 +280,24 @@ module cz_update_checker
 
   localparam int unsigned RELEASE_WRITE_DELAY = 4;
 
+  // The checks below take each counter write one cycle late, beside the shadow write of its command
+  logic [TREES-1:0]                count_write_q;
+  logic [TREES-1:0][LEAF_BITS-1:0] count_write_leaf_q;
+  logic [TREES-1:0][COUNT_W-1:0]   count_write_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_write_q <= '0;
+    end else begin
+      count_write_q <= count_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_write_leaf_q <= count_write_leaf;
+    count_write_data_q <= count_write_data;
+  end
+
   typedef struct {
     longint      due;
     int unsigned tree;
@@ -238,10 +310,10 @@ module cz_update_checker
 
   for (genvar tree = 0; tree < TREES; tree++) begin : g_tree
     assert_count_matches_word: assert property (
-      shadow_write[tree] |-> count_write[tree] && count_write_leaf[tree] == shadow_leaf[tree][LEAF_BITS-1:0] &&
-                             count_write_data[tree] == occupied_slots(shadow_write_data[tree][2*SLOTS-1:0]))
+      shadow_write[tree] |-> count_write_q[tree] && count_write_leaf_q[tree] == shadow_leaf[tree][LEAF_BITS-1:0] &&
+                             count_write_data_q[tree] == occupied_slots(shadow_write_data[tree][2*SLOTS-1:0]))
       else $error("tree %0d leaf %0d counter write %0d to leaf %0d, shadow word holds %0d", tree, shadow_leaf[tree],
-                  count_write_data[tree], count_write_leaf[tree],
+                  count_write_data_q[tree], count_write_leaf_q[tree],
                   occupied_slots(shadow_write_data[tree][2*SLOTS-1:0]));
 
     assert_count_read_matches_word: assert property (
@@ -266,21 +338,21 @@ module cz_update_checker
     end else begin
       cycle <= cycle + 1;
 
-      // A counter write without a shadow write belongs to the oldest release
+      // A counter write with no shadow write a cycle later belongs to the oldest release
       for (int unsigned tree = 0; tree < TREES; tree++) begin
         if (shadow_write[tree]) begin
           mirror[tree][shadow_leaf[tree][LEAF_BITS-1:0]] <= int'(occupied_slots(shadow_write_data[tree][2*SLOTS-1:0]));
-        end else if (count_write[tree]) begin
+        end else if (count_write_q[tree]) begin
           assert_release_write_expected: assert (releases.size() != 0 && releases[0].tree == tree &&
                                                  releases[0].due == cycle)
             else $error("tree %0d counter write to leaf %0d with no shadow write and no release due", tree,
-                        count_write_leaf[tree]);
+                        count_write_leaf_q[tree]);
           if (releases.size() != 0 && releases[0].tree == tree && releases[0].due == cycle) begin
-            assert_release_mirror: assert (count_write_leaf[tree] == LEAF_BITS'(releases[0].leaf) &&
-                                            int'(count_write_data[tree]) == mirror[tree][releases[0].leaf])
+            assert_release_mirror: assert (count_write_leaf_q[tree] == LEAF_BITS'(releases[0].leaf) &&
+                                            int'(count_write_data_q[tree]) == mirror[tree][releases[0].leaf])
               else $error("tree %0d release of leaf %0d wrote %0d to leaf %0d, mirror %0d", tree, releases[0].leaf,
-                          count_write_data[tree], count_write_leaf[tree], mirror[tree][releases[0].leaf]);
-            assert_release_range: assert (count_write_data[tree] <= COUNT_W'(SLOTS))
+                          count_write_data_q[tree], count_write_leaf_q[tree], mirror[tree][releases[0].leaf]);
+            assert_release_range: assert (count_write_data_q[tree] <= COUNT_W'(SLOTS))
               else $error("tree %0d leaf %0d counter above SLOTS after a release", tree, releases[0].leaf);
             void'(releases.pop_front());
           end
@@ -296,7 +368,7 @@ module cz_update_checker
       if (release_valid) begin
         mirror[release_tree[TREE_BITS-1:0]][release_leaf[LEAF_BITS-1:0]] <=
             mirror[release_tree[TREE_BITS-1:0]][release_leaf[LEAF_BITS-1:0]] - int'(release_count);
-        releases.push_back('{due: cycle + RELEASE_WRITE_DELAY, tree: int'(release_tree),
+        releases.push_back('{due: cycle + RELEASE_WRITE_DELAY + 1, tree: int'(release_tree),
                              leaf: int'(release_leaf)});
       end
     end
@@ -307,7 +379,8 @@ endmodule
 bind cz_update_engine cz_update_checker #(
   .TREES (TREES),
   .LEAVES(LEAVES),
-  .SLOTS (SLOTS)
+  .SLOTS (SLOTS),
+  .OVERFLOW(OVERFLOW)
 ) u_update_checker (
   .clk                 (clk),
   .rst_n               (rst_n),
@@ -323,6 +396,8 @@ bind cz_update_engine cz_update_checker #(
   .resolver_push       (resolver_push),
   .resolver_push_full  (resolver_push_full),
   .overflow_write_valid(overflow_write_valid),
+  .overflow_write      (overflow_write),
+  .overflow_visibility (overflow_visibility),
   .shadow_read         (shadow_read),
   .shadow_write        (shadow_write),
   .shadow_leaf         (shadow_leaf),
@@ -348,12 +423,27 @@ bind cz_update_engine cz_update_checker #(
   .engine_fatal        (engine_fatal),
   .live_rules          (live_rules),
   .back_valid          (u_back.u_issue.back_valid_q),
-  .back_active        ({u_back.u_issue.back_q[5].active, u_back.u_issue.back_q[4].active, u_back.u_issue.back_q[3].active,
+  .back_active        ({u_back.u_issue.back_q[6].active, u_back.u_issue.back_q[5].active,
+                         u_back.u_issue.back_q[4].active, u_back.u_issue.back_q[3].active,
                          u_back.u_issue.back_q[2].active, u_back.u_issue.back_q[1].active}),
-  .back_clear_pass     ({u_back.u_issue.back_q[5].clear_pass, u_back.u_issue.back_q[4].clear_pass, u_back.u_issue.back_q[3].clear_pass,
+  .back_clear_pass     ({u_back.u_issue.back_q[6].clear_pass, u_back.u_issue.back_q[5].clear_pass,
+                         u_back.u_issue.back_q[4].clear_pass, u_back.u_issue.back_q[3].clear_pass,
                          u_back.u_issue.back_q[2].clear_pass, u_back.u_issue.back_q[1].clear_pass}),
-  .back_rule_id        ({u_back.u_issue.back_q[5].front.rule_id, u_back.u_issue.back_q[4].front.rule_id, u_back.u_issue.back_q[3].front.rule_id,
+  .back_rule_id        ({u_back.u_issue.back_q[6].front.rule_id, u_back.u_issue.back_q[5].front.rule_id,
+                         u_back.u_issue.back_q[4].front.rule_id, u_back.u_issue.back_q[3].front.rule_id,
                          u_back.u_issue.back_q[2].front.rule_id, u_back.u_issue.back_q[1].front.rule_id}),
+  .issue               (u_back.u_issue.issue),
+  .issue_active        (u_back.u_issue.issue_active),
+  .issue_fill_tree     (u_back.u_issue.issue_fill_tree),
+  .issue_old_tree      (u_back.u_issue.issue_old_tree),
+  .issue_leaf          (u_back.u_issue.lookup_leaf),
+  .issue_old_leaf      (u_back.u_issue.lookup_head.entry.location.leaf),
+  .write_fill_tree     (u_back.u_issue.back_q[6].fill_tree),
+  .write_old_tree      (u_back.u_issue.back_q[6].old_tree),
+  .write_leaf          (u_back.u_issue.back_q[6].leaf),
+  .write_old_leaf      (u_back.u_issue.back_q[6].old.location.leaf),
+  .write_fill_ready    (u_back.u_write.fill_ready),
+  .decision_registered (u_back.decision_valid_q),
   .decide_word_valid   (u_back.u_issue.back_valid_q[4]),
   .decide_word_error   (u_back.u_issue.back_q[4].word_error || u_placement.decide_uncorrectable != '0),
   .decide_read_tree    (u_back.u_issue.back_q[4].read_tree),
