@@ -266,18 +266,35 @@ part                   work
                        decision
 ``cz_update_back``     a two-entry queue of commands with their directory
                        entries, issue and the back pipeline
-                       (``cz_update_issue``), stage 5 (``cz_update_write``),
+                       (``cz_update_issue``), stage 6 (``cz_update_write``),
                        the lane write queues and free index buffer
                        (``cz_update_lanes``), and the engine's fatal flag
 =====================  ======================================================
 
 Inside the back end, ``cz_update_issue`` holds the status check before
 placement, the leaf interlock, the queue credits, the barriers, the commit
-handshake and the back pipeline registers (shadow and leaf counter reads at
-entry, shadow data at stage 2, counter data at stage 3, placement decision
-at stages 3 and 4). ``cz_update_write`` holds
-stage 5: the final status, the shadow, directory, overflow and lane writes,
-the batch log, the live-rule count and the completion FIFO.
+handshake and the back pipeline registers. ``cz_update_write`` holds
+stage 6: the final status, the shadow, directory, overflow and lane writes,
+the batch log, the live-rule count and the completion FIFO. A command enters
+the back pipeline at stage 0 and moves one stage per cycle:
+
+=====  ==================================================================
+stage  work
+=====  ==================================================================
+0      issue, shadow read and leaf counter read request
+1      leaf counter RAM read (the request is registered ahead of the RAM)
+2      shadow data
+3      decision, first cycle: free slot per tree and free overflow entry
+       (placement), leaf counter data
+4      decision, second cycle: least-filled leaf, with a counter write of
+       this cycle forwarded (placement)
+5      decision in the placement's output flops, registered by the back
+       end, and the command's leaf counter error flag
+6      final status, directory, overflow, lane, action and batch log
+       writes, leaf counter write, completion
+7      shadow write, and the second overflow write of a modify that moves
+       from one overflow entry to another
+=====  ==================================================================
 
 The front end hands each command to the back end's queue as an
 ``engine_lookup_t`` (the decoded command and its directory entry) with the
@@ -300,20 +317,20 @@ directory error                 each command carries its own entry's error
                                 ``directory_fatal`` stops the engine one
                                 cycle later
 ``placement_fatal``             stops the engine one cycle later
-leaf counter error              taken from the placement at stage 4
+leaf counter error              taken from the placement at stage 5
                                 and registered, so it stops the command at
-                                its own stage 5 as before
+                                its own stage 6 as before
 ``tree_empty``                  a tree-cut also waits one cycle after the
                                 back pipeline drains
 ``epoch_busy``, ``epoch_idle``  issue, the lane queues and the free index
                                 prefetch see them one cycle late, and the
                                 prefetch also stops while a commit waits
 ``match_push_full``             a tree pushed in the last cycle is skipped
-``epoch``                       stage 5 and the completions, because the
+``epoch``                       stage 6 and the completions, because the
                                 epoch changes only while a commit holds the
                                 pipeline empty
 ``directory_write``             the front end writes the directory a cycle
-                                after stage 5, and its busy IDs hold the rule
+                                after stage 6, and its busy IDs hold the rule
                                 ID for that cycle
 ==============================  ============================================
 
@@ -326,13 +343,39 @@ command from decode into its front stage only when that stage is empty, so
 command in two cycles, the rate at which issue takes them. The front end also
 registers the back end's busy rule IDs and queue count for its interlock, and
 adds the command it pushed in the last cycle to both, because a rule ID enters
-that list only through that push. Stage 5 takes the
-placement decision last in its status, sets the filled slots from masks the
-placement decodes and registers with its decision (``decision_fill`` and
-``decision_overflow_fill``), and clears a modify's old slot in the word before
-the decision is known, so that only the write enables wait for it. It picks
-the shadow RAM leaf by the stage-5 flag, because entry and stage 5 fall in
-different cycles.
+that list only through that push.
+
+The placement registers its decision at the end of stage 4, with the filled
+slots and entries decoded as masks (``decision_fill`` and
+``decision_overflow_fill``). The back end registers the decision again at
+the end of stage 5, so no decision port reaches a stage-6 write or an output
+of the back end except ``decide_visibility`` (see below). Stage 6 sets the
+filled slots from the registered masks, and a modify clears its old slot only
+once it is placed.
+
+A later command must see the effect of every earlier one on a leaf, an
+overflow entry and a rule ID:
+
+* Leaf: issue holds a command that reads or writes a leaf (its candidate leaf
+  in each eligible tree, or its old leaf) that a command at stages 1 to 6
+  also reads or writes. The shadow RAM has one port, and stage 6 falls in the
+  same phase as entry, so the stage-6 shadow write is registered and lands
+  at stage 7. The next command that may read that leaf enters one cycle after
+  stage 7.
+* Overflow entry: the entries are not interlocked. The decision reads the
+  overflow visibility at stage 3 (``decide_visibility``), when the command
+  ahead of it may be at stage 5 and the one before that may have a second
+  overflow write at stage 7. The back end applies both to the view: the stage-5 fill
+  and clears come from the placement's decision ports, because that command
+  writes only in the next cycle, and a clear goes over a fill. The stage-5
+  command's status is checked as stage 6 will check it, except for the fatal
+  flag, which stops the reading command as well.
+* Rule ID: the front end holds a command whose rule ID is in its directory
+  read, in the back end's queue or at stages 0 to 6, and the directory write
+  of stage 6 lands one cycle later while the registered busy list still
+  holds the ID.
+
+A commit and a tree-cut wait until stage 7 is empty as well.
 
 The engine pushes one tree's lane write per cycle. The tree is picked by a
 rotating priority: a one-hot priority register selects the first ready tree
@@ -344,7 +387,7 @@ grants. The full flags are a cycle old, so a tree pushed in the last cycle is
 skipped as well.
 
 A command takes its tree-lane queue entries and its free action index as
-credits at issue, so stage 5 never waits. Credits are taken in every tree the
+credits at issue, so stage 6 never waits. Credits are taken in every tree the
 rule is eligible for, because the tree is not known until stage 4. One full
 lane queue can therefore hold back an insert that another tree would take.
 
@@ -367,14 +410,14 @@ check that counts the free list after cleanup must allow for them
 ``LEAVES`` words with a 6-bit count each, and the occupied-slot count of each
 tree in flops for tree-cut. A command requests the counter of every leaf it
 reads the shadow word of, in the same cycle, and writes the new count at
-stage 5 with its shadow word. A release from the cleanup requests its
+stage 6, one cycle before its shadow word lands. A release from the cleanup requests its
 counter and writes it four cycles later. The request is registered before it
 reaches the RAM, so the read address pins of a tree's macros (32 at the
 maximum build) hang on one flop and not on the engine's issue logic or the
 release port. The write address and data are picked by the stage flags
 alone, and the adjust compare gates only the write enable, so the adjust
 ports stay off the write address pins. The counter data therefore comes at stage 3, and a bad counter
-read by a command is carried to its stage 4 inside the placement
+read by a command is carried to its stage 5 inside the placement
 (``count_read_uncorrectable``) and registered by the back end. The port inputs never collide, because a
 release comes only while ``epoch_busy`` is set, the engine starts no
 state-changing command then, and the commit before it waited for an empty
@@ -397,17 +440,18 @@ takes the write port in that cycle.
 
 An uncorrectable error in the directory, in a leaf counter or in any RAM of
 the epoch controller stops the engine (``engine_fatal``). A command that reads
-an uncorrectable counter carries the error to its stage 5 like a bad shadow
+an uncorrectable counter carries the error to its stage 6 like a bad shadow
 word, and a counter read by a release or the scrubber raises the placement's
-registered ``fatal`` one cycle after the data. A command at stage 5 one
+registered ``fatal`` one cycle after the data. A command at stage 6 one
 cycle after the error is reported, or later, completes FATAL with no effect,
 and so does every command behind it. Its completion reports the batch count of the
 commands that took effect before it. The epoch controller's ``epoch_fatal``
 enters the engine through the engine's own fatal flop in the same way, so
-that no input port drives the stage-5 write enables, and a command at stage 5
+that no input port drives the stage-6 write enables, and a command at stage 6
 in the cycle a flag rises completes with its own status and effect. A bad
 shadow word or leaf counter read by a command does not depend on these flags,
-because the command carries the error to its own stage 5.
+because the command carries the error to its own stage 6. The shadow write of
+a command at stage 6 in that cycle still lands in the next one.
 
 A commit is a barrier. When the engine pipeline is empty and every earlier
 command has pushed its writes, the engine raises ``commit_request`` and holds
@@ -558,10 +602,12 @@ checker                           what it asserts
 ``cz_update_checker``             command and completion handshakes, no state
                                   change while the epoch controller is busy,
                                   ``engine_fatal`` the cycle after
-                                  ``epoch_fatal`` and no stage-5 write after it,
+                                  ``epoch_fatal`` and no stage-6 write after it,
                                   every leaf counter read and write against its
                                   shadow word, releases against a mirror, a
-                                  ready tree pushed within ``TREES`` grants
+                                  ready tree pushed within ``TREES`` grants,
+                                  the stage-6 decision and leaf interlock, an
+                                  overflow fill only into a free entry
 ``cz_epoch_checker``              commit only when idle, the drain before any
                                   cleanup write, the epoch stepping by one,
                                   one ``inject_taken`` per injection
