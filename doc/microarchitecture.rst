@@ -428,8 +428,10 @@ does not return. The decision's second
 cycle also takes a write of its own cycle, and it compares the counts of
 every pair of candidate trees at once, so that a forwarded count passes one
 comparator before the choice. A command therefore sees the
-count left by every earlier command and release, without relying on the
-leaf interlock. The counters are swept to the all-zero code word after reset
+count left by every release and by every command that started two or more
+cycles before it, without relying on the leaf interlock. The engine starts a
+command at most every second cycle, so that is every earlier command. The
+placement testbench starts its commands at the same rate. The counters are swept to the all-zero code word after reset
 and ``engine_init_done`` waits for that sweep.
 
 The directory's scrubber paces the counter scrub. Each directory scrub read

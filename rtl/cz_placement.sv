@@ -151,8 +151,8 @@ module cz_placement
   // request. A command requests its leaves at its stage 0 and writes them at
   // its stage 6, and a release requests at its stage 0 and writes at its
   // stage 4. Every held count takes the writes made to its leaf after its
-  // read, so a command sees the count left by every earlier command and
-  // release. A write in the request cycle lands before the read.
+  // read, so a command sees the count left by every release and by every
+  // command started two or more cycles ahead. A write in the request cycle lands before the read.
   localparam int unsigned WRITE_STAGE = 5;
   localparam int unsigned DATA_STAGE = 2;
   localparam int unsigned RELEASE_STAGE = 3;

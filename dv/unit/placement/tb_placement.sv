@@ -172,6 +172,7 @@ module tb_placement;
   operation_t     in_flight[$];
   longint         last_write[TREES][LEAVES];
   longint         last_tree_change[TREES];
+  longint         last_start;
   longint         cycle;
   longint         cycle_limit;
   int unsigned    seed;
@@ -392,7 +393,8 @@ module tb_placement;
   endtask
 
   // Drive the inputs of this cycle. At most one command or release starts
-  // per cycle, so the counter RAM ports never collide.
+  // per cycle, so the counter RAM ports never collide, and a command starts
+  // at least two cycles after the one before it, as in the engine.
   task automatic drive();
     request_t    request;
     operation_t  operation;
@@ -462,7 +464,7 @@ module tb_placement;
     end
 
     // Start the oldest loaded rule unless a release took the cycle
-    if (!release_valid && ready.size() > 0 && ready[0].loaded < cycle) begin
+    if (!release_valid && cycle >= last_start + 2 && ready.size() > 0 && ready[0].loaded < cycle) begin
       request = ready.pop_front();
       operation.place = 1'b1;
       operation.request = request;
@@ -474,7 +476,8 @@ module tb_placement;
     end
 
     // A delete reads its victim's leaf, which must be the placement's leaf in a shared tree
-    if (remove && (!operation.read_tree[victim.tree] || operation.read_leaf[victim.tree] == victim.leaf)) begin
+    if (remove && cycle >= last_start + 2 &&
+        (!operation.read_tree[victim.tree] || operation.read_leaf[victim.tree] == victim.leaf)) begin
       placed.delete(pick);
       operation.remove = 1'b1;
       operation.victim = victim;
@@ -485,6 +488,7 @@ module tb_placement;
     end
 
     if (started) begin
+      last_start = cycle;
       for (int tree = 0; tree < TREES; tree++) begin
         count_read[tree] = operation.read_tree[tree];
         count_read_leaf[tree] = LEAF_W'(operation.read_leaf[tree]);
@@ -889,6 +893,7 @@ module tb_placement;
       for (int leaf_index = 0; leaf_index < LEAVES; leaf_index++) last_write[tree][leaf_index] = -1;
       last_tree_change[tree] = -1;
     end
+    last_start = -2;
     rule_valid = 1'b0;
     decide_valid = 1'b0;
     decide_pair = 1'b0;
