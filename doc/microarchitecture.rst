@@ -346,12 +346,11 @@ adds the command it pushed in the last cycle to both, because a rule ID enters
 that list only through that push.
 
 The placement registers its decision at the end of stage 4, with the filled
-slots and entries decoded as masks (``decision_fill`` and
-``decision_overflow_fill``). The back end registers the decision again at
-the end of stage 5, so no decision port reaches a stage-6 write or an output
-of the back end except ``decide_visibility`` (see below). Stage 6 sets the
-filled slots from the registered masks, and a modify clears its old slot only
-once it is placed.
+slots decoded as a mask (``decision_fill``) and the filled overflow entries
+as another, which it keeps. The back end registers the decision again at the
+end of stage 5, so no decision port reaches a stage-6 write or an output of
+the back end. Stage 6 sets the filled slots from the registered mask, and a
+modify clears its old slot only once it is placed.
 
 A later command must see the effect of every earlier one on a leaf, an
 overflow entry and a rule ID:
@@ -363,13 +362,18 @@ overflow entry and a rule ID:
   at stage 7. The next command that may read that leaf enters one cycle after
   stage 7.
 * Overflow entry: the entries are not interlocked. The decision reads the
-  overflow visibility at stage 3 (``decide_visibility``), when the command
-  ahead of it may be at stage 5 and the one before that may have a second
-  overflow write at stage 7. The back end applies both to the view: the stage-5 fill
-  and clears come from the placement's decision ports, because that command
-  writes only in the next cycle, and a clear goes over a fill. The stage-5
-  command's status is checked as stage 6 will check it, except for the fatal
-  flag, which stops the reading command as well.
+  overflow visibility at stage 3, when the command ahead of it may be at
+  stage 5 and the one before that may have a second overflow write at
+  stage 7. The back end applies the stage-7 clear and a stage-5 delete's
+  clear to the view it sends (``decide_visibility``). The stage-5 command's
+  fill and a modify's clear depend on its decision, which is still in the
+  placement's output flops, so the placement applies them itself. The back
+  end reports from flops whether that command takes its fill
+  (``decided_fill_ready``) and which entries its modify frees once placed
+  (``decided_move_free``). The fill goes last, because it may take an entry
+  that the stage-7 clear frees. The stage-5 command's status is checked as
+  stage 6 will check it, except for the fatal flag, which stops the reading
+  command as well.
 * Rule ID: the front end holds a command whose rule ID is in its directory
   read, in the back end's queue or at stages 0 to 6, and the directory write
   of stage 6 lands one cycle later while the registered busy list still

@@ -39,11 +39,12 @@ module cz_placement
   input  logic      [   TREES-1:0][LEAF_W-1:0] decide_leaf,          // candidate leaf per tree
   input  logic      [   TREES-1:0][ VIS_W-1:0] decide_occupancy,     // shadow word of each candidate leaf
   input  logic      [OVERFLOW-1:0][       1:0] overflow_visibility,  // overflow visibility bits per entry
+  input  logic                                 decided_fill_ready,   // the command of the decision outputs takes its fill
+  input  logic      [OVERFLOW-1:0]             decided_move_free,    // overflow entries that command frees once placed
   output logic                                 decision_valid,       // result of the decision started two cycles ago
   output logic                                 decision_full,        // no leaf and no overflow room
   output location_t                            decision_location,    // tree leaf and slot, or overflow entry
   output logic      [   TREES-1:0][SLOTS-1:0]  decision_fill,        // slots filled per tree, zero unless placed
-  output logic      [OVERFLOW-1:0]             decision_overflow_fill,  // overflow entries filled, zero unless placed
 
   // Leaf counter updates, six cycles after the counter read of the leaf
   input  logic [ADJUST_PORTS-1:0]             adjust_valid,   // add a signed change to the leaf read in a tree
@@ -486,6 +487,7 @@ module cz_placement
   logic [     TREES-1:0][SLOT_BITS-1:0] tree_slot;
   logic                                 overflow_room;
   logic [ENTRY_BITS-1:0]                overflow_entry;
+  logic [  OVERFLOW-1:0]                decision_overflow_fill;
 
   always_comb begin
     logic [SLOTS-1:0] slot_free;
@@ -509,11 +511,15 @@ module cz_placement
     end
   end
 
+  // Apply the decision on the outputs to the overflow view. Its command writes only after this cycle, and the
+  // engine reports from flops whether that command takes its fill and which entries its modify frees.
   always_comb begin
     logic [OVERFLOW-1:0] entry_free;
 
     for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
-      entry_free[entry] = overflow_visibility[entry] == 2'b00;
+      entry_free[entry] = (overflow_visibility[entry] == 2'b00 ||
+                           (decided_move_free[entry] && decision_valid && !decision_full)) &&
+                          !(decided_fill_ready && decision_overflow_fill[entry]);
     end
     overflow_room = 1'b0;
     overflow_entry = '0;

@@ -43,11 +43,12 @@ module cz_update_back
   output logic        [   TREES-1:0][LEAF_W-1:0] decide_leaf,
   output logic        [   TREES-1:0][ VIS_W-1:0] decide_occupancy,
   output logic        [OVERFLOW-1:0][       1:0] decide_visibility,
+  output logic                                   decided_fill_ready,        // the stage-5 command takes its fill
+  output logic        [OVERFLOW-1:0]             decided_move_free,         // entries its modify frees once placed
   input  logic                                   decision_valid,
   input  logic                                   decision_full,
   input  location_t                              decision_location,
   input  logic        [   TREES-1:0][ SLOTS-1:0] decision_fill,             // slots filled per tree
-  input  logic        [OVERFLOW-1:0]             decision_overflow_fill,    // overflow entries filled
   output logic        [         1:0]             adjust_valid,
   output logic        [         1:0][TREE_W-1:0] adjust_tree,
   output logic        [         1:0][       2:0] adjust_delta,
@@ -333,8 +334,7 @@ module cz_update_back
   assign decide_eligible = decide_stage.fill_tree;
   assign decide_leaf = decide_stage.leaf;
 
-  // Register the placement decision at stage 5, so that the stage-6 writes start from flops. The stage-5
-  // command still shows its decision to the overflow view of stage 3 straight from the ports.
+  // Register the placement decision at stage 5, so that the stage-6 writes start from flops
   logic                          decision_valid_q;
   logic                          decision_full_q;
   location_t                     decision_location_q;
@@ -386,9 +386,6 @@ module cz_update_back
     .decision_fill        (decision_fill_q),
     .next_write_valid     (next_write_valid),
     .next_write_stage     (next_write_stage),
-    .next_decision_valid  (decision_valid),
-    .next_decision_full   (decision_full),
-    .next_decision_overflow_fill(decision_overflow_fill),
     .payload_head         (payload_head),
     .free_head            (free_head),
     .payload_pop          (payload_pop),
@@ -410,6 +407,8 @@ module cz_update_back
     .overflow_visibility  (overflow_visibility),
     .overflow_pending     (overflow_pending),
     .decide_visibility    (decide_visibility),
+    .decided_fill_ready   (decided_fill_ready),
+    .decided_move_free    (decided_move_free),
     .directory_write      (directory_write),
     .directory_write_id   (directory_write_id),
     .directory_write_entry(directory_write_entry),

@@ -121,7 +121,8 @@ module cz_update_engine
   logic                                            decision_full;
   location_t                                       decision_location;
   logic             [    TREES-1:0][    SLOTS-1:0] decision_fill;
-  logic             [ OVERFLOW-1:0]                decision_overflow_fill;
+  logic                                            decided_fill_ready;
+  logic             [ OVERFLOW-1:0]                decided_move_free;
   logic             [          1:0]                adjust_valid;
   logic             [          1:0][   TREE_W-1:0] adjust_tree;
   logic             [          1:0][          2:0] adjust_delta;
@@ -202,11 +203,12 @@ module cz_update_engine
     .decide_leaf             (decide_leaf),
     .decide_occupancy        (decide_occupancy),
     .overflow_visibility     (decide_visibility),
+    .decided_fill_ready      (decided_fill_ready),
+    .decided_move_free       (decided_move_free),
     .decision_valid          (decision_valid),
     .decision_full           (decision_full),
     .decision_location       (decision_location),
     .decision_fill           (decision_fill),
-    .decision_overflow_fill  (decision_overflow_fill),
     .adjust_valid            (adjust_valid),
     .adjust_tree             (adjust_tree),
     .adjust_delta            (adjust_delta),
@@ -260,11 +262,12 @@ module cz_update_engine
     .decide_leaf              (decide_leaf),
     .decide_occupancy         (decide_occupancy),
     .decide_visibility        (decide_visibility),
+    .decided_fill_ready       (decided_fill_ready),
+    .decided_move_free        (decided_move_free),
     .decision_valid           (decision_valid),
     .decision_full            (decision_full),
     .decision_location        (decision_location),
     .decision_fill            (decision_fill),
-    .decision_overflow_fill   (decision_overflow_fill),
     .adjust_valid             (adjust_valid),
     .adjust_tree              (adjust_tree),
     .adjust_delta             (adjust_delta),

@@ -15,7 +15,7 @@ module cz_update_write
   input logic               fatal,  // engine stopped, including this cycle
   input logic [EPOCH_W-1:0] epoch,
 
-  // Write stage with its registered decision, and the stage before it with the decision as it arrives
+  // Write stage with its registered decision, and the stage before it
   // The stage records and the payload carry fields that earlier stages read
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic                           write_valid,
@@ -26,9 +26,6 @@ module cz_update_write
   input  logic      [   TREES-1:0][SLOTS-1:0] decision_fill,          // slots the decision fills per tree
   input  logic                           next_write_valid,
   input  back_t                          next_write_stage,
-  input  logic                           next_decision_valid,
-  input  logic                           next_decision_full,
-  input  logic      [OVERFLOW-1:0]            next_decision_overflow_fill,  // overflow entries the decision fills
   input  command_t                       payload_head,       // payload of the oldest command
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic      [ACTION_INDEX_W-1:0] free_head,          // next free action index
@@ -53,12 +50,14 @@ module cz_update_write
   output action_write_t             action_write,
   output logic                      free_take,
 
-  // Overflow writes, and the visibility the decision stage sees
+  // Overflow writes, and the view the decision stage takes
   output logic                                overflow_write_valid,
   output overflow_write_t                     overflow_write,
   input  logic            [OVERFLOW-1:0][1:0] overflow_visibility,
   output logic                                overflow_pending,
   output logic            [OVERFLOW-1:0][1:0] decide_visibility,
+  output logic                                decided_fill_ready,   // the stage-5 command takes its fill if placed
+  output logic            [OVERFLOW-1:0]      decided_move_free,    // entries its modify frees if placed
 
   // Directory, batch log and live rules
   output logic                             directory_write,
@@ -324,32 +323,25 @@ module cz_update_write
   assign overflow_write = overflow_fill ? overflow_fill_write : overflow_clear_write;
 
   // Show the decision at stage 3 the overflow as it will be after a pending clear from stage 7 and the
-  // writes of the command at stage 5. That command writes only next cycle, so its fill and a modify's
-  // clear come from the placement's decision ports, which pass only the last two gates of each entry.
-  // Its status is checked here as stage 6 will check it, without the fatal flag, which also stops the
-  // command that reads this view. The fill goes last, because it may take an entry that the pending
-  // clear frees.
-  logic                               next_ready;
-  logic                               next_fill;
-  logic                               next_clear;
-  logic                               next_move;
-  logic                               next_placed;
-  logic [ENTRY_BITS-1:0]              next_entry;
-  logic [ENTRY_BITS-1:0]              pending_entry;
-  logic [  OVERFLOW-1:0][1:0]         view_cleared;
-  logic [  OVERFLOW-1:0]              view_move;
+  // writes of the command at stage 5. That command writes only next cycle, and its decision is still in the
+  // placement's output flops, so the placement applies its fill and a modify's clear from those flops. Its
+  // status is checked here as stage 6 will check it, without the fatal flag, which also stops the command
+  // that takes this view.
+  logic                  next_ready;
+  logic                  next_clear;
+  logic                  next_move;
+  logic [ENTRY_BITS-1:0] next_entry;
+  logic [ENTRY_BITS-1:0] pending_entry;
 
   assign next_entry = next_write_stage.old.location.slot[ENTRY_BITS-1:0];
   assign pending_entry = overflow_pending_q_write.entry[ENTRY_BITS-1:0];
   assign next_ready = next_write_valid && next_write_stage.status == STATUS_OK && next_write_stage.active &&
                       !next_write_stage.clear_pass &&
                       !(next_write_stage.front.insert && live_q >= (RULE_ID_W + 1)'(RULES));
-  assign next_fill = next_ready && (next_write_stage.front.insert || next_write_stage.front.modify);
   assign next_clear = next_ready && next_write_stage.old.location.overflow && next_write_stage.front.remove;
   assign next_move = next_ready && next_write_stage.old.location.overflow && next_write_stage.front.modify;
-  assign next_placed = next_decision_valid && !next_decision_full;
+  assign decided_fill_ready = next_ready && (next_write_stage.front.insert || next_write_stage.front.modify);
 
-  // Apply the clears known from flops, and mark the entries a placed modify frees
   always_comb begin
     logic pending_hit;
     logic next_hit;
@@ -359,24 +351,12 @@ module cz_update_write
           (overflow_pending_q_write.pair && (pending_entry | ENTRY_BITS'(1)) == ENTRY_BITS'(entry)));
       next_hit = next_entry == ENTRY_BITS'(entry) ||
           (next_write_stage.old.location.pair && (next_entry | ENTRY_BITS'(1)) == ENTRY_BITS'(entry));
-      view_cleared[entry] = overflow_visibility[entry];
+      decide_visibility[entry] = overflow_visibility[entry];
       if (pending_hit || (next_clear && next_hit)) begin
-        view_cleared[entry] = overflow_visibility[entry] & ~parity_bit(new_parity);
+        decide_visibility[entry] = overflow_visibility[entry] & ~parity_bit(new_parity);
       end
-      view_move[entry] = next_move && next_hit;
-    end
-  end
-
-  // Apply the stage-5 decision
-  always_comb begin
-    for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
-      decide_visibility[entry] = view_cleared[entry];
-      if (next_placed && view_move[entry]) begin
-        decide_visibility[entry] = view_cleared[entry] & ~parity_bit(new_parity);
-      end
-      if (next_fill && next_decision_overflow_fill[entry]) begin
-        decide_visibility[entry] = parity_bit(new_parity);
-      end
+      decided_move_free[entry] = next_move && next_hit &&
+                                 (decide_visibility[entry] & ~parity_bit(new_parity)) == 2'b00;
     end
   end
 

@@ -130,6 +130,9 @@ module tb_placement;
     .decide_leaf        (decide_leaf),
     .decide_occupancy   (decide_occupancy),
     .overflow_visibility(overflow_visibility),
+    // The overflow view below already holds every earlier decision
+    .decided_fill_ready (1'b0),
+    .decided_move_free  ('0),
     .decision_valid     (decision_valid),
     .decision_full      (decision_full),
     .decision_location  (decision_location),
