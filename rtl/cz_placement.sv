@@ -39,13 +39,14 @@ module cz_placement
   input  logic      [   TREES-1:0][LEAF_W-1:0] decide_leaf,          // candidate leaf per tree
   input  logic      [   TREES-1:0][ VIS_W-1:0] decide_occupancy,     // shadow word of each candidate leaf
   input  logic      [OVERFLOW-1:0][       1:0] overflow_visibility,  // overflow visibility bits per entry
+  input  logic                                 decided_fill_ready,   // the command of the decision outputs takes its fill
+  input  logic      [OVERFLOW-1:0]             decided_move_free,    // overflow entries that command frees once placed
   output logic                                 decision_valid,       // result of the decision started two cycles ago
   output logic                                 decision_full,        // no leaf and no overflow room
   output location_t                            decision_location,    // tree leaf and slot, or overflow entry
   output logic      [   TREES-1:0][SLOTS-1:0]  decision_fill,        // slots filled per tree, zero unless placed
-  output logic      [OVERFLOW-1:0]             decision_overflow_fill,  // overflow entries filled, zero unless placed
 
-  // Leaf counter updates, five cycles after the counter read of the leaf
+  // Leaf counter updates, six cycles after the counter read of the leaf
   input  logic [ADJUST_PORTS-1:0]             adjust_valid,   // add a signed change to the leaf read in a tree
   input  logic [ADJUST_PORTS-1:0][TREE_W-1:0] adjust_tree,    // tree of the changed leaf
   input  logic [ADJUST_PORTS-1:0][       2:0] adjust_delta,   // change from -2 to +2, two's complement
@@ -149,11 +150,11 @@ module cz_placement
   // macros hang on a flop and not on the engine's issue logic or the release
   // port. The stages below count from that RAM read, one cycle after the
   // request. A command requests its leaves at its stage 0 and writes them at
-  // its stage 5, and a release requests at its stage 0 and writes at its
+  // its stage 6, and a release requests at its stage 0 and writes at its
   // stage 4. Every held count takes the writes made to its leaf after its
-  // read, so a command sees the count left by every earlier command and
-  // release. A write in the request cycle lands before the read.
-  localparam int unsigned WRITE_STAGE = 4;
+  // read, so a command sees the count left by every release and by every
+  // command started two or more cycles ahead. A write in the request cycle lands before the read.
+  localparam int unsigned WRITE_STAGE = 5;
   localparam int unsigned DATA_STAGE = 2;
   localparam int unsigned RELEASE_STAGE = 3;
   localparam int unsigned DECIDE_STAGE = 3;
@@ -284,7 +285,7 @@ module cz_placement
 
     assign ram_read = engine_read_q || release_read_q || scrub_read_q;
 
-    // Counter write of a command at stage 5 or a release at its stage 4. The stage flags alone pick the
+    // Counter write of a command at stage 6 or a release at its stage 4. The stage flags alone pick the
     // address and data, and the adjust compare gates only the enable, to keep the adjust ports off the
     // macro address pins. The engine never starts a release whose write meets a command of that tree.
     always_comb begin
@@ -410,7 +411,7 @@ module cz_placement
     .inject_taken(inject_taken)
   );
 
-  // Stop the engine on a bad counter that no command carries to stage 5
+  // Stop the engine on a bad counter that no command carries to stage 6
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fatal <= 1'b0;
@@ -486,6 +487,7 @@ module cz_placement
   logic [     TREES-1:0][SLOT_BITS-1:0] tree_slot;
   logic                                 overflow_room;
   logic [ENTRY_BITS-1:0]                overflow_entry;
+  logic [  OVERFLOW-1:0]                decision_overflow_fill;
 
   always_comb begin
     logic [SLOTS-1:0] slot_free;
@@ -509,11 +511,15 @@ module cz_placement
     end
   end
 
+  // Apply the decision on the outputs to the overflow view. Its command writes only after this cycle, and the
+  // engine reports from flops whether that command takes its fill and which entries its modify frees.
   always_comb begin
     logic [OVERFLOW-1:0] entry_free;
 
     for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
-      entry_free[entry] = overflow_visibility[entry] == 2'b00;
+      entry_free[entry] = (overflow_visibility[entry] == 2'b00 ||
+                           (decided_move_free[entry] && decision_valid && !decision_full)) &&
+                          !(decided_fill_ready && decision_overflow_fill[entry]);
     end
     overflow_room = 1'b0;
     overflow_entry = '0;
@@ -601,7 +607,7 @@ module cz_placement
     end
   end
 
-  // Decode the filled slots and entries here, so the engine's stage 5 sets its words from flops
+  // Decode the filled slots and entries here, so the engine's stage 6 sets its words from flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decision_fill <= '0;
