@@ -713,15 +713,13 @@ Proof. ``log_push`` is ``write_effect`` of ``cz_update_write``, which is
 high only with ``write_valid``, the write stage of the update engine's back
 pipeline (read from the RTL). ``cz_update_issue`` starts a commit only when
 the back pipeline is empty, and while the commit is requested it lets no
-command or clear pass in. ``dv/checkers/proofs/commit_alone.sby`` proves
-with SymbiYosys (k-induction, depth 8, smtbmc with yices) that
+command or clear pass in. The proof ``cz_commit_alone`` of ``make
+formal`` shows with SymbiYosys (k-induction, smtbmc with yices) that
 ``commit_request`` and ``write_valid`` of ``cz_update_issue`` are never high
-together after reset, with every input of the module left free. To check
-that the proof can fail, the same property was run on a copy of
-``cz_update_issue`` whose commit barrier leaves out ``back_busy``, and it
-failed from reset at step 6. Run the proof with::
-
-   cd dv/checkers/proofs && sby -f --prefix ../../../build/proofs/commit_alone commit_alone.sby
+together after reset, with every input of the module left free. Its planted
+fault ``commit_alone_without_barrier`` in ``make formal-faults`` leaves
+``back_busy`` out of the commit barrier, and the property then fails from
+reset. Run the proof alone with ``make formal-cz_commit_alone``.
 
 The fault therefore never changes ``commit_accept``, and no test can see it.
 The probe row is kept in ``dv/checkers/probes.tsv`` as a comment with this

@@ -1,6 +1,6 @@
 // Commit and write stage exclusion proof
 
-module commit_alone_formal
+module cz_commit_alone_formal
   import cz_acl_pkg::*;
 #(
   parameter int unsigned TREES = 2,
@@ -25,7 +25,7 @@ module commit_alone_formal
   input logic                  action_empty,
   input logic [      2:0]      free_count,
   input logic [      3:0]      completion_count,
-  input logic                  overflow_pending,
+  input logic                  write_pending,
 
   input logic                        epoch_busy,
   input logic                        epoch_idle,
@@ -61,7 +61,7 @@ module commit_alone_formal
   cz_update_issue #(
     .TREES           (TREES),
     .SLOTS           (SLOTS),
-    .BACK_STAGES     (5),
+    .BACK_STAGES     (6),
     .BATCH_COUNT_W   (BATCH_COUNT_W),
     .COMPLETION_DEPTH(8),
     .FREE_DEPTH      (4),
@@ -86,7 +86,7 @@ module commit_alone_formal
     .action_empty      (action_empty),
     .free_count        (free_count),
     .completion_count  (completion_count),
-    .overflow_pending  (overflow_pending),
+    .write_pending     (write_pending),
     .epoch_busy        (epoch_busy),
     .epoch_idle        (epoch_idle),
     .commit_done       (commit_done),
@@ -97,6 +97,8 @@ module commit_alone_formal
     .back_entry        (),
     .decide_valid      (),
     .decide_stage      (),
+    .next_write_valid  (),
+    .next_write_stage  (),
     .write_valid       (write_valid),
     .write_stage       (),
     .busy_valid        (),

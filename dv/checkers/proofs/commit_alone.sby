@@ -1,17 +1,0 @@
-[options]
-mode prove
-depth 8
-timeout 900
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -f rtl/cz_acl.f --no-synthesis-define --top commit_alone_formal --max-constexpr-steps 100000000 --blackboxed-module cz_ecc_ram --blackboxed-module cz_ecc_ram_1r1w --blackboxed-module cz_ram_1p --blackboxed-module cz_ram_1r1w commit_alone_formal.sv
-hierarchy -top commit_alone_formal
-cutpoint -blackbox
-prep -flatten -top commit_alone_formal
-
-[files]
-rtl ../../../rtl
-commit_alone_formal.sv
