@@ -500,10 +500,10 @@ with ``memory_id()``, strapped on its ``memory`` port rather than set by a
 parameter, so that every RAM of one shape shares one simulation model. The register block broadcasts ``ecc_inject_t``. The
 instance whose identifier matches flips the chosen code-word bits on its next
 write and raises ``inject_taken``, which disarms the injection. The bucket
-lanes, the epoch controller, the placement and the rule directory register
-``inject_taken`` and report it one cycle after the write, masking the still
-armed injection in that cycle, so that the flag does not depend on their RAM
-port schedule.
+lanes, the epoch controller, the placement, the rule directory and the
+descriptor reader register ``inject_taken`` with ``cz_inject_once`` and report
+it one cycle after the write, masking the still armed injection in that
+cycle, so that the flag does not depend on their RAM port schedule.
 Each unit reports at most one ``ecc_event_t`` per cycle, registered in its
 own ``cz_ecc_event_reg``. The flags are loaded every cycle. The memory and
 address are loaded on a reported error in the bucket lane control and the
@@ -570,9 +570,11 @@ checker                           what it asserts
                                   burst lengths and outstanding limits as the
                                   specification states them
 ``cz_axil_checker``               AXI4-Lite response handshakes and quiet reset
-``cz_descriptor_reader_checker``  the command handshake, the CMD_HEAD count
-                                  and the push and pop of the read burst queue
-                                  and the descriptor buffer
+``cz_descriptor_reader_checker``  the command handshake, the CMD_HEAD count,
+                                  the push and pop of the read burst queue
+                                  and the descriptor buffer, one
+                                  ``inject_taken`` per injection, in the cycle
+                                  after a buffer write
 ``cz_completion_writer_checker``  the completion handshake, the record order on
                                   W and the push and pop of the record buffer
                                   and the write burst queue

@@ -351,6 +351,8 @@ module cz_descriptor_reader
   logic                                                descriptor_load;
   buffered_descriptor_t                                buffer_push_data;
   buffered_descriptor_t                                buffer_head;
+  ecc_inject_t                                         buffer_inject;
+  logic                                                buffer_inject_taken;
 
   assign descriptor_done = read_beat && beat_q == BEAT_INDEX_W'(DESCRIPTOR_BEATS - 1);
   assign buffer_push = descriptor_done && running_q && !stop;
@@ -404,9 +406,19 @@ module cz_descriptor_reader
     .head_data         (buffer_head),
     .head_uncorrectable(buffer_head_uncorrectable),
     .count             (buffer_count),
-    .inject            (inject),
-    .inject_taken      (inject_taken),
+    .inject            (buffer_inject),
+    .inject_taken      (buffer_inject_taken),
     .ecc_event         (ecc_event)
+  );
+
+  // One write per injection
+  cz_inject_once u_inject_once (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .inject      (inject),
+    .inject_once (buffer_inject),
+    .ram_taken   (buffer_inject_taken),
+    .inject_taken(inject_taken)
   );
 
   // Command register toward the engine

@@ -20,7 +20,10 @@ module cz_descriptor_reader_checker
   input logic        buffer_push,
   input logic        buffer_pop,
   input logic        buffer_empty,
-  input logic        buffer_full
+  input logic        buffer_full,
+
+  // Error injection
+  input logic        inject_taken
 );
 
   default clocking @(posedge clk); endclocking
@@ -84,6 +87,13 @@ module cz_descriptor_reader_checker
   assert_buffer_pop: assert property (buffer_pop |-> !buffer_empty)
     else $error("descriptor buffer popped while empty");
 
+  // An injection is taken by one buffer write, reported in the next cycle
+  assert_inject_after_write: assert property (inject_taken |-> $past(buffer_push))
+    else $error("inject_taken without a buffer write in the cycle before");
+
+  assert_inject_once: assert property (inject_taken |=> !inject_taken)
+    else $error("inject_taken in two consecutive cycles");
+
 endmodule
 
 bind cz_descriptor_reader cz_descriptor_reader_checker u_descriptor_reader_checker (
@@ -100,5 +110,6 @@ bind cz_descriptor_reader cz_descriptor_reader_checker u_descriptor_reader_check
   .buffer_push      (buffer_push),
   .buffer_pop       (buffer_pop),
   .buffer_empty     (buffer_empty),
-  .buffer_full      (buffer_count == BUFFER_COUNT_W'(BUFFER_DESCRIPTORS))
+  .buffer_full      (buffer_count == BUFFER_COUNT_W'(BUFFER_DESCRIPTORS)),
+  .inject_taken     (inject_taken)
 );
