@@ -142,7 +142,8 @@ own file under the instance that the checker names (for example
 ``u_axil_checker.u_r_held.assert_held``).
 
 The table gives the result of each probe that has been run. The seven
-descriptor reader probes came from ``dv/checkers/run_probes.sh``. The others were built and
+descriptor reader probes came from ``dv/checkers/run_probes.sh``, and so did
+``inject_taken_on_load``. The others were built and
 run by hand with the build and run steps of ``dv/mutants/run.sh``, against
 the baseline builds of that run, because its process ended before it
 reached them.
@@ -194,6 +195,11 @@ reached them.
      - descriptor load without checking the buffer
      - ``random_mix_min_birch``
      - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_buffer_pop``
+     - fired
+   * - ``inject_taken_on_load``
+     - ``inject_taken`` also reported after every descriptor load
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_inject_after_write``
      - fired
    * - ``records_push_when_full``
      - completion_ready ignores a full record buffer
