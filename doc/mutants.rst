@@ -39,7 +39,9 @@ subset, and ``KEEP=1`` to keep the object folders under
    runs the test. A top-level run gets the testbench's cycle watchdog set to
    three times the cycles of its baseline run plus 10,000, because a
    top-level test that keeps checking lookups while its commands hang never
-   trips its stall watchdog.
+   trips its stall watchdog. ``make mutants`` also stops a top-level run at
+   its first error (``ERROR_LIMIT=1``, passed to the testbench as
+   ``+CZ_ERROR_LIMIT``), because the first error already kills the mutant.
 
 A row whose waiver field begins with ``equivalent:`` is not simulated. Its
 fault is proved equivalent by eqy with ``dv/mutants/equivalence/<id>.eqy``,
@@ -124,31 +126,31 @@ first draw are such lines).
 Each line takes the first operator of this list that applies to its
 expression (the right-hand side of an assignment, or the condition):
 
-======  ===========================  ==========================================
-order   operator                     change
-======  ===========================  ==========================================
-1       ``and_to_or``                ``&&`` to ``||``
-2       ``or_to_and``                ``||`` to ``&&``
-3       ``equal_to_unequal``         ``==`` to ``!=``
-4       ``unequal_to_equal``         ``!=`` to ``==``
-5       ``greater_equal_to_greater`` ``>=`` to ``>``
-6       ``less_equal_to_less``       ``<=`` to ``<``
-7       ``greater_to_greater_equal`` ``>`` to ``>=``
-8       ``less_to_less_equal``       ``<`` to ``<=``
-9       ``plus_to_minus``            binary ``+`` to ``-``
-10      ``minus_to_plus``            binary ``-`` to ``+``
-11      ``one_to_zero``              ``1'b1`` to ``1'b0``
-12      ``zero_to_one``              ``1'b0`` to ``1'b1``
-13      ``zeros_to_ones``            ``'0`` to ``'1``
-14      ``ones_to_zeros``            ``'1`` to ``'0``
-15      ``or_to_and_bitwise``        binary ``|`` to ``&``
-16      ``and_to_or_bitwise``        binary ``&`` to ``|``
-17      ``xor_to_or``                binary ``^`` to ``|``
-18      ``drop_not``                 ``!x`` to ``x``
-19      ``drop_invert``              ``~x`` to ``x``
-20      ``invert_condition``         ``if (c)`` to ``if (!(c))``
-21      ``index_plus_one``           ``a[i]`` to ``a[i + 1'b1]``
-======  ===========================  ==========================================
+======  ============================  ==========================================
+order   operator                      change
+======  ============================  ==========================================
+1       ``and_to_or``                 ``&&`` to ``||``
+2       ``or_to_and``                 ``||`` to ``&&``
+3       ``equal_to_unequal``          ``==`` to ``!=``
+4       ``unequal_to_equal``          ``!=`` to ``==``
+5       ``greater_equal_to_greater``  ``>=`` to ``>``
+6       ``less_equal_to_less``        ``<=`` to ``<``
+7       ``greater_to_greater_equal``  ``>`` to ``>=``
+8       ``less_to_less_equal``        ``<`` to ``<=``
+9       ``plus_to_minus``             binary ``+`` to ``-``
+10      ``minus_to_plus``             binary ``-`` to ``+``
+11      ``one_to_zero``               ``1'b1`` to ``1'b0``
+12      ``zero_to_one``               ``1'b0`` to ``1'b1``
+13      ``zeros_to_ones``             ``'0`` to ``'1``
+14      ``ones_to_zeros``             ``'1`` to ``'0``
+15      ``or_to_and_bitwise``         binary ``|`` to ``&``
+16      ``and_to_or_bitwise``         binary ``&`` to ``|``
+17      ``xor_to_or``                 binary ``^`` to ``|``
+18      ``drop_not``                  ``!x`` to ``x``
+19      ``drop_invert``               ``~x`` to ``x``
+20      ``invert_condition``          ``if (c)`` to ``if (!(c))``
+21      ``index_plus_one``            ``a[i]`` to ``a[i + 1'b1]``
+======  ============================  ==========================================
 
 Only the first match on the line is changed.
 
