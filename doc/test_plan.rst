@@ -268,6 +268,9 @@ the same assertions as before. ``bucket_lane_queue_waits_for_scrub``,
 ``counter_ready_while_busy``, ``counter_response_held``,
 ``resolver_drops_back_to_back`` and ``action_event_both_classes`` were not
 run again, and their results are from the RTL before that change.
+``inject_taken_on_load`` was added after the descriptor reader's
+``inject_taken`` was registered, and ran on its own through
+``dv/checkers/run_probes.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -316,6 +319,11 @@ run again, and their results are from the RTL before that change.
      - descriptor load without checking the buffer
      - ``random_mix_min_birch``
      - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_buffer_pop``
+     - fired
+   * - ``inject_taken_on_load``
+     - ``inject_taken`` also reported after every descriptor load
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_inject_after_write``
      - fired
    * - ``records_push_when_full``
      - completion_ready ignores a full record buffer
