@@ -762,8 +762,7 @@ To test the error paths, write ECC_INJECT_BITS, then ECC_INJECT with the
 memory ID and armed set. The next write to that memory takes the injection.
 It flips the first bit, and the second bit too when double is set, and no
 other write takes the same injection. ECC_INJECT.armed reads 0 from the
-second cycle after the RAM write that took it. The action tables clear it
-one cycle earlier, from the cycle after their RAM write. The hit counter
+second cycle after the RAM write that took it. The hit counter
 banks apply the injection one cycle ahead of their RAM port, so they clear
 it in the cycle of their RAM write. Wait until armed reads 0 before you
 write ECC_INJECT again (see Concurrent requests).
@@ -837,9 +836,9 @@ an event in the cycle that clears its count    order free: the count ends at 0 o
 a CMD_TAIL write during a fetch                the new descriptors are fetched later;
                                                order free
 a COUNTER_INDEX write while busy               ignored
-an ECC_INJECT write in the cycle that a        the old request is taken. When an
-memory takes the armed injection               action table or hit counter bank took
-                                               it, the new one stays armed. Otherwise
+an ECC_INJECT write in the cycle that a        the old request is taken. When a
+memory takes the armed injection               hit counter bank took it, the new one
+                                               stays armed. Otherwise
                                                it is cleared in the next cycle, in
                                                which a write to its memory may take it
 base or size writes while ring_enable is 1     ignored

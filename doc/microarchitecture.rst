@@ -550,8 +550,8 @@ with ``memory_id()``, strapped on its ``memory`` port rather than set by a
 parameter, so that every RAM of one shape shares one simulation model. The register block broadcasts ``ecc_inject_t``. The
 instance whose identifier matches flips the chosen code-word bits on its next
 write and raises ``inject_taken``, which disarms the injection. The bucket
-lanes, the epoch controller, the placement, the rule directory and the
-descriptor reader register ``inject_taken`` with ``cz_inject_once`` and report
+lanes, the epoch controller, the placement, the rule directory, the result
+resolver and the descriptor reader register ``inject_taken`` with ``cz_inject_once`` and report
 it one cycle after the write, masking the still armed injection in that
 cycle, so that the flag does not depend on their RAM port schedule.
 Each unit reports at most one ``ecc_event_t`` per cycle, registered in its

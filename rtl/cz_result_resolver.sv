@@ -239,6 +239,9 @@ module cz_result_resolver
     end
   end
 
+  ecc_inject_t ram_inject;
+  logic        ram_inject_taken;
+
   cz_ecc_ram #(
     .DATA_W(ACTION_ENTRY_W),
     .DEPTH (ACTION_DEPTH)
@@ -255,8 +258,18 @@ module cz_result_resolver
     .read_check        (ram_read_check),
     .read_corrected    (ram_read_corrected),
     .read_uncorrectable(ram_read_uncorrectable),
-    .inject            (inject),
-    .inject_taken      (inject_taken)
+    .inject            (ram_inject),
+    .inject_taken      (ram_inject_taken)
+  );
+
+  // One write per injection
+  cz_inject_once u_inject_once (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .inject      (inject),
+    .inject_once (ram_inject),
+    .ram_taken   (ram_inject_taken),
+    .inject_taken(inject_taken)
   );
 
   // Initialization sweep
