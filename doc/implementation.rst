@@ -204,7 +204,7 @@ buffer, write burst queue, write channels and CPL_TAIL). The update engine is
 laid out as its three parts: the front end (``cz_update_front``, decode,
 payload FIFO and rule directory), the placement (``cz_placement``) and the
 back end (``cz_update_back``, the queue ahead of issue, the back pipeline,
-stage 5, the completion FIFO and the lane write queues). None of the splits
+the write stages, the completion FIFO and the lane write queues). None of the splits
 changes the behaviour or the stage of any result, except that the update
 engine's parts register the flags that pass between them, which moves some
 of the engine's events by a cycle (Microarchitecture, Update path).
@@ -268,21 +268,22 @@ cz_overflow_array        default  9b92701   430,753                             
 cz_overflow_group        any      7b90f3d   27,763                    3,634        +2226.9 ps      +1121.2 ps
 cz_priority_tree         max      7b90f3d   11,971                    1,542        +2324.5 ps      +1241.9 ps
 cz_result_resolver       default  b2e7318   9,668 (27)                1,833        +1434.5 ps      +215.7 ps
+cz_result_resolver       min      bcccace   8,896 (27)                             +293.7 ps       +1012.3 ps
 cz_hit_counters          default  efc339b   80,720 (512)              5,943        +2144.2 ps      +262.5 ps
 cz_hit_counter_bank      default  79a7676   40,062 (256)              2,892        +2142.5 ps      +266.9 ps
 cz_epoch_ctrl            default  4335fa7   14,573 (28)               1,468        +1573.3 ps      +258.6 ps
 cz_regs                  default  4d1d36e   6,382                     865          +2207.5 ps      +1223.6 ps
-cz_ring_fetch            any      42c7d94   57,136 (13)               9,970        +1445.3 ps      +187.9 ps
+cz_ring_fetch            any      7eabd61   57,258 (13)                            +1406.4 ps      +392.7 ps
 cz_completion_writer     any      42c7d94   12,751                    2,262        +1883.1 ps      +741.7 ps
-cz_descriptor_reader     any      42c7d94   44,578 (13)               7,709        +1612.9 ps      +44.8 ps
-cz_placement             min      49d4f2b   25,725                    1,788        +2066.6 ps      +952.8 ps
+cz_descriptor_reader     any      7eabd61   44,939 (13)               7,723        +1406.8 ps      +367.0 ps
+cz_placement             min      151e17e   25,472                                 +2107.0 ps      +965.4 ps
 cz_placement             default  49d4f2b   49,752 (16)               841          +2060.3 ps      +897.1 ps
 cz_placement             max      49d4f2b   137,035 (256)             1,926        +1115.7 ps      +105.4 ps
 cz_update_engine         default  375f59f   143,161 (48)              18,724       +754.9 ps       -135.8 ps
-cz_update_front          min      fbb40ce   44,729 (32)               8,579        +233.4 ps       +185.2 ps
+cz_update_front          min      151e17e   44,847 (32)                            +852.6 ps       +185.2 ps
 cz_update_front          default  fbb40ce   44,912 (32)               8,631        +818.4 ps       +185.2 ps
-cz_update_back           min      49d4f2b   29,667                    5,702        +1947.5 ps      +69.4 ps
-cz_update_back           default  49d4f2b   51,922                    9,842        +1923.1 ps      +101.0 ps
+cz_update_back           min      151e17e   30,471                    5,992        +2013.1 ps      +233.1 ps
+cz_update_back           default  151e17e   50,899                    10,454       +1871.4 ps      +178.6 ps
 =======================  =======  ========  ========================  ===========  ==============  ==============
 
 Every unit meets 3.0 ns between flops and into and out of its macros. The
@@ -302,31 +303,37 @@ engine before the split pass through a part's ports and are timed against
 the budgets, so every flag from a neighbouring part that gates an output is
 registered first (the fatal flags, ``tree_empty``, ``epoch_busy``,
 ``epoch_idle``, the lane queues' full flags, the busy rule IDs, the epoch and
-the directory write),
-and the placement decodes its decision into registered fill masks for stage
-5. The remaining feedthroughs run from the placement decision through stage
-5 to the shadow, overflow, directory and log writes of ``cz_update_back``.
-The front end writes the directory from its own registers one cycle after
-stage 5, so its only feedthroughs are the merged ECC event, injection and
-status flags. The placement picks the counter RAM write address
-between a command and a release by its stage flags alone. ``adjust_tree``
-still selects a scrub write-back against a counter write, and that path to
-the write address pins of a tree's 32 macros is the placement's worst port
-path at ``max``. The worst path per port was read from each netlist with
-OpenSTA.
+the directory write). The back end registers the placement decision at its
+input as stage 5 and writes the shadow, overflow, directory, log and leaf
+counter state at stage 6, and the placement applies its own last decision
+to the overflow view, so no decision port reaches an output of the back
+end. The front end writes the directory from its own registers one cycle
+after stage 6. The placement picks the counter RAM write address between a
+command and a release by its stage flags alone. ``adjust_tree`` still
+selects a scrub write-back against a counter write, and that path to the
+write address pins of a tree's 32 macros is the placement's worst port path
+at ``max`` (measured before the decision was registered). The worst path
+per port was read from each netlist with OpenSTA.
 
-The ring fetch figures are from the 32-entry descriptor buffer. The buffer
-has 128 entries since then, which the wrapper tiles onto 13
-``fakeregfile_128x64`` in place of 13 ``fakeregfile_64x64``. Neither the
-reader nor the whole ring fetch has been synthesized again.
+The descriptor buffer holds 128 descriptors on 13 ``fakeregfile_128x64``.
+The descriptor reader and the result resolver register ``inject_taken`` with
+``cz_inject_once``, so neither has a feedthrough from a RAM write enable to
+its port. The resolver's worst port path had been -390.1 ps at ``min``
+(commit ``014af15``), from its write queue through the action RAM write
+enable, which synthesis drives from one ``HB1xp67`` to 30 loads, to
+``inject_taken``. The worst internal path of the resolver (+293.7 ps) is
+that same net.
 
-The descriptor reader's worst port path (+44.8 ps) runs from RVALID through
-the descriptor buffer's RAM write enable to ``inject_taken``, which the
-buffer raises in the cycle of the write. The whole ring fetch has the same
-feedthrough, from BRESP through the stop (+187.9 ps). Registering the flag with ``cz_inject_once``, as the bucket lane
-control and the epoch controller do, would remove it but would move
-``inject_taken`` one cycle later at the ring fetch's port, so it has not been
-done.
+Every layout top was synthesized at ``min`` for its port paths (``make synth
+SYNTH_TOP=<top> SYNTH_BUILD=min``). At commit ``c3833c9``, or at ``014af15``
+where marked, the worst port paths were: ``cz_key_intake`` +1570.5 ps,
+``cz_tree_index`` +1117.4 ps, ``cz_priority_tree`` +1305.4 ps,
+``cz_bucket_bank_group`` +310.4 ps, ``cz_overflow_group`` +1091.2 ps
+(``014af15``), ``cz_bucket_control`` +145.2 ps (``014af15``),
+``cz_completion_writer`` +741.7 ps, ``cz_regs`` +1262.7 ps,
+``cz_epoch_ctrl`` +262.9 ps and ``cz_hit_counter_bank`` +384.4 ps
+(``014af15``). The figures of the engine parts, the descriptor reader and
+the resolver are in the table above.
 
 The overflow array at ``max`` (about 850,000 cells) was synthesized as its
 two parts, ``cz_overflow_group`` and ``cz_priority_tree`` with 32 inputs,

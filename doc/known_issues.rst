@@ -112,42 +112,33 @@ Verification
   only the tree-cycles spent ready without a push grew (188 against 130 at
   the minimum build). A test would need a tree whose queue stays ready
   while another tree waits, which the engine's push rate does not give.
-- Several assertions of the ring fetch and AXI checkers have not been seen
-  to fire (Test plan, Assertion probes). In ``random_mix_min_birch`` the
-  planted faults fired ``assert_ar_length``, ``assert_descriptors_open`` of
-  ``cz_ring_read_checker``, the descriptor buffer's ``assert_buffer_push``
-  and ``assert_buffer_pop``, ``assert_write_bursts_pop``, the AR and R hold
-  checks, ``assert_r_code`` and ``assert_b_follows``. ``assert_descriptors_limit`` of
-  ``cz_axi_checker`` and ``assert_read_bursts_push`` and
-  ``assert_read_bursts_pop`` of the reader check the same rules as
-  assertions that fail first in the same cycle, and Verilator stops at the
-  first failure. An early WLAST stops on ``assert_w_count`` before
-  ``assert_w_last``. ``assert_aw_form`` (a write burst of 9 records),
-  ``assert_writes_limit`` (a write burst queue of 16),
-  ``assert_records_push`` and ``assert_write_bursts_push`` did not fire,
-  because at the 2 to 24 cycle memory latencies of ``random_mix_min_birch``
-  the record buffer and write burst queue never fill.
-  ``completion_backpressure`` reaches both limits, but these probes have
-  not been run against it. The probes of
-  ``assert_records_pop``, the AW, B and command hold checks,
-  ``assert_r_requested`` and ``assert_w_full_strobe`` have not been run.
-- ``cz_epoch_commit_checker`` (probe ``epoch_commit_waits_for_log``) did
-  not fire, and ``random_mix_min_birch`` passed on the fault, for a reason
-  not traced. ``cz_tree_index_checker`` fired on its probe only in
-  ``cut_positions_unused``, through one-row copies of the probe table,
-  because the probe table still names ``random_mix_min_birch``, where every
-  cut set has the full count and the fault cannot act. The probes of ``cz_key_intake_checker`` and
-  ``cz_bucket_drain_checker`` have not been run, and
-  ``cz_result_resolver_checker`` and ``cz_overflow_checker`` have no probe
-  of their own. The other bound checkers that carry the formal properties
-  have fired on a planted fault in simulation (Test plan, Assertion
-  probes): ``cz_write_queue_checker``, ``cz_resolver_order_checker``,
-  ``cz_ring_order_checker``, ``cz_update_lanes_checker``,
-  ``cz_update_fifo_checker``, ``cz_priority_tree_checker``,
-  ``cz_lookup_checker``, ``cz_overflow_visibility_checker``,
-  ``cz_epoch_checker``, ``cz_ring_read_checker``,
-  ``cz_descriptor_reader_checker``, ``cz_tree_index_checker`` and the read
-  side of ``cz_axi_checker``.
+- Six assertions have never been seen to fail, because a twin that checks
+  the same rule in the same cycle stops the run first and Verilator stops at
+  the first failure. ``assert_read_bursts_push``, ``assert_read_bursts_pop``,
+  ``assert_records_push``, ``assert_records_pop`` and
+  ``assert_write_bursts_push`` sit behind the queues' own
+  ``cz_update_fifo_checker``, and ``assert_w_last`` sits behind
+  ``assert_w_count`` (Test plan, Assertion probes).
+- ``make probes`` has not been run in one piece. Its 47 active rows ran in
+  groups through ``dv/checkers/run_probes.sh``: 39 fired their named
+  assertion, 6 stopped on a twin and 2 passed their tests (the
+  fixed-priority lane arbiter, below). Five results date from before the
+  memory identifiers became strapped ports, the descriptor reader rows that
+  were not moved date from before the 128-entry buffer, and the two probes
+  of the sixth engine stage (``interlock_skips_write_stage`` and
+  ``overflow_view_skips_last_fill``) have not been run.
+- ``epoch_commit_waits_for_log`` is kept out of ``make probes`` as a
+  comment, because its fault cannot change the design. A commit request
+  never meets a batch log push, which ``make formal-cz_commit_alone``
+  proves on ``cz_update_issue``.
+- ``cz_leaf_count_checker`` and ``cz_free_list_checker`` have not been shown
+  to fire in simulation. The free list fault cannot act in
+  ``random_mix_min_birch``, which never returns an entry while the prefetch
+  buffer has room, and a directory location fault stopped first on
+  ``cz_update_checker``.
+- ``cz_lookup_result_checker`` does not compare results that carry the
+  error flag, because the fail action replaces them, and it has not been
+  run at the maximum build.
 - The ring fetch's data properties have only bounded proofs, 16 cycles from
   reset for the command data and 13 cycles for the place of the completion
   records and the ring space (``make formal-open``, Formal verification),
@@ -155,10 +146,58 @@ Verification
   helpers on the completion side had not finished after 15 minutes, and the
   command side has no induction helpers for the descriptor buffer's data.
   Simulation checks both through ``cz_ring_order_checker``.
-- Exclusive ownership of slots and overflow entries, the leaf counters and
-  the action free list holding each index once have no formal proof, even
-  at a small size, because each needs a model of a RAM that the proofs cut
-  away. They rest on the top-level regression.
+- The leaf counter invariant is not proved. Its bounded search
+  (``dv/formal/open/cz_leaf_count.sby``) checked 37 of the about 45 cycles
+  that a full leaf, a spill and a commit need, in 3,600 s, and ``make
+  formal-open`` ends in a time-out at its 600 s limit, which counts as a
+  failure. The harness drives only key bits 1 and 0 and cut positions 0 and
+  1, so range eligibility is not covered, and error injection is off.
+  ``cz_leaf_count_checker`` asserts the invariant in every top-level test.
+  Its planted fault took 88 to 505 s against the 600 s limit, so ``make
+  formal-faults`` may time out on it on a loaded machine.
+- The lookup result proof (``make formal-cz_lookup_result``) is bounded at
+  32 cycles, one short of the 33 at which a full leaf, an overflow spill and
+  a commit first meet in a checked result. The 33-cycle run
+  (``dv/formal/open/cz_lookup_result_deep.sby``) was undecided at step 32
+  when its 1,800 s limit stopped it, so it counts as failed. The proof is
+  not closed by induction. It covers one tree of 2 leaves and 4 slots, 4
+  overflow entries, 4 action entries, 5 free key bits per half and 2-bit
+  priorities, rule IDs and actions, without error injection. It starts
+  registers without a reset, and RAM words, at zero, and relies without a
+  check on the design never reading a word before writing it.
+- The free list proof (``make formal-cz_free_list``, k-induction) runs at
+  unit level, with the harness writing the list in place of the epoch
+  controller's sweep, and without error injection, so the uncorrectable
+  read that drops an entry is not covered. Exclusive ownership of slots and
+  overflow entries has no proof of its own.
+- The Murphi model of the update pipeline still describes a five-stage
+  engine that writes the shadow word at its last stage. The engine now
+  writes counters, lanes and the directory at stage 6 and the shadow word
+  at stage 7, and the model has not been updated or rerun.
+- The placement bench starts commands at least two cycles apart, because a
+  command started one cycle after another no longer sees its leaf count.
+  The engine never issues closer than that, but back-to-back commands into
+  the placement are no longer tested.
+- No test checks the cycle in which ECC_INJECT.armed clears, or the outcome
+  of an ECC_INJECT write in the cycle that a memory takes the injection.
+  The reference model does not model injection, and the tests poll the
+  register every 16 cycles.
+- The 64-cycle batch visibility is measured from the update engine's last
+  lane push, an internal net that the testbench probes, because the ports
+  do not show when a table write lands. At the ports each commit is only
+  checked to flip the epoch after its descriptor arrives and no later than
+  its completion record (``commit_latency`` worst 40 cycles over 52
+  batches, ``make test-top-commit_latency``, default build only).
+- The memory model checks that write bursts coalesce only when at least
+  five other bursts were outstanding for the 16 cycles before AWVALID rose,
+  one more than the specification's four, to allow for a burst formed just
+  before the previous one raised its valid. A burst formed with exactly
+  four outstanding is not checked.
+- ``completion_backpressure`` measures how long the update engine is held
+  by polling CMD_HEAD over the register port, about one read every 5
+  cycles, so its stall figures (796 cycles at the minimum build and 757 at
+  the default build, ``make test-top-completion_backpressure``) are
+  accurate to one poll.
 - ``fatal_free_list`` needs about 16,450 modifies (230,000 cycles at the
   minimum build, 136 s and 254 s of wall time in two runs) to reach the
   poisoned free-list word, because an entry freed by a cleanup goes to the
@@ -195,29 +234,16 @@ Physical
   and ``shadow_read`` (-63.6 ps). The back end now registers
   ``epoch_busy``, and the whole engine, which is not a layout top, has not
   been synthesized again, nor ever at the minimum or maximum build.
-- The update engine's back end still carries feedthroughs that meet their
-  budgets with little margin. In ``cz_update_back`` the placement decision
-  enters stage 5 and reaches the shadow, overflow, directory, batch log and
-  leaf counter writes in the same cycle (worst +69.4 ps at the minimum
-  build from ``decision_fill`` to ``shadow_write``, +101.0 ps at the
-  default build from ``decision_location`` to ``overflow_write``, ``make
-  synth SYNTH_TOP=cz_update_back``). Registering the decision would move
-  the state writes to a sixth stage and change the leaf interlock and the
-  counter forwarding, so it has not been done. These paths start at flops
-  of the placement, where the SDC assumes an arrival 1.2 ns into the cycle,
-  and they have not been timed at the top level.
-- The descriptor reader and the whole ring fetch have not been synthesized
-  since the descriptor buffer grew from 32 to 128 entries, so their figures
-  are from the 32-entry buffer (commit ``42c7d94``). By the RAM wrapper's
-  cost function the buffer moves from 13 ``fakeregfile_64x64`` to 13
-  ``fakeregfile_128x64``, which was worked out from the wrapper's code and
-  not read from a netlist.
-- The descriptor reader's worst port path meets its budget by only 44.8 ps
-  (``make synth SYNTH_TOP=cz_descriptor_reader``). It runs from RVALID
-  through the descriptor buffer's RAM write enable to ``inject_taken``,
-  which the buffer raises in the cycle of the write. Registering that flag
-  as the other units do would move ``inject_taken`` one cycle later at the
-  ring fetch's port, so it has not been done.
+- Synthesis maps buffers onto the ``HB1xp67`` hold buffer, because the
+  config lets the HB cells past the dont-use list for hold repair. In the
+  result resolver one such buffer drives the 30 action RAM write enable
+  pins (136 fF) in 1,328 ps, which is the worst internal path of the whole
+  design (+426.7 ps at the default build, ``make synth-top``). Keeping the
+  HB cells out of synthesis alone has not been tried.
+- ``cz_bucket_bank_group`` at the maximum build had +15.7 ps on a port path
+  (``make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max``, commit
+  ``7b90f3d``), within 100 ps of its budget. It has not been measured again,
+  because the port-path survey covered the minimum build only.
 - The bucket match at the default build meets 3.0 ns before placement
   (``make synth SYNTH_TOP=cz_bucket_match SYNTH_BUILD=default``, +546.7 ps
   between flops, +1163.1 ps on port paths), but Yosys merges the per-bank
@@ -264,10 +290,13 @@ Physical
   after global routing, and its first detailed routing pass ended with
   5,134 violations after 85 minutes at 13.4 GB. The second pass has not
   been run to its end.
-- ``cz_update_back`` has no figures yet (``make pnr PNR_TOP=cz_update_back``).
-  It meets setup (+6.0 ps) and hold (+20.2 ps) after global routing with no
-  overflow, and its last figures are 1,037 violations left after the second
-  detailed routing pass.
+- ``cz_update_back`` has not been laid out since the placement decision was
+  registered at its input (``make pnr PNR_TOP=cz_update_back``). Its worst
+  port path at synthesis is now +233.1 ps at the minimum build and +178.6 ps
+  at the default build (``make synth SYNTH_TOP=cz_update_back``), where it
+  was +69.4 ps. The last run, on the RTL before that change, met setup
+  (+6.0 ps) and hold (+20.2 ps) after global routing and was in its third
+  detailed routing pass with 1,037 violations when it ended.
 - ``cz_overflow_group`` has no routed layout (``make pnr
   PNR_TOP=cz_overflow_group``). Its best figures are setup +609.9 ps and
   hold +20.0 ps after the clock tree. Its two runs were interrupted, not
