@@ -18,8 +18,10 @@ Running the proofs
 task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``make formal-<name>`` runs one proof, for example
 ``make formal-cz_lookup_latency``. The proofs need ``sby``, Yosys with
-``read_slang``, and the ``yices`` solver. Each proof stops after 600 seconds
-and then counts as failed.
+``read_slang`` and the ``yices`` solver, and the free list proof also needs
+``bitwuzla``. Each proof stops after 600 seconds and then counts as failed,
+except the lookup result proofs and the reach run, which stop after 1,800
+seconds.
 
 Run it as ``make -j2 formal`` to use two proofs at a time. On a machine
 shared with other jobs (load average 22 to 35 on 8 cores), ``make -j2
@@ -44,10 +46,23 @@ cz_update_lanes        47
 cz_write_queue         2
 =====================  ========
 
+The lookup result proof and the reach run were timed on their own on the
+same shared machine (load average 8 to 14 on 8 cores).
+``make formal-cz_lookup_result`` runs its two lane tasks side by side and
+passed in 134 s of wall time and 224 s of CPU time.
+``make formal-cz_lookup_reach`` passed in 105 s of wall time and 96 s of
+CPU time.
+
 The ring proofs run their tasks side by side. Their longest tasks were
 ``read_order`` (266 s of wall time, 70 s of CPU time) and ``write_order``
 (368 s and 155 s). The load inflated these wall times, and the proofs were
 not timed on a quiet machine.
+
+``cz_free_list`` was added after that run. Timed alone with ``make
+formal-cz_free_list`` at a load average of about 25 on 8 cores, it passed
+in 46 seconds of wall time and 33 seconds of CPU time. With ``yices`` the
+same induction step took from 4 minutes to more than the 600-second limit,
+so the proof uses ``bitwuzla``.
 
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
@@ -67,7 +82,44 @@ and ``cz_bucket_compare``. Every
 behaviour of the real design is a behaviour of the cut design, so a safety
 property proved on the cut design holds on the real one. The converse does
 not hold, so a property that depends on RAM contents cannot be proved this
-way, and none of the proofs below does.
+way, and none of the proofs below does, except the two that follow.
+
+The leaf counter proof and the free list proof depend on RAM contents, so
+they keep every RAM as a memory and read the words by hierarchical
+reference. They run at sizes small enough for that. The update engine, its
+parts, the epoch controller and the free list take the sizes that the
+specification fixes as parameters, which default to the specification's
+values and which only these proofs lower:
+
+=================  ====================================  =======  =========
+parameter          size                                  shipped  proof
+=================  ====================================  =======  =========
+``RULE_COUNT``     live rules before an insert is FULL   16,384   4
+``RULE_ID_COUNT``  rule directory words                  32,768   4
+``BATCH_LIMIT``    counted commands in a batch, batch    256      4
+                   log words
+``ACTION_DEPTH``   action entries on the free list       16,640   8 and 6
+=================  ====================================  =======  =========
+
+The leaf counter proof drives only the command fields that reach placement:
+the opcode (any value from 0 to 7, so unknown opcodes too), the profile, a
+rule ID below 4, key bits 1 and 0 of value and mask, and for a tree-cut the
+tree, a count from 0 to 3 and a first position of 0 or 1, with the reserved
+flag free. Priority, action, counter index and the other key bits are zero,
+and no descriptor arrives uncorrectable. Priority, action and counter index
+do not reach the shadow words, the leaf counters or the directory, and the
+key bits reach them only through eligibility and the leaf address. A cut at bit 0 or 1 makes a tree eligible
+at either leaf or not eligible, but cuts on port bits (ranges that cross a
+cut bit) are not covered. The lane queue flags (``match_push_full``,
+``resolver_push_full`` and ``queues_empty``), ``completion_ready`` and the
+scrub controls are free in every cycle, and no error is injected. The
+harness keeps the overflow visibility bits as ``cz_overflow_array`` does.
+
+The free list proof takes ``cz_epoch_free_list`` with its SECDED list RAM.
+The harness writes each list position's own index before ``fill`` rises, as
+the epoch controller's sweep does, and injects no error, so the
+uncorrectable read that drops an entry (and stops the engine) is not
+covered.
 
 The drain proof also frees the epoch controller's initialization sweep
 counter (the Yosys ``abstract -state`` pass), so the sweep can end in any
@@ -138,7 +190,106 @@ cycle. The assumptions are the contracts of the units' neighbours:
   left free, because the unit uses it only to choose the address that
   BUS_ERROR_ADDR reports, which no ring fetch proof checks;
 * a bypass lookup reaches the resolver with no candidate and no error, and
-  the miss and fail actions do not change during the proof.
+  the miss and fail actions do not change during the proof;
+* the engine pops a free action entry only while one is offered, and the
+  cleanup returns only entries that the engine holds, each once, and only
+  after the list has taken the sweep.
+
+Lookup result proof
+~~~~~~~~~~~~~~~~~~~
+
+The lookup result proof (``cz_lookup_result``) keeps the RAMs. Its harness
+connects key intake, tree index, one bucket match per tree, the overflow
+array, one result resolver per lane and ``cz_write_encode`` the way
+``cz_acl_top`` does. It drives the lane writes, the overflow writes and the
+action writes through that write path, with SECDED encoding, and it drives
+the epoch parity and free lookups on both lanes. The build has one tree of
+2 leaves with 4 slots, 4 overflow entries in two groups of two, and an
+action table of 4 entries. Each lane's results are checked in a task of its
+own (``lane0`` and ``lane1``), in which the other lane's lookups still run
+but its result path falls out of the model. The units take these sizes through their parameters
+(``GROUP_ENTRIES`` of ``cz_overflow_array`` and ``ACTION_DEPTH`` of
+``cz_result_resolver``). Only ``cz_acl_top`` checks the specification's
+ranges, so the units build below them.
+
+Keys and rule words are free at five bit positions of each key half (bits 0,
+64, 80, 96 and 112 of the half), and every other key, value and mask bit is
+zero. In half 0 these are the lowest bits of the IPv4 source address, both
+ports, the protocol and the TCP flags, and IPv6 source address bits. In half
+1 they are IPv6 destination address bits and the lowest bits of both IPv6
+ports, so a port bound is one bit wide. Priorities, rule IDs and action
+values take 2 bits each, so ties in priority and in rule ID occur.
+
+The script maps every memory to registers (``memory_map``) and starts every
+register that has no reset at zero (``setundef -zero -init``), so that the
+zero bits of the stored words fold to constants. This removes the arbitrary
+power-up contents of the RAMs, the write queues and the data registers. The
+proof relies on the design never reading such a register before writing it:
+the initialization sweep writes every RAM word before the first lookup that
+reads the tables, and the other registers are loaded with their valid bits.
+The proof does not check this.
+
+The harness keeps its own shadow of what was written: the words of every
+slot and overflow entry at their free bits, both visibility planes, and the
+action values. When a lookup is presented, it computes the best rule of the
+lookup's parity from the shadow, with its own match functions (value and mask
+on the compared fields, low and high bounds on the ports, an IPv6 rule on an
+aligned pair with both halves visible, highest priority first and the lowest
+rule ID on a tie). Exactly 24 cycles later it asserts that the result has
+that hit flag, rule ID and action and no error flag. A lookup presented
+before initialization ends must miss. The action is not compared when two
+matching rules share the winner's priority and rule ID but name different
+actions, which unique rule IDs in an epoch exclude.
+
+The assumptions are the write contract of the update engine and the epoch
+controller:
+
+* writes come only out of reset and after initialization, go only into
+  queues with room, stay inside the build, and a pair write starts at an
+  even slot or entry;
+* a commit flips the parity only when every lane and action queue is empty
+  and the previous commit's ``DRAIN_CYCLES`` are over, and no write goes
+  with it;
+* while a parity is live (active, or left by a commit fewer than
+  ``DRAIN_CYCLES`` cycles ago), no write changes its visibility bits,
+  rewrites a word visible in it, or rewrites an action that such a word
+  names;
+* the cut configuration, MISS_ACTION and FAIL_ACTION hold their values after
+  reset, and no error is injected.
+
+The parity out of reset is free, so that both parities are covered at the
+same depth. Scrubbing, its ticks and ``rst_n`` after the first cycle are
+free.
+
+The proof is bounded. It checks every result due in the first 32 cycles
+(``smtbmc yices``, mode ``bmc``, depth 32). The reach run
+``cz_lookup_reach`` (mode ``cover``, same harness, depth 33) shows where a
+full leaf, an overflow spill and a commit first meet in a checked result.
+For each parity, a result checked in step 32 is the hit of a lookup that was
+presented after a commit, while all four slots of its leaf and at least one
+overflow entry are visible in its parity. Step 32 is one step past the
+proof's depth, so the proof in ``make formal`` does not reach that case.
+The same proof at depth 33 is kept in
+``dv/formal/open/cz_lookup_result_deep.sby`` (see Not proved). A first run
+with 2 trees and both lanes checked in one task passed steps 0 to 31 but had
+not decided step 32 after 17 minutes of solver CPU time, which is why the
+proof has one tree and a task per lane.
+
+``cz_lookup_result_checker`` states the same property at full size in every
+top-level test. It is bound to ``cz_acl_top``, keeps its own shadow of every
+lane write, overflow write and action write as it is pushed, computes the
+best visible rule of each lookup's parity by brute force over the addressed
+leaf of every tree and the whole overflow, and asserts
+(``assert_best_rule``) that each result has that hit flag, rule ID and
+action, with MISS_ACTION as sampled 20 cycles after the lookup. A result
+with the error flag set is not compared, because the fail action replaces
+it, and the checker prints per lane how many results it compared and how
+many it left. With the RTL unchanged, ``random_mix_min_birch`` (61,979
+results compared), ``random_mix_default_amber`` (51,129),
+``r3_barriers_default_harbor`` (3,340), ``uncorrectable_winner_default_raven``
+(1,978 compared and 979 with the error flag left),
+``completion_backpressure_min_puffin`` and ``cut_positions_unused_min_saffron``
+passed with it bound. The maximum build was not run with it.
 
 Proofs
 ------
@@ -208,6 +359,17 @@ bound checker that carries the concurrent form.
      - depth 24
      - pass
      - ``cz_resolver_order_checker``, ``cz_result_resolver_checker``
+   * - a result is the highest-priority rule visible in the lookup's epoch
+       parity (lowest rule ID on a tie): hit, rule ID and action, no error
+       flag, on both lanes and in both parities, with the tables written
+       through the lane write path
+     - key intake to result resolver (``cz_lookup_result``, tasks
+       ``lane0`` and ``lane1``), RAMs kept
+     - TREES 1, LEAVES 2, SLOTS 4, OVERFLOW 4, 4 action entries
+     - smtbmc yices
+     - bounded, depth 32
+     - pass
+     - ``cz_lookup_result_checker``
    * - lane writes all land within 64 cycles of the last push, and
        ``push_full`` never stays set for 32 cycles
      - ``cz_bucket_match``
@@ -260,6 +422,15 @@ bound checker that carries the concurrent form.
      - unbounded
      - pass
      - ``cz_update_lanes_checker``
+   * - every action entry is exactly once in the free list (its list RAM
+       from the head, the two reads in flight and the prefetch buffer) or
+       held by the engine, and the offered entry is a valid index
+     - ``cz_epoch_free_list`` with its SECDED list RAM
+     - ``ACTION_DEPTH`` 6
+     - k-induction with ``smtbmc bitwuzla``
+     - depth 4
+     - pass
+     - ``cz_free_list_checker``
    * - read requests are INCR bursts of 1 to 4 whole descriptors, aligned,
        at or above the command ring base, inside one 4 KB page and held until
        accepted
@@ -329,12 +500,15 @@ Planted faults
 
 Each proof was shown to fail. The faults below are deliberate test bugs.
 ``make formal-faults`` applies each one to a copy of the RTL under the build
-folder, runs the proof on the copy with a 600-second limit, and prints the
-assertion that failed. The fault in the lookup latency proof is searched
+folder, runs the proof on the copy with a 600-second limit (1,800 seconds
+for the lookup result proof, its own limit), and prints the assertion that
+failed. The fault in the lookup latency proof is searched
 with a bounded run of 30 cycles from reset (``smtbmc``) instead, because
 ``abc pdr`` took close to the limit to find it, and the drain fault with a
 bounded run of 32 cycles and the two ring read faults with runs of 16 and
-20 cycles, so that they fail with a trace from reset. These bounded runs
+20 cycles, so that they fail with a trace from reset. The free list fault is
+searched with a bounded run of 16 cycles, and the leaf counter fault on the
+open leaf counter proof with ``abc bmc3`` over 30 cycles. These bounded runs
 leave out the induction helpers, so the property itself must fail. A fault counts as caught
 when the proof ends in FAIL with a counterexample, or in UNKNOWN when its
 induction step fails. The epoch faults are of the second kind, because no
@@ -379,6 +553,11 @@ commit can happen within the base case's depth after reset.
      - ``cz_result_resolver``
      - a counter request for every result, hit or not
      - one counter request per error-free hit
+   * - ``lookup_visible_either_parity``
+     - ``cz_bucket_compare``
+     - a slot visible in either parity matches
+     - the result's hit flag is that of the best visible rule of the
+       lookup's parity (step 29, in both lane tasks)
    * - ``overflow_pair_high_wrong_entry``
      - ``cz_overflow_array``
      - a single-entry write also writes the next entry's bits
@@ -422,8 +601,20 @@ commit can happen within the base case's depth after reset.
      - ``cz_ring_fetch`` (``cz_ring_write``)
      - WLAST is also set on the second to last beat
      - WLAST is set on exactly the last beat of the burst
+   * - ``free_list_read_beside_return``
+     - ``cz_epoch_free_list``
+     - a prefetch read is issued in the cycle of a return, so the read is
+       lost and the prefetch buffer takes the previous read's data again
+     - each entry is exactly once in the list or held (16 cycles from
+       reset)
+   * - ``leaf_count_pair_counted_once``
+     - ``cz_update_write``
+     - an IPv6 rule placed in a leaf adds one to the leaf counter instead of
+       two
+     - the leaf counter equals the slots set in either plane (open proof,
+       30 cycles from reset)
 
-Four of the bound checkers were also shown to fire in simulation with the
+Five of the bound checkers were also shown to fire in simulation with the
 minimum-build random test (``random_mix_min_birch``) on a copy of the RTL. A
 run with both ``write_queue_tail_fixed`` and ``resolver_counts_misses``
 applied stopped on ``assert_counted`` of ``cz_resolver_order_checker``, and
@@ -433,11 +624,24 @@ the records of the burst being issued instead of the burst answered stopped
 on ``assert_completion_tail`` of ``cz_ring_order_checker``, and a run with
 ``lanes_write_from_first_tree`` applied stopped on ``assert_lane_order`` of
 ``cz_update_lanes_checker``. With the RTL unchanged, the same test passed
-with both of these checkers bound. ``cz_ring_read_checker``, which counts
+with both of these checkers bound. A run with
+``lookup_visible_either_parity`` applied stopped on ``assert_best_rule`` of
+``cz_lookup_result_checker`` (lane 1, a hit where the best visible rule gives
+a miss), and the scoreboard reported the same lookup. ``cz_ring_read_checker``, which counts
 read descriptors by the interface rule, passed in
 ``update_rate_mix_latency`` (memory latency 300 cycles). The probes of the
 other checkers, some of them with the faults above, are listed in the test
 plan under Assertion probes.
+
+Neither ``cz_free_list_checker`` nor ``cz_leaf_count_checker`` has been
+shown to fire in simulation yet. ``random_mix_min_birch`` passed on a copy of
+the RTL with ``free_list_read_beside_return`` applied. In the block the fault
+takes effect only when a return meets a prefetch read, which needs room in
+the prefetch buffer. The cleanup returns entries only after the drain, and
+the engine takes no entry while the cleanup runs, so the buffer has refilled
+by then unless the list holds fewer entries than the buffer, which that test
+does not reach. The free list proof drives pops and returns in any order and
+catches it.
 
 Not proved
 ----------
@@ -475,13 +679,71 @@ These properties have no proof yet and rest on simulation.
   depth that keeps it within 64 cycles rests on an argument about the
   engine's issue rate (see the microarchitecture, Update path). The 64-cycle
   visibility target is measured only in simulation.
+* The lookup result property beyond 32 cycles from reset. The depth that
+  first reaches a full leaf, an overflow spill and a commit in a checked
+  result is 33, and ``dv/formal/open/cz_lookup_result_deep.sby`` runs the
+  proof to it. In its one run, both lane tasks passed steps 0 to 31 and had
+  not decided step 32 when the 1,800-second limit stopped them, after about
+  10 minutes of solver CPU time each, so that proof is undecided and counts
+  as failed. The property was not closed by induction either, which would
+  need invariants that tie every word of both lane copies and every queued
+  write to the shadow. The bounded proof also leaves out uncorrectable
+  errors (nothing is injected), a second tree, cut changes, key and word
+  bits outside its five free positions per half, and wider priorities, rule
+  IDs, actions and port bounds. ``cz_lookup_result_checker`` checks the
+  property on every result without the error flag in the top-level tests.
 * The update engine's lane credits (no push into a full lane or action
   queue) are an assumption of the lane queue proof. ``cz_update_lanes_checker``
   asserts them in simulation.
-* Exclusive ownership (one rule per slot or overflow entry, a leaf counter
-  equal to its valid slots), because the placement unit's counters live in
-  RAM and the proof needs a model of that RAM and of the rule directory. It
-  was not attempted.
-* The action free list holding each free index once, because the list RAM
-  has 16,640 entries and a cut RAM cannot carry it. It was not attempted,
-  not even at a small size.
+* The leaf counter invariant, in ``dv/formal/open/cz_leaf_count.sby``
+  (run by ``make formal-open``). Its harness (``cz_leaf_count_formal``)
+  connects ``cz_update_engine`` and ``cz_epoch_ctrl`` with every RAM kept:
+  the rule directory, the leaf counters, the shadow words, the batch log and
+  the free list. At TREES 2, LEAVES 2, SLOTS 4, OVERFLOW 2, four rule IDs,
+  ``RULE_COUNT`` 4, ``BATCH_LIMIT`` 4 and ``ACTION_DEPTH`` 8, it asserts
+  that whenever no command is in flight and the cleanup is done (six cycles
+  with ``engine_idle``, the controller idle and not busy):
+
+  * each leaf counter equals the slots set in either plane of its shadow
+    word;
+  * the present directory entries cover exactly the slots, and the overflow
+    entries, whose bit is set in the plane being built (parity of the active
+    epoch plus one), each once;
+  * outside a batch (``batch_open`` clear) the two planes of every shadow
+    word and of every overflow entry are equal.
+
+  Commands arrive in any order, inserts, deletes, modifies, tree-cuts,
+  commits, unknown opcodes and commands with the reserved flag, so spills
+  to the overflow and every reject (FULL, DUPLICATE_ID, NOT_FOUND,
+  BATCH_FULL, TREE_NOT_EMPTY, BAD_COMMAND) are included. The proof is a
+  bounded search from reset (``abc bmc3``, depth 48) and has no induction
+  helpers. ``dv/formal/open/cz_leaf_count_reach.sby`` covers a quiet state
+  with a full leaf, an insert placed in the overflow and a commit (``btor
+  btormc``, depth 48).
+
+  The search is not deep enough yet. A simulation of the harness by hand,
+  with four IPv6 inserts, a modify (rejected with BATCH_FULL, because
+  ``BATCH_LIMIT`` is 4) and a commit given as early as the engine took
+  them, ended initialization in cycle 10, completed the first insert in
+  cycle 22, filled leaf 0 of tree 0 in cycle 34 and flipped the epoch in
+  cycle 44, and no assertion of the harness failed in it. A spill needs one
+  more insert after two leaves are full, so the proof must reach about 45
+  cycles. On the shared machine (load average 25 to 45 on 8 cores) the
+  bounded search found no counterexample in cycles 0 to 29 within a
+  1,200-second limit and in cycles 0 to 36 within a 3,600-second
+  limit, and each cycle took one to five minutes at those depths. The cover
+  run reached bound 20 in 600 seconds without covering any of the three
+  states. With its 600-second limit the proof ends in TIMEOUT, so ``make
+  formal-open`` fails. At a load average of about 20 the 600-second run
+  (``dv/formal/run_proof.sh`` on the open proof) checked cycles 0 to 34. The planted fault ``leaf_count_pair_counted_once``
+  fails the counter assertion at cycle 28 (in 447, 505 and 155 seconds in
+  three runs, the first two close to the 600-second limit), so the property
+  catches a wrong count
+  once a command has completed. Closing the proof needs either far more
+  time per run or k-induction with helper assertions over the back pipeline
+  and the cleanup walk, which were not written.
+
+  In simulation ``cz_leaf_count_checker`` asserts the same three
+  properties in every top-level test, against mirrors of the shadow, counter
+  and directory writes.
+

@@ -44,7 +44,7 @@ module cz_bucket_lane
   localparam int unsigned GROUP_BANKS = 2;
   localparam int unsigned GROUPS = SLOTS / GROUP_BANKS;
   localparam int unsigned SLOTS_PER_KEY_COPY = 8;
-  localparam int unsigned KEY_COPIES = SLOTS / SLOTS_PER_KEY_COPY;
+  localparam int unsigned KEY_COPIES = (SLOTS + SLOTS_PER_KEY_COPY - 1) / SLOTS_PER_KEY_COPY;
 
   // Strap the memory identifiers, so that every lane shares one control netlist
   typedef logic [SLOTS:0][MEMORY_ID_W-1:0] memory_table_t;

@@ -3,7 +3,8 @@
 module cz_result_resolver
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT
+  parameter int unsigned TREES        = TREES_DEFAULT,
+  parameter int unsigned ACTION_DEPTH = ACTION_ENTRIES
 ) (
   input logic clk,
   input logic rst_n,
@@ -52,8 +53,8 @@ module cz_result_resolver
 
   localparam int unsigned STAGE_FIRST = STAGE_BUCKET_PORT + 1;
   localparam int unsigned RESOLVE_INPUTS = TREES + 1;
-  localparam int unsigned ACTION_ADDRESS_W = $clog2(ACTION_ENTRIES);
-  localparam logic [ACTION_ADDRESS_W-1:0] ACTION_LAST = ACTION_ADDRESS_W'(ACTION_ENTRIES - 1);
+  localparam int unsigned ACTION_ADDRESS_W = $clog2(ACTION_DEPTH);
+  localparam logic [ACTION_ADDRESS_W-1:0] ACTION_LAST = ACTION_ADDRESS_W'(ACTION_DEPTH - 1);
 
   typedef struct packed {
     logic                bypass;
@@ -225,10 +226,10 @@ module cz_result_resolver
       ram_write = 1'b1;
       ram_address = init_address_q;
     end else if (lookup_read_s17) begin
-      ram_address = winner_s17.action_index;
+      ram_address = ACTION_ADDRESS_W'(winner_s17.action_index);
     end else if (queue_pop) begin
       ram_write = 1'b1;
-      ram_address = queue_head.index;
+      ram_address = ACTION_ADDRESS_W'(queue_head.index);
       ram_write_code = queue_head.code;
     end else if (scrub_write_issue) begin
       ram_write = 1'b1;
@@ -238,9 +239,12 @@ module cz_result_resolver
     end
   end
 
+  ecc_inject_t ram_inject;
+  logic        ram_inject_taken;
+
   cz_ecc_ram #(
     .DATA_W(ACTION_ENTRY_W),
-    .DEPTH (ACTION_ENTRIES)
+    .DEPTH (ACTION_DEPTH)
   ) u_action_ram (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -254,8 +258,18 @@ module cz_result_resolver
     .read_check        (ram_read_check),
     .read_corrected    (ram_read_corrected),
     .read_uncorrectable(ram_read_uncorrectable),
-    .inject            (inject),
-    .inject_taken      (inject_taken)
+    .inject            (ram_inject),
+    .inject_taken      (ram_inject_taken)
+  );
+
+  // One write per injection
+  cz_inject_once u_inject_once (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .inject      (inject),
+    .inject_once (ram_inject),
+    .ram_taken   (ram_inject_taken),
+    .inject_taken(inject_taken)
   );
 
   // Initialization sweep

@@ -3,10 +3,13 @@
 module cz_update_engine
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES    = TREES_DEFAULT,
-  parameter int unsigned LEAVES   = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS    = SLOTS_DEFAULT,
-  parameter int unsigned OVERFLOW = OVERFLOW_DEFAULT
+  parameter int unsigned TREES         = TREES_DEFAULT,
+  parameter int unsigned LEAVES        = LEAVES_DEFAULT,
+  parameter int unsigned SLOTS         = SLOTS_DEFAULT,
+  parameter int unsigned OVERFLOW      = OVERFLOW_DEFAULT,
+  parameter int unsigned RULE_COUNT    = RULES,
+  parameter int unsigned RULE_ID_COUNT = RULE_IDS,
+  parameter int unsigned BATCH_LIMIT   = BATCH_MAX
 ) (
   input logic clk,
   input logic rst_n,
@@ -73,7 +76,7 @@ module cz_update_engine
 );
 
   localparam int unsigned PAYLOAD_DEPTH = 8;
-  localparam int unsigned BACK_STAGES = 5;
+  localparam int unsigned BACK_STAGES = 6;
   localparam int unsigned BUSY_IDS = BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH;
 
   // Front end to back end
@@ -121,7 +124,8 @@ module cz_update_engine
   logic                                            decision_full;
   location_t                                       decision_location;
   logic             [    TREES-1:0][    SLOTS-1:0] decision_fill;
-  logic             [ OVERFLOW-1:0]                decision_overflow_fill;
+  logic                                            decided_fill_ready;
+  logic             [ OVERFLOW-1:0]                decided_move_free;
   logic             [          1:0]                adjust_valid;
   logic             [          1:0][   TREE_W-1:0] adjust_tree;
   logic             [          1:0][          2:0] adjust_delta;
@@ -131,6 +135,7 @@ module cz_update_engine
   cz_update_front #(
     .TREES        (TREES),
     .LEAVES       (LEAVES),
+    .RULE_ID_COUNT(RULE_ID_COUNT),
     .BACK_STAGES  (BACK_STAGES),
     .PAYLOAD_DEPTH(PAYLOAD_DEPTH)
   ) u_front (
@@ -202,11 +207,12 @@ module cz_update_engine
     .decide_leaf             (decide_leaf),
     .decide_occupancy        (decide_occupancy),
     .overflow_visibility     (decide_visibility),
+    .decided_fill_ready      (decided_fill_ready),
+    .decided_move_free       (decided_move_free),
     .decision_valid          (decision_valid),
     .decision_full           (decision_full),
     .decision_location       (decision_location),
     .decision_fill           (decision_fill),
-    .decision_overflow_fill  (decision_overflow_fill),
     .adjust_valid            (adjust_valid),
     .adjust_tree             (adjust_tree),
     .adjust_delta            (adjust_delta),
@@ -228,6 +234,8 @@ module cz_update_engine
     .TREES      (TREES),
     .SLOTS      (SLOTS),
     .OVERFLOW   (OVERFLOW),
+    .RULE_COUNT (RULE_COUNT),
+    .BATCH_LIMIT(BATCH_LIMIT),
     .BACK_STAGES(BACK_STAGES)
   ) u_back (
     .clk                      (clk),
@@ -260,11 +268,12 @@ module cz_update_engine
     .decide_leaf              (decide_leaf),
     .decide_occupancy         (decide_occupancy),
     .decide_visibility        (decide_visibility),
+    .decided_fill_ready       (decided_fill_ready),
+    .decided_move_free        (decided_move_free),
     .decision_valid           (decision_valid),
     .decision_full            (decision_full),
     .decision_location        (decision_location),
     .decision_fill            (decision_fill),
-    .decision_overflow_fill   (decision_overflow_fill),
     .adjust_valid             (adjust_valid),
     .adjust_tree              (adjust_tree),
     .adjust_delta             (adjust_delta),

@@ -38,18 +38,23 @@ while IFS=$'\t' read -r name proof file old new search; do
     continue
   fi
 
-  # Point a copy of the proof at the faulty RTL, with a longer time limit
-  # because a counterexample can take pdr longer than a proof
-  sed -e "s/^timeout .*/timeout 600/" \
-      -e "s#^rtl \.\./\.\./rtl\$#rtl $fault_dir/rtl#" \
-      -e "s#^\([a-z_]*_formal\.sv\)\$#$root/dv/formal/\1#" \
+  # Point a copy of the proof at the faulty RTL, with a time limit of at
+  # least 600 seconds because a counterexample can take pdr longer than a
+  # proof. A proof in open/ names its harness one folder up.
+  own_limit=$(sed -nE 's/^timeout ([0-9]+)$/\1/p' "dv/formal/$proof.sby" | head -1)
+  limit=$(( ${own_limit:-0} > 600 ? own_limit : 600 ))
+  mkdir -p "$(dirname "$fault_dir/$proof.sby")"
+  sed -e "s/^timeout .*/timeout $limit/" \
+      -e "s#^rtl \(\.\./\)*rtl\$#rtl $fault_dir/rtl#" \
+      -e "s#^\(\.\./\)\?\([a-z_]*_formal\.sv\)\$#$root/dv/formal/\2#" \
       "dv/formal/$proof.sby" > "$fault_dir/$proof.sby"
 
-  # A sixth field "bmc N" searches N cycles from reset with smtbmc instead,
-  # for proofs whose engine is slow to find a deep counterexample. The search
-  # drops the induction helpers, so that the property itself must fail.
+  # A sixth field "bmc N" searches N cycles from reset instead, with smtbmc in
+  # place of abc pdr, for proofs whose engine is slow to find a deep
+  # counterexample. The search drops the induction helpers, so that the
+  # property itself must fail.
   if [[ "${search:-}" =~ ^bmc\ ([0-9]+)$ ]]; then
-    sed -i -E -e '/^([a-z_]+: )?depth /d' -e "s/^([a-z_]+: )?mode prove/\1mode bmc\n\1depth ${BASH_REMATCH[1]}/" \
+    sed -i -E -e '/^([a-z_]+: )?depth /d' -e "s/^([a-z_]+: )?mode (prove|bmc)/\1mode bmc\n\1depth ${BASH_REMATCH[1]}/" \
         -e "s/^([a-z_]+: )?abc pdr/\1smtbmc yices/" -e 's/ -D [A-Z_]+_HELPERS//g' "$fault_dir/$proof.sby"
   fi
 

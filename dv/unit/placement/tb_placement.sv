@@ -11,7 +11,8 @@ module tb_placement;
 
   localparam int unsigned ADJUST_PORTS = 2;
   localparam int unsigned DECIDE_STAGE = 3;
-  localparam int unsigned WRITE_STAGE = 5;
+  localparam int unsigned DECISION_STAGE = 5;
+  localparam int unsigned WRITE_STAGE = 6;
   localparam int unsigned RELEASE_WRITE_STAGE = 4;
   localparam int unsigned COUNT_W = SLOT_W + 1;
   localparam int unsigned COUNT_CODE_W = COUNT_W + secded_check_bits(COUNT_W);
@@ -55,7 +56,7 @@ module tb_placement;
     bit          pair;
   } placed_t;
 
-  // One command in the unit's five-stage counter pipeline: a placement, a
+  // One command in the unit's six-stage counter pipeline: a placement, a
   // delete, or both as a modify does
   typedef struct {
     longint      issued;
@@ -129,6 +130,9 @@ module tb_placement;
     .decide_leaf        (decide_leaf),
     .decide_occupancy   (decide_occupancy),
     .overflow_visibility(overflow_visibility),
+    // The overflow view below already holds every earlier decision
+    .decided_fill_ready (1'b0),
+    .decided_move_free  ('0),
     .decision_valid     (decision_valid),
     .decision_full      (decision_full),
     .decision_location  (decision_location),
@@ -171,6 +175,7 @@ module tb_placement;
   operation_t     in_flight[$];
   longint         last_write[TREES][LEAVES];
   longint         last_tree_change[TREES];
+  longint         last_start;
   longint         cycle;
   longint         cycle_limit;
   int unsigned    seed;
@@ -319,7 +324,7 @@ module tb_placement;
           decide_occupancy[tree][2*SLOTS-1:0] = (2*SLOTS)'(generator.next64());
         end
       end
-      entry.due = cycle + WRITE_STAGE - DECIDE_STAGE;
+      entry.due = cycle + DECISION_STAGE - DECIDE_STAGE;
       entry.request = request;
       entry.placement = model.decide(decide_pair, request.eligible, request.leaf);
       operation.placement = entry.placement;
@@ -357,7 +362,7 @@ module tb_placement;
     end
   endtask
 
-  // Stage 5 of a command: counter changes of the fill and of the delete
+  // Stage 6 of a command: counter changes of the fill and of the delete
   function automatic void write_stage(operation_t operation);
     if (operation.place && !operation.placement.full && !operation.placement.location.overflow) begin
       adjust_valid[0] = 1'b1;
@@ -391,7 +396,8 @@ module tb_placement;
   endtask
 
   // Drive the inputs of this cycle. At most one command or release starts
-  // per cycle, so the counter RAM ports never collide.
+  // per cycle, so the counter RAM ports never collide, and a command starts
+  // at least two cycles after the one before it, as in the engine.
   task automatic drive();
     request_t    request;
     operation_t  operation;
@@ -461,7 +467,7 @@ module tb_placement;
     end
 
     // Start the oldest loaded rule unless a release took the cycle
-    if (!release_valid && ready.size() > 0 && ready[0].loaded < cycle) begin
+    if (!release_valid && cycle >= last_start + 2 && ready.size() > 0 && ready[0].loaded < cycle) begin
       request = ready.pop_front();
       operation.place = 1'b1;
       operation.request = request;
@@ -473,7 +479,8 @@ module tb_placement;
     end
 
     // A delete reads its victim's leaf, which must be the placement's leaf in a shared tree
-    if (remove && (!operation.read_tree[victim.tree] || operation.read_leaf[victim.tree] == victim.leaf)) begin
+    if (remove && cycle >= last_start + 2 &&
+        (!operation.read_tree[victim.tree] || operation.read_leaf[victim.tree] == victim.leaf)) begin
       placed.delete(pick);
       operation.remove = 1'b1;
       operation.victim = victim;
@@ -484,6 +491,7 @@ module tb_placement;
     end
 
     if (started) begin
+      last_start = cycle;
       for (int tree = 0; tree < TREES; tree++) begin
         count_read[tree] = operation.read_tree[tree];
         count_read_leaf[tree] = LEAF_W'(operation.read_leaf[tree]);
@@ -888,6 +896,7 @@ module tb_placement;
       for (int leaf_index = 0; leaf_index < LEAVES; leaf_index++) last_write[tree][leaf_index] = -1;
       last_tree_change[tree] = -1;
     end
+    last_start = -2;
     rule_valid = 1'b0;
     decide_valid = 1'b0;
     decide_pair = 1'b0;
