@@ -68,23 +68,178 @@ Plain and coverage builds
 -------------------------
 
 A plain and a coverage build of one run must give the same run, so that a
-failure seen in ``make coverage`` repeats in ``make test``. The comparison
-takes the end time and the closing result count of every run from both
-builds, with the same plus-args and initial state, from ``make test JOBS=2``
-and the coverage regression of ``bash .ci/run`` on the same testbench. All
-15 unit runs gave the same end time and result count. The top-level runs do
-not. Each of the 9 runs that ended in both builds ends at a different cycle
-with a different lookup count, and most with the same completion counts (for
-example ``r3_barriers_default_harbor`` ends at cycle 35,339 with 3,340
-lookups checked in the plain build, and at 35,324 with 3,344 in the coverage
-build). The first difference is already in the initialization poll, before
-the first command or lookup. ``r3_barriers_default_harbor`` reads INIT_DONE
-32,813 cycles after reset in the plain build and 32,800 in the coverage
-build, and the other eight runs differ there by 1 to 46 cycles. The
-testbench polls STATUS every 64 cycles through the AXI4-Lite driver, so the
-difference comes from the register reads or from the block's own
-initialization. Its cause has not been found, and the remaining 41 top-level
-runs have not been compared. This stays listed in Known issues.
+failure seen in ``make coverage`` repeats in ``make test``. You compare them
+by running the same list lines through ``dv/run_list.sh`` (the runner of
+``make test-top``) once with ``COVERAGE=0`` and once with ``COVERAGE=1``, and
+reading from each log the cycle of the INIT_DONE poll, the last cycle, the
+lookups checked and the completions checked.
+
+Verilator 5.052 does not keep the short circuit of ``&&``, ``||`` and ``?:``
+for a function whose only side effect is a ``$urandom`` draw. In a plain
+build it calls such a function before the expression, whatever the left
+operand holds, and in a coverage build, where the function also counts its
+lines, it calls it only when the left operand needs it. The testbench drew
+its ready and valid choices that way (for example ``vif.rready =
+address_done && cz_tb_log::chance(ready_percent)``), so the AXI4 memory
+model drew five numbers per cycle in the plain build against three in the
+coverage build, and every later choice of the port loop moved. The register
+reads of the INIT_DONE poll then took different numbers of cycles, which is
+where the difference first showed. The initial state plays no part. A plain
+build of ``action_ecc_min_cypress`` read INIT_DONE after 32,800 cycles and
+gave the same log with ``+verilator+seed`` values of 1, 99, 3737 and 12345,
+and so did ``bad_commands_min_elm`` with three values.
+
+The testbench now draws in a statement of its own or under an ``if``, never
+in the right operand of ``&&`` or ``||`` or in a branch of ``?:``. A note
+above ``cz_tb_log::chance`` says so. This keeps the meaning the language
+gives those operators, so a coverage build runs as before and the plain
+build now follows it (``r3_barriers_default_harbor`` reads INIT_DONE after
+32,800 cycles and ends at cycle 35,324 with 3,344 lookups checked in both
+builds, as the coverage build did before).
+
+The comparison after the change covered the 16 runs of the minimum build
+on the current design, and 6 of the 38 runs of the default build on the
+design before the latest update engine changes, with ``JOBS=2``. The other 32
+default-build runs and the maximum build were not compared. Every run
+compared read INIT_DONE at the same cycle in both builds, and 13 of the 22
+ended at the same cycle with the same result counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - INIT_DONE poll
+     - last cycle, plain / coverage
+     - lookups checked, plain / coverage
+     - completions checked, plain / coverage
+   * - ``random_mix_min_birch``
+     - 32,812
+     - 66,942 / 67,475
+     - 62,440 / 63,429
+     - 2,762
+   * - ``bad_commands_min_elm``
+     - 32,824
+     - 35,099 / 34,999
+     - 2,683 / 2,532
+     - 80
+   * - ``fatal_free_list_min_flint``
+     - 32,813
+     - 267,519 / 267,678
+     - 104,571 / 104,556
+     - 17,150
+   * - ``register_readback_min_lantern``
+     - 32,804
+     - 33,684
+     - 0
+     - 0
+   * - ``action_ecc_min_cypress``
+     - 32,799
+     - 33,765
+     - 29
+     - 6
+   * - ``slot_corrected_min_dahlia``
+     - 32,797
+     - 33,593
+     - 14
+     - 6
+   * - ``visibility_uncorrectable_min_falcon``
+     - 32,820
+     - 33,610
+     - 45
+     - 8
+   * - ``counter_uncorrectable_min_gravel``
+     - 32,817
+     - 33,487
+     - 13
+     - 2
+   * - ``control_corrected_min_hazel``
+     - 32,812
+     - 34,900
+     - 64
+     - 29
+   * - ``descriptor_ecc_min_larch``
+     - 32,834
+     - 34,515
+     - 112
+     - 10
+   * - ``descriptor_ecc_reserved_min_nettle``
+     - 32,814
+     - 34,719
+     - 136
+     - 12
+   * - ``leaf_count_corrected_min_kelp``
+     - 32,823
+     - 33,719
+     - 32
+     - 9
+   * - ``free_list_scrub_min_marten``
+     - 32,833
+     - 663,820 / 663,795
+     - 708,679 / 707,961
+     - 758
+   * - ``lane_fairness_min_otter``
+     - 32,792
+     - 58,970 / 59,059
+     - 47,495 / 47,639
+     - 1,006
+   * - ``completion_backpressure_min_puffin``
+     - 32,772
+     - 76,281 / 76,268
+     - 76,724 / 76,708
+     - 1,550
+   * - ``cut_positions_unused_min_saffron``
+     - 32,817
+     - 60,330 / 60,340
+     - 50,202 / 50,222
+     - 856 / 854
+   * - ``r2_commits_default_garnet``
+     - 32,796
+     - 35,313
+     - 3,911
+     - 96
+   * - ``r3_barriers_default_harbor``
+     - 32,800
+     - 35,324
+     - 3,344
+     - 144
+   * - ``delete_reinsert_default_nectar``
+     - 32,814
+     - 37,286 / 37,218
+     - 6,728 / 6,641
+     - 121
+   * - ``overflow_spill_default_orchid``
+     - 32,775
+     - 33,842
+     - 1,524
+     - 32
+   * - ``range_straddle_default_pebble``
+     - 32,801
+     - 36,165
+     - 3,750
+     - 53
+   * - ``first_cycle_default_willow``
+     - 32,702
+     - 36,338 / 36,180
+     - 67,532 / 67,279
+     - 115
+
+The runs that still differ all carry sustained lookup traffic. In
+``bad_commands_min_elm``, traced on the design before the latest update
+engine changes, the testbench saw the same valid and ready on every
+channel of both AXI ports and the same lookup valid pattern in both builds
+up to cycle 33,130, with its random draws made by the same callers in the
+same order, but at that cycle the coverage build raised ``m_axi_awvalid``
+for a completion write and the plain build did not. The data on the read
+data channel was not compared, and the cause of that difference has not
+been found. It stays listed in Known issues. Every compared run passed in
+both builds.
+
+The unit benches also draw inside ``&&``, ``||`` and ``?:`` (for example
+``tb_hit_counters``, ``tb_bucket_match``, ``tb_placement`` and
+``tb_ref_model``). The earlier comparison found their 15 runs the same in
+both builds. Of their sources only the shared rule generator
+(``dv/tb/cz_rule_gen.svh``, included by ``tb_placement`` and
+``tb_ref_model``) was changed, and the unit benches were not compared again.
 
 Cover points
 ------------
