@@ -654,50 +654,44 @@ the pair list, ``top`` is the top's own logic and ``port`` a top port, so
 a path from one unit through the top's own logic into another appears
 under two pairs.
 
-The table gives each run of ``make synth-top``. Both are on commit
-``d685a0f``, on the 8-core, 23 GiB build machine shared with other builds.
-Synthesis is the sum of the Yosys steps of every unit and the top's own
-logic, as the ORFS logs give them, and no Yosys step took more than
-264 MB. OpenSTA memory is the peak resident size that ``/usr/bin/time``
-reports.
+The table gives the last run of ``make synth-top`` at each build, on the
+8-core, 23 GiB build machine. The ``min`` run is on commit ``d685a0f`` and
+the ``default`` run on commit ``d21929e``, whose RTL is that of this
+release. The ``default`` run reused the unit netlists that had not changed
+since ``d685a0f`` and synthesized the others again. Synthesis is the sum of
+the Yosys steps of every unit and the top's own logic, as the ORFS logs give
+them, and no Yosys step took more than 286 MB. OpenSTA memory is the peak
+resident size that ``/usr/bin/time`` reports.
 
 ===============================  ======================  ==========================
 figure                           ``min``                 ``default``
 ===============================  ======================  ==========================
-cells (of them macros)           819,458 (687)           2,320,883 (1,199)
-flops                            121,138                 310,882
+cells (of them macros)           819,458 (687)           2,320,040 (1,199)
+flops                            121,138                 311,581
 unit instances                   41                      105
 cells of the top's own logic     10,957                  11,154
-synthesis, all units             3,014 s                 1,390 s
-OpenSTA                          203 s, 3.0 GiB          216 s to time, then killed
-                                                         at 1,424 s, 8.2 GiB
+synthesis, all units             3,014 s                 1,390 s first, 708 s for
+                                                         the changed units
+OpenSTA                          203 s, 3.0 GiB          775 s, 8.3 GiB
+whole run                        not recorded            24 min 49 s
 second run, every unit reused    207 s                   not run
-worst internal path              +314.1 ps               +426.7 ps
-worst path through a unit port   +651.4 ps               +671.8 ps
-worst top input, top output      +739.7 ps, +1178.4 ps   +739.7 ps, +1178.4 ps
+worst internal path              +314.1 ps               +285.4 ps
+worst path through a unit port   +651.4 ps               +367.0 ps
+worst path out of a macro        +2389.3 ps              +2389.3 ps
+worst top input, top output      +739.7 ps, +1178.4 ps   +367.0 ps, +1178.4 ps
 endpoints within 100 ps          none                    none
 ===============================  ======================  ==========================
 
 No path misses the 3.0 ns clock and no endpoint comes within 100 ps of it,
-so no RTL was changed for timing. At both builds the worst internal path
-runs in the result resolver from its write queue's ``count_q[0]`` to the
-write data pins of the action RAM. Yosys buffered one net of it (30 loads,
-136 fF) with a single ``HB1xp67`` hold buffer, which takes 1,328 ps alone.
-The config lets the HB cells through the dont-use list for hold repair
-(see Constraints), so synthesis uses them too. Before that change the
-resolver met 3.0 ns by 1,434.5 ps at ``default`` (Synthesis and slow-corner
-timing), but its RTL has changed since, so the effect of the change alone
-has not been measured.
-
-The ``default`` run's OpenSTA ran out of machine memory after the
-cell counts, the path groups, the 100 ps list and the slack through every
-unit port had been printed, and after 53 of the pairs of neighbours. Other
-builds had taken the rest of the machine by then (it started with 12 GiB
-available). The pairs are printed worst first, so every pair that was not
-reached has more than +2170.2 ps. The worst path out of a macro and the
-full print of the worst unit crossing were not reached either. At ``min``
-the worst path out of a macro has +2389.3 ps (a counter bank register file
-to its read decode).
+so no RTL was changed for timing. The worst internal path runs in the
+result resolver from its write queue's ``count_q[0]`` to the write data
+pins of the action RAM. Yosys buffered one net of it (30 loads, 136 fF)
+with a single ``HB1xp67`` hold buffer, which takes 1,328 ps alone. The
+config lets the HB cells through the dont-use list for hold repair (see
+Constraints), so synthesis uses them too. The worst path through a unit
+port runs from ``m_axi_rvalid`` at the top port into the descriptor
+buffer's register files, and the worst path out of a macro from a hit
+counter register file to its read decode.
 
 The worst slack through the ports of each unit at ``default``:
 
@@ -705,82 +699,100 @@ The worst slack through the ports of each unit at ``default``:
 unit                       inputs      outputs
 =========================  ==========  ===========
 ``cz_key_intake``          +2645.6 ps  +2164.1 ps
-``cz_tree_index``          +2164.1 ps  +1674.4 ps
+``cz_tree_index``          +2148.3 ps  +1674.4 ps
 ``cz_priority_tree``       +2304.0 ps  +2803.0 ps
 ``cz_bucket_bank_group``   +1674.4 ps  +2209.9 ps
-``cz_overflow_group``      +1235.8 ps  +1830.4 ps
+``cz_overflow_group``      +1117.5 ps  +1743.8 ps
 ``cz_bucket_control``      +1198.5 ps  +1198.5 ps
 ``cz_completion_writer``   +891.6 ps   +1178.4 ps
-``cz_descriptor_reader``   +739.7 ps   +1068.5 ps
-``cz_regs``                +671.8 ps   +1569.6 ps
-``cz_result_resolver``     +1931.4 ps  +671.8 ps
-``cz_epoch_ctrl``          +1000.0 ps  +1198.5 ps
-``cz_update_front``        +1394.1 ps  +1394.1 ps
-``cz_placement``           +1235.7 ps  +1431.0 ps
-``cz_update_back``         +1431.0 ps  +1000.0 ps
-``cz_hit_counter_bank``    +1795.7 ps  +1435.9 ps
+``cz_descriptor_reader``   +367.0 ps   +1626.3 ps
+``cz_regs``                +1471.8 ps  +1423.5 ps
+``cz_result_resolver``     +1941.3 ps  +1568.5 ps
+``cz_epoch_ctrl``          +953.5 ps   +1198.5 ps
+``cz_update_front``        +1390.3 ps  +1390.3 ps
+``cz_placement``           +1146.5 ps  +1883.2 ps
+``cz_update_back``         +1672.3 ps  +953.5 ps
+``cz_hit_counter_bank``    +1820.5 ps  +1432.2 ps
 =========================  ==========  ===========
 
-The worst path between each pair of neighbours at ``default``, as far as
-the run got, with the instance and register at each end:
+The worst path between each pair of neighbours at ``default``, worst
+first, with the instance and register at each end:
 
-========================  ========================  ==========  ========================================================================================================================
+========================  ========================  ==========  =========================================================================================================================
 from                      to                        slack (ps)  start and end point
-========================  ========================  ==========  ========================================================================================================================
-top logic                 ``cz_regs``               +671.8      ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_regs/u_protection_regs.inject_armed_q``
-``cz_result_resolver``    top logic                 +671.8      ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_regs/u_protection_regs.inject_armed_q``
-top port                  ``cz_descriptor_reader``  +739.7      ``m_axi_rvalid`` (port) to ``u_reader/u_descriptor_buffer.count[0]``
+========================  ========================  ==========  =========================================================================================================================
+top port                  ``cz_descriptor_reader``  +367.0      ``m_axi_rvalid`` (port) to ``u_reader/u_descriptor_buffer`` (macro wdata_in)
 top port                  ``cz_completion_writer``  +891.6      ``m_axi_bresp[1]`` (port) to ``u_writer/ring_full_q``
-``cz_update_back``        ``cz_epoch_ctrl``         +1000.0     ``u_back/lookup_head_q`` to ``u_epoch_ctrl/g_shadow[1].u_ram (macro wd_in)``
-``cz_descriptor_reader``  top logic                 +1068.5     ``m_axi_rvalid`` (port) to ``u_regs/u_protection_regs.inject_armed_q``
+``cz_update_back``        ``cz_epoch_ctrl``         +953.5      ``u_back/lookup_head_q`` to ``u_epoch_ctrl/g_shadow[1]`` (macro wd_in)
+top logic                 ``cz_overflow_group``     +1117.5     ``u_back/u_write.overflow_pending_q_write[741]`` to ``u_group/entry_word_q[2902]``
+``cz_update_back``        top logic                 +1117.5     ``u_back/u_write.overflow_pending_q_write[741]`` to ``u_group/entry_word_q[2902]``
+``cz_update_back``        ``cz_placement``          +1146.5     ``u_back/u_issue.write_stage[232]`` to ``u_placement/g_counter[1]`` (macro wdata_in)
 ``cz_completion_writer``  top port                  +1178.4     ``u_writer/u_record_buffer.head_q[1]`` to ``m_axi_wdata[104]`` (port)
 top logic                 ``cz_bucket_control``     +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
 ``cz_bucket_control``     top logic                 +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
 ``cz_epoch_ctrl``         top logic                 +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
 top logic                 ``cz_epoch_ctrl``         +1198.5     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
-``cz_update_back``        ``cz_placement``          +1235.7     ``u_back/u_issue.write_stage[233]`` to ``u_placement/g_counter[3].u_ram (macro wdata_in)``
-top logic                 ``cz_overflow_group``     +1235.8     ``u_back/u_issue.write_stage[316]`` to ``u_group/entry_word_q[2902]``
-``cz_update_back``        top logic                 +1235.8     ``u_back/u_issue.write_stage[316]`` to ``u_group/entry_word_q[2902]``
-``cz_update_front``       ``cz_descriptor_reader``  +1394.1     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
-top logic                 ``cz_update_front``       +1394.1     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
-``cz_placement``          ``cz_update_back``        +1431.0     ``u_placement/decision_location[24]`` to ``u_group/entry_word_q[2902]``
-``cz_hit_counter_bank``   top logic                 +1435.9     ``u_bank/init_done`` to ``u_reader/command_head[15]``
+``cz_update_front``       ``cz_descriptor_reader``  +1390.3     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
+top logic                 ``cz_update_front``       +1390.3     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
+``cz_regs``               ``cz_update_front``       +1423.5     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_front/u_directory`` (macro wd_in)
+``cz_hit_counter_bank``   top logic                 +1432.2     ``u_bank/init_done`` to ``u_reader/command_head[15]``
+``cz_regs``               ``cz_descriptor_reader``  +1437.4     ``u_regs/control_q[0]`` to ``u_reader/u_descriptor_buffer`` (macro wdata_in)
 top port                  ``cz_regs``               +1471.8     ``s_axil_wvalid`` (port) to ``u_regs/u_axil_subordinate.write_data[25]``
+``cz_update_front``       ``cz_epoch_ctrl``         +1566.0     ``u_back/u_issue.back_valid_q[1]`` to ``u_epoch_ctrl/u_log_ram`` (macro wd_in)
+``cz_update_back``        ``cz_update_front``       +1566.0     ``u_back/u_issue.back_valid_q[1]`` to ``u_epoch_ctrl/u_log_ram`` (macro wd_in)
+``cz_update_front``       ``cz_placement``          +1566.4     ``u_front/decode_command_q[867]`` to ``u_placement/eligible[1]``
+``cz_result_resolver``    top logic                 +1568.5     ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_epoch_ctrl/u_log_ram`` (macro wd_in)
 ``cz_regs``               top port                  +1569.6     ``u_regs/u_axil_subordinate.s_axil_rvalid`` to ``s_axil_rvalid`` (port)
-``cz_update_front``       ``cz_placement``          +1570.1     ``u_front/decode_command_q[867]`` to ``u_placement/eligible[1]``
-``cz_update_front``       ``cz_epoch_ctrl``         +1575.4     ``u_back/u_issue.commit_complete`` to ``u_epoch_ctrl/u_log_ram (macro wd_in)``
-``cz_update_back``        ``cz_update_front``       +1575.4     ``u_back/u_issue.commit_complete`` to ``u_epoch_ctrl/u_log_ram (macro wd_in)``
-``cz_regs``               ``cz_update_front``       +1575.6     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_front/u_directory.u_ram (macro wd_in)``
 ``cz_epoch_ctrl``         top port                  +1617.6     ``u_epoch_ctrl/epoch[8]`` to ``acl_action_epoch[8]`` (port)
-``cz_regs``               ``cz_descriptor_reader``  +1621.6     ``u_regs/command_size[0]`` to ``u_reader/u_read_bursts.entry_q[771]``
 ``cz_result_resolver``    top port                  +1626.2     ``u_result_resolver/out_result[96]`` to ``acl_action_tag[15]`` (port)
 ``cz_descriptor_reader``  top port                  +1626.3     ``u_reader/m_axi_arlen[6]`` to ``m_axi_arlen[7]`` (port)
+``cz_update_front``       ``cz_update_back``        +1672.3     ``u_front/u_payload.head_q[1]`` to ``u_group/g_entry_terms[2].profile``
 ``cz_bucket_control``     ``cz_bucket_bank_group``  +1674.4     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[10]``
 ``cz_tree_index``         ``cz_bucket_control``     +1674.4     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[10]``
-``cz_update_front``       top logic                 +1716.3     ``u_front/u_directory.sweep_q`` to ``u_reader/command_head[15]``
-``cz_update_front``       ``cz_update_back``        +1725.7     ``u_front/u_payload.head_q[1]`` to ``u_group/g_entry_terms[2].profile``
-``cz_regs``               ``cz_epoch_ctrl``         +1753.5     ``u_regs/u_protection_regs.inject_memory_q[11]`` to ``u_epoch_ctrl/u_free_ram (macro wd_in)``
-``cz_regs``               ``cz_hit_counter_bank``   +1795.7     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_bank/g_group[1].u_group.write_data_q[95]``
-``cz_regs``               ``cz_bucket_control``     +1808.8     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_bank_group/g_bank[1].u_slot_ram (macro wd_in)``
-top logic                 ``cz_update_back``        +1827.9     ``u_epoch_ctrl/init_done`` to ``u_back/u_lanes.u_free.entry_q[10]``
+``cz_overflow_group``     ``cz_update_back``        +1743.8     ``u_group/visibility[8]`` to ``u_group/visibility[6]``
+``cz_regs``               ``cz_epoch_ctrl``         +1753.7     ``u_regs/u_protection_regs.inject_memory_q[11]`` to ``u_epoch_ctrl/u_free_ram`` (macro wd_in)
+``cz_update_front``       top logic                 +1790.7     ``u_front/u_directory.sweep_q`` to ``u_reader/command_head[15]``
+``cz_regs``               ``cz_hit_counter_bank``   +1820.5     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_bank/g_group[1].u_group.write_data_q[95]``
+``cz_regs``               ``cz_bucket_control``     +1825.6     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_bank_group/g_bank[1].u_slot_ram`` (macro wd_in)
 ``cz_regs``               ``cz_completion_writer``  +1828.3     ``u_regs/completion_size[2]`` to ``u_writer/write_index_q[4]``
-``cz_overflow_group``     ``cz_update_back``        +1830.4     ``u_group/visibility[0]`` to ``u_group/visibility[6]``
-``cz_update_back``        ``cz_completion_writer``  +1856.6     ``u_back/u_write.u_completion.count[3]`` to ``u_writer/ring_full_q``
-``cz_placement``          ``cz_update_front``       +1886.0     ``u_placement/sweep_q`` to ``u_reader/command_head[15]``
-top logic                 ``cz_descriptor_reader``  +1895.5     ``u_epoch_ctrl/init_done`` to ``u_reader/load_index_q[3]``
-``cz_regs``               ``cz_result_resolver``    +1931.4     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_result_resolver/u_action_ram (macro wd_in)``
+top logic                 ``cz_update_back``        +1830.4     ``u_epoch_ctrl/init_done`` to ``u_back/u_lanes.u_free.entry_q[10]``
+top logic                 ``cz_descriptor_reader``  +1878.0     ``u_epoch_ctrl/init_done`` to ``u_reader/load_index_q[4]``
+``cz_placement``          ``cz_update_front``       +1883.2     ``u_placement/sweep_q`` to ``u_reader/command_head[15]``
+``cz_update_back``        ``cz_completion_writer``  +1909.5     ``u_back/u_write.u_completion.count[3]`` to ``u_writer/ring_full_q``
+``cz_regs``               ``cz_result_resolver``    +1941.3     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_result_resolver/u_action_ram`` (macro wd_in)
 ``cz_tree_index``         ``cz_overflow_group``     +2014.9     ``u_tree_index/out_valid_s3`` to ``u_group/g_lane[1].match_s4[0]``
+top logic                 ``cz_regs``               +2020.5     ``u_epoch_ctrl/init_done`` to ``u_regs/u_axil_subordinate.s_axil_rdata[0]``
 top logic                 ``cz_hit_counter_bank``   +2029.3     ``u_bank/init_done`` to ``u_bank/request_pending_q``
+``cz_bucket_control``     ``cz_result_resolver``    +2030.2     ``u_control/u_priority_tree.out_candidate[16]`` to ``u_result_resolver/u_priority_tree.g_level[0].stage_candidate_q[26]``
 top logic                 ``cz_result_resolver``    +2040.5     ``u_back/u_lanes.u_action_queue.head_q`` to ``u_result_resolver/u_write_queue.entry_q[186]``
-``cz_epoch_ctrl``         ``cz_update_back``        +2055.5     ``u_epoch_ctrl/g_shadow[1].u_ram.u_decode.read_code_q[23]`` to ``u_back/u_issue.decide_stage[0]``
+``cz_epoch_ctrl``         ``cz_update_back``        +2056.1     ``u_epoch_ctrl/g_shadow[1].u_ram.u_decode.read_code_q[23]`` to ``u_back/u_issue.decide_stage[0]``
 ``cz_update_front``       ``cz_regs``               +2069.5     ``u_placement/ecc_event[30]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_pick_address_q[10]``
-``cz_regs``               ``cz_placement``          +2109.8     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_placement/g_counter[3].u_ram (macro wdata_in)``
+``cz_regs``               ``cz_placement``          +2120.5     ``u_regs/u_protection_regs.inject_bit_second_q[4]`` to ``u_placement/g_counter[3]`` (macro wdata_in)
 ``cz_result_resolver``    ``cz_hit_counter_bank``   +2120.9     ``u_result_resolver/context_valid_q[20]`` to ``u_bank/scrub_address_q[13]``
-``cz_bucket_control``     ``cz_result_resolver``    +2141.0     ``u_control/u_priority_tree.out_candidate[15]`` to ``u_result_resolver/u_priority_tree.g_level[0].stage_candidate_q[0]``
-``cz_epoch_ctrl``         ``cz_placement``          +2153.7     ``u_epoch_ctrl/u_cleanup.release_valid`` to ``u_placement/tree_count[39]``
+``cz_epoch_ctrl``         ``cz_placement``          +2144.6     ``u_epoch_ctrl/u_cleanup.release_valid`` to ``u_placement/tree_count[26]``
+``cz_update_back``        ``cz_tree_index``         +2148.3     ``u_back/u_issue.cut[802]`` to ``u_tree_index/out_leaf_s3[38]``
 ``cz_key_intake``         ``cz_tree_index``         +2164.1     ``u_key_intake/out_lookup_s2[352]`` to ``u_tree_index/out_leaf_s3[26]``
 ``cz_tree_index``         ``cz_result_resolver``    +2170.2     ``u_tree_index/out_valid_s3`` to ``u_result_resolver/context_q[28]``
-========================  ========================  ==========  ========================================================================================================================
+``cz_update_back``        ``cz_result_resolver``    +2195.4     ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_result_resolver/scrub_address_q[3]``
+``cz_bucket_bank_group``  ``cz_bucket_control``     +2209.9     ``u_bank_group/u_compare.out_candidate_s8[40]`` to ``u_control/u_priority_tree.g_level[0].stage_candidate_q[344]``
+``cz_completion_writer``  ``cz_descriptor_reader``  +2221.3     ``u_writer/u_write_bursts.head_q[1]`` to ``u_reader/error_address[1]``
+``cz_epoch_ctrl``         ``cz_regs``               +2264.4     ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_regs/u_axil_subordinate.s_axil_rdata[5]``
+``cz_overflow_group``     ``cz_priority_tree``      +2304.0     ``u_group/g_lane[0].u_priority_tree.out_candidate[45]`` to ``u_priority_tree/g_level[0].stage_candidate_q[228]``
+``cz_result_resolver``    ``cz_regs``               +2338.8     ``u_result_resolver/u_ecc_event.ecc_event[30]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_pick_memory_q[10]``
+``cz_epoch_ctrl``         ``cz_update_front``       +2356.9     ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_front/u_directory.scrub_state_q[0]``
+``cz_descriptor_reader``  ``cz_regs``               +2357.1     ``u_reader/u_descriptor_buffer.ecc_event[29]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_pick_memory_q[10]``
+``cz_overflow_group``     ``cz_epoch_ctrl``         +2411.2     ``u_group/visibility[9]`` to ``u_epoch_ctrl/u_cleanup.overflow_write[2]``
+``cz_completion_writer``  ``cz_update_back``        +2457.4     ``u_writer/u_record_buffer.count[1]`` to ``u_back/u_write.u_completion.count[3]``
+``cz_descriptor_reader``  ``cz_update_front``       +2474.6     ``u_reader/command_valid`` to ``u_front/decode_valid_q``
+``cz_update_back``        ``cz_regs``               +2501.0     ``u_back/engine_fatal`` to ``u_regs/u_axil_subordinate.s_axil_rdata[3]``
+``cz_completion_writer``  ``cz_regs``               +2504.4     ``u_writer/completion_tail[5]`` to ``u_regs/u_axil_subordinate.s_axil_rdata[5]``
+``cz_placement``          ``cz_update_back``        +2561.1     ``u_placement/tree_count[50]`` to ``u_back/tree_empty_q[0]``
+``cz_descriptor_reader``  top logic                 +2584.4     ``u_reader/u_inject_once.inject_taken`` to ``u_regs/u_protection_regs.inject_armed_q``
+``cz_regs``               top logic                 +2587.9     ``u_regs/counter_request_valid`` to ``u_bank/request_pending_q``
+top logic                 ``cz_key_intake``         +2645.6     ``lookup_valid_s1[0]`` (port) to ``u_key_intake/out_lookup_s2[278]``
+``cz_key_intake``         ``cz_regs``               +2774.8     ``u_key_intake/idle_violation`` to ``u_regs/idle_violation_sum_q[0]``
+``cz_priority_tree``      ``cz_result_resolver``    +2803.0     ``u_priority_tree/out_candidate[43]`` to ``u_result_resolver/u_priority_tree.g_level[0].stage_candidate_q[137]``
+========================  ========================  ==========  =========================================================================================================================
 
 The units and their synthesis, with the Yosys time of each at ``min`` and
 ``default``. Cells include macros, which are given in parentheses.
@@ -795,18 +807,20 @@ top's own logic            1          10,957          51 s    11,154          95
 ``cz_priority_tree``       2          1,734           7 s     5,811           19 s
 ``cz_bucket_bank_group``   64         18,835 (4)      89 s    20,565 (8)      87 s
 ``cz_overflow_group``      16         27,599          186 s   27,599          83 s
-``cz_bucket_control``      8          22,367          180 s   20,529 (4)      33 s
+``cz_bucket_control``      8          22,367          180 s   20,529 (4)      37 s
 ``cz_completion_writer``   1          12,751          142 s   12,751          32 s
-``cz_descriptor_reader``   1          44,818 (13)     347 s   44,818 (13)     221 s
-``cz_regs``                1          5,598           31 s    6,329           45 s
-``cz_result_resolver``     2          8,921 (27)      26 s    9,920 (27)      32 s
-``cz_epoch_ctrl``          1          21,912 (12)     187 s   14,929 (28)     96 s
-``cz_update_front``        1          44,825 (32)     282 s   45,007 (32)     100 s
-``cz_placement``           1          25,725          334 s   49,752 (16)     172 s
-``cz_update_back``         1          29,667          341 s   51,922          212 s
+``cz_descriptor_reader``   1          44,818 (13)     347 s   44,939 (13)     173 s
+``cz_regs``                1          5,598           31 s    6,329           28 s
+``cz_result_resolver``     2          8,921 (27)      26 s    9,662 (27)      23 s
+``cz_epoch_ctrl``          1          21,912 (12)     187 s   14,929 (28)     59 s
+``cz_update_front``        1          44,825 (32)     282 s   45,011 (32)     68 s
+``cz_placement``           1          25,725          334 s   50,323 (16)     157 s
+``cz_update_back``         1          29,667          341 s   50,899          107 s
 ``cz_hit_counter_bank``    2          40,197 (256)    777 s   40,197 (256)    76 s
 =========================  =========  ==============  ======  ==============  ======
 
-The ``min`` syntheses ran while several layouts and regressions shared the
+The ``min`` column is from commit ``d685a0f`` and the ``default`` column
+from ``d21929e`` (the units reused from ``d685a0f`` keep their times). The
+``min`` syntheses ran while several layouts and regressions shared the
 machine, so their times are longer than those of ``default``. The top's own
 logic at ``min`` was synthesized again after the reuse check above.

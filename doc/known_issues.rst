@@ -213,15 +213,10 @@ Verification
 Physical
 --------
 
-- The whole design at the default build has been timed only in part. In
-  ``make synth-top`` (unit netlists linked, commit ``d685a0f``) no path
-  misses 3.0 ns and no endpoint comes within 100 ps (worst internal path
-  +426.7 ps, worst unit port +671.8 ps), but OpenSTA ran out of machine
-  memory at 8.2 GiB after 53 of the pairs of neighbouring units, so the
-  other pairs (all above +2170.2 ps), the worst path out of a macro and the
-  full print of the worst unit crossing are missing (Implementation,
-  Top-level timing). A flat ``make synth`` of the whole design would not
-  finish on the build machine.
+- A flat ``make synth`` of the whole design would not finish on the build
+  machine. The whole design is timed from its linked unit netlists instead
+  (``make synth-top``, Implementation, Top-level timing), where no path
+  misses 3.0 ns at ``min`` or ``default``.
 - At the maximum build, only the placement of the update engine has been
   synthesized (``make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max``,
   +1115.7 ps between flops, +105.4 ps on port paths). The whole overflow
@@ -238,7 +233,7 @@ Physical
   config lets the HB cells past the dont-use list for hold repair. In the
   result resolver one such buffer drives the 30 action RAM write enable
   pins (136 fF) in 1,328 ps, which is the worst internal path of the whole
-  design (+426.7 ps at the default build, ``make synth-top``). Keeping the
+  design (+285.4 ps at the default build, ``make synth-top``). Keeping the
   HB cells out of synthesis alone has not been tried.
 - ``cz_bucket_bank_group`` at the maximum build had +15.7 ps on a port path
   (``make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max``, commit

@@ -110,6 +110,7 @@ installs when missing.
 | `coverage` | `test` built with line, branch and cover point coverage (the maximum build runs without it), then `coverage-report`, which prints the figures per RTL file and every cover point of doc/test_plan.rst and fails below 90% of lines or branches or on a missed cover point; exclusions with reasons in `dv/coverage_waivers.txt` |
 | `model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `synth`, `pnr` | synthesis and place and route through OpenROAD-flow-scripts on ASAP7 (outside CI), see [doc/implementation.rst](doc/implementation.rst) |
+| `synth-top`, `synth-top-netlist` | hierarchical synthesis of the whole design, one netlist per distinct unit, linked and timed in one OpenSTA run (outside CI) |
 | `format` | Verible formatting of the RTL |
 | `formal` | SymbiYosys proofs at small sizes, see [doc/formal.rst](doc/formal.rst) |
 | `formal-faults` | the planted faults of the formal proofs, each of which must make its proof fail |
@@ -139,12 +140,12 @@ requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 118,882 lookups in 63,395 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
-| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 15.5 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
-| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 15.7 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
-| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 45, mean 32.0 cycles over 31 batches | `make test-top-update_rate_mix` |
-| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 44, mean 30.3 cycles over 29 batches | `make test-top-update_rate_mix_latency` |
-| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 41 cycles over 64 batches | `make test-top-r7_adversarial_idle` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 119,686 lookups in 63,822 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
+| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 15.58 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
+| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 15.80 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
+| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 47, mean 30.8 cycles over 31 batches | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 42, mean 30.3 cycles over 29 batches | `make test-top-update_rate_mix_latency` |
+| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 42 cycles over 64 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
 | RTL lines hit by the regression | at least 90% | 2,626 of 2,655 (98.9%), commit `dca9c54` | `make coverage` |
@@ -168,7 +169,9 @@ Further figures have no target.
 
 | figure | measured | make target |
 |---|---|---|
-| single-command batches | 47.9 cycles per update, worst visibility 41 cycles (design review finding R6) | `make test-top-r6_single_batches` |
+| commit written to the ring with its batch, some behind full batches | worst 40 cycles from the batch's last lane push to the epoch flip over 52 batches | `make test-top-commit_latency` |
+| completion backpressure, write latency 1,200 cycles and B responses 200 cycles apart | longest stall with commands waiting 796 cycles (min) and 757 (default), 8 write bursts outstanding, every completion and lookup checked | `make test-top-completion_backpressure` |
+| single-command batches | 49.8 cycles per update, worst visibility 43 cycles (design review finding R6) | `make test-top-r6_single_batches` |
 | corrected-error interrupts from planted errors in consecutive hit counter words | one scrub interval apart at 256 (the reset value), 37 and 0 (one word per cycle) cycles | `make test-top-scrub_interval` |
 | random mix at the minimum build, filled past capacity | live-rule peak 853, 590 FULL rejects, 40 overflow placements (11 spilled from a full leaf), 128 of 128 leaves full at some time | `make test-top-random_mix` |
 | random mix at the maximum build, insert-only fill then 600 mixed commands | live-rule peak 4,161, 297 CPU seconds | `make test-top-random_mix` |
@@ -196,7 +199,7 @@ constraints.
 | `cz_completion_writer` | min | pass: routed, 0 DRC, setup +330.4 ps (WC) and +1089.0 ps (BC), hold +82.8 ps (WC) and +25.3 ps (BC) | `make pnr PNR_TOP=cz_completion_writer`, `make pnr-check` |
 | `cz_result_resolver` | min | not routed: setup +165.4 ps and hold +20.1 ps after global routing | `make pnr PNR_TOP=cz_result_resolver` |
 | `cz_epoch_ctrl` | min | not routed: setup +52.3 ps and hold +21.2 ps after global routing | `make pnr PNR_TOP=cz_epoch_ctrl` |
-| `cz_update_back` | min | not routed yet: setup +6.0 ps and hold +20.2 ps after global routing | `make pnr PNR_TOP=cz_update_back` |
+| `cz_update_back` | min | not laid out since the placement decision was registered at its input | `make pnr PNR_TOP=cz_update_back` |
 | `cz_bucket_bank_group` | min | not routed: setup +116.0 ps and hold +20.2 ps after global routing | `make pnr PNR_TOP=cz_bucket_bank_group` |
 | `cz_overflow_group` | min | not routed: setup +609.9 ps and hold +20.0 ps after the clock tree | `make pnr PNR_TOP=cz_overflow_group` |
 | `cz_hit_counter_bank` | min | not placed | `make pnr PNR_TOP=cz_hit_counter_bank` |
@@ -204,11 +207,12 @@ constraints.
 
 Synthesis at full size (`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`,
 and `max` for the units that grow with the parameters) meets 3.0 ns between
-flops in every unit, and the update engine's three layout parts meet their
-port budgets. The whole design, timed from its linked unit netlists
-(`make synth-top`), has +314.1 ps on its worst internal path at `min` and
-+426.7 ps at `default`, where the timing run ran out of memory before its
-last reports. doc/implementation.rst gives the figures of each unit.
+flops in every unit. doc/implementation.rst gives the figures of each unit.
+
+| target | required | measured | make target |
+|---|---|---|---|
+| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,320,040 cells (1,199 macros), worst internal path +285.4 ps, worst path through a unit port +367.0 ps, no endpoint within 100 ps, commit `d21929e` | `make synth-top` |
+| the same at the minimum build | no path misses 3.0 ns | 819,458 cells (687 macros), worst internal path +314.1 ps, worst unit port +651.4 ps, commit `d685a0f` | `make synth-top SYNTH_BUILD=min` |
 
 ## Known issues
 
