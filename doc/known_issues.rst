@@ -81,20 +81,22 @@ Verification
   gave wrong counts there, so the testbench declares covergroups only in
   package classes and in a bound module, and the coverage report cannot
   tell a wrong count from a right one.
-- A plain and a coverage build of one top-level run do not give the same
-  run. All 15 unit runs agree, but each of the 9 top-level runs compared
-  ends at a different cycle, and the first difference is already in the
-  initialization poll, before any command or lookup
-  (``r3_barriers_default_harbor`` reads INIT_DONE 32,813 cycles after reset
-  in the plain build and 32,800 in the coverage build, the others differ by
-  1 to 46 cycles). The cause, in the register reads of the testbench or in
-  the block's initialization, has not been found, and 41 top-level runs
-  have not been compared (Test plan, Plain and coverage builds). Before the
-  testbench threads got fixed steps and their own random streams, the same
-  run read INIT_DONE after 32,817 cycles and ended at 35,297 in a plain
-  build, against 32,807 and 35,367 in a coverage build. Every
-  result is checked against the model in either build, but a failure seen
-  in one build may not repeat in the other.
+- A plain and a coverage build of a top-level run with sustained lookup
+  traffic still end at different cycles. The testbench no longer draws
+  random numbers inside ``&&``, ``||`` or ``?:``, which Verilator 5.052
+  evaluates in full in a plain build and lazily in a coverage build, and the
+  INIT_DONE poll now agrees in every run compared. Of the 16 minimum-build
+  runs 7 still differ, and 2 of the 6 default-build runs compared (on the
+  design before the sixth engine stage), for example
+  ``bad_commands_min_elm`` ends at cycle 35,099 with 2,683 lookups checked
+  in the plain build and at 34,999 with 2,532 in the coverage build. Every
+  random draw agrees up to the cycle where the block raises
+  ``m_axi_awvalid`` in one build only, and the cause has not been found. 32
+  default-build runs and the maximum build have not been compared (Test
+  plan, Plain and coverage builds).
+- The unit benches still draw random numbers inside ``&&``, ``||`` and
+  ``?:``. Their 15 runs agreed between plain and coverage builds in the
+  earlier comparison, but they have not been rewritten or compared again.
 - Saturation of the summed hit counter read is checked only by the unit
   bench, with banks preloaded through the RAM model, because 2^40 hits
   cannot be reached in simulation.

@@ -216,6 +216,6 @@ flops in every unit. doc/implementation.rst gives the figures of each unit.
 
 ## Known issues
 
-[doc/known_issues.rst](doc/known_issues.rst) lists the 42 open
+[doc/known_issues.rst](doc/known_issues.rst) lists the 53 open
 items, grouped by function, verification and physical design, each with its
 reason and current figure.
