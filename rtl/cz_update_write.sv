@@ -338,7 +338,7 @@ module cz_update_write
   assign pending_entry = overflow_pending_q_write.entry[ENTRY_BITS-1:0];
   assign next_ready = next_write_valid && next_write_stage.status == STATUS_OK && next_write_stage.active &&
                       !next_write_stage.clear_pass &&
-                      !(next_write_stage.front.insert && live_q >= (RULE_ID_W + 1)'(RULES));
+                      !(next_write_stage.front.insert && live_q >= (RULE_ID_W + 1)'(RULE_COUNT));
   assign next_clear = next_ready && next_write_stage.old.location.overflow && next_write_stage.front.remove;
   assign next_move = next_ready && next_write_stage.old.location.overflow && next_write_stage.front.modify;
   assign decided_fill_ready = next_ready && (next_write_stage.front.insert || next_write_stage.front.modify);
