@@ -28,12 +28,15 @@ subset, and ``KEEP=1`` to keep the object folders under
 
 1. It verilates and compiles each testbench named in the table once on an
    unchanged copy of the RTL, and runs every named test there. Each must
-   pass. A mutant's run may take five times the baseline run, and at least
-   two minutes, of wall time.
+   pass. A mutant's run may take ten times the baseline run, and at least
+   ten minutes, of wall time. The testbench's cycle watchdog ends a hung run
+   well before that, so a loaded machine does not turn a kill into a
+   time-out.
 2. For each row it copies ``rtl/``, checks that the old text is still on its
    line, and writes the new text in its place. When the line has moved and
    the old text occurs exactly once in the file, the fault is applied there
-   and the move is printed. When the old text is gone, the row is not run.
+   and the move is printed. When the old text is gone, or occurs more than
+   once away from its line, the row is not run.
 3. It verilates the copy, reuses every baseline object whose generated
    source and headers are byte for byte the same, compiles the rest, and
    runs the test. A top-level run gets the testbench's cycle watchdog set to

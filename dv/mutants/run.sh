@@ -238,9 +238,11 @@ for test in "${baseline_tests[@]}"; do
     echo "mutants: FAIL, baseline $test $(cat "$out/result") on the unchanged RTL, see $out/run.log"
     exit 1
   fi
-  # Allow a mutant five times the baseline run, and at least two minutes
+  # Allow a mutant ten times the baseline run, and at least ten minutes. The
+  # cycle watchdog below ends a hung run long before that, and a loaded CI
+  # machine must not turn a watchdog kill into a wall-clock time-out.
   seconds=$(cat "$out/seconds")
-  limit[$test]=$(( 5 * seconds > 120 ? 5 * seconds : 120 ))
+  limit[$test]=$(( 10 * seconds > 600 ? 10 * seconds : 600 ))
 
   # A top-level test keeps checking lookups while its commands hang, so its
   # cycle watchdog is set to three times the cycles of the baseline run
