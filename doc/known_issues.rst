@@ -33,10 +33,18 @@ Verification
 - The two-core CI time has not been measured in one piece. A clean clone
   run as CI runs it under ``taskset -c 0,1`` on the shared build machine
   (load average 28 to 68) finished lint, elab, formal, the unit benches and
-  12 of its 50 top-level runs in 130 minutes, so neither
-  the limit of 100 minutes on two cores nor the aim of 30 minutes on eight
-  is confirmed. The CPU seconds of the measured parts are in the test plan
-  (CI cost).
+  12 of its 50 top-level runs in 130 minutes. From the measured CPU seconds
+  it is projected at about 75 minutes on two cores (Test plan, CI cost). On
+  eight cores, beside a layout and the whole-design timing run, ``bash
+  .ci/run`` on commit ``bcccace`` took 38 min 51 s (coverage 2,331 s and
+  mutants 2,274 s side by side), past the aim of 30 minutes. That run failed
+  on a coverage waiver that no longer matched (the bucket lane gained a
+  function), on mutant m26, whose old text occurs twice in its file away
+  from its moved line, and on m10, whose run hit the wall-clock limit of
+  that time (five times its baseline) on the loaded machine. The waiver,
+  the row and the limit were fixed after it, and the coverage report on
+  that run's data then passed (lines 99.3%, branches 99.1%, 160 bins hit,
+  22 waived). The whole CI has not been run again on the landed tree.
 - ``make mutants`` builds its five testbenches plain on the unchanged RTL
   (981 CPU seconds on two cores), although ``make coverage`` builds the
   same benches at the same parameters with coverage in the same CI run (734

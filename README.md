@@ -152,7 +152,7 @@ requirements' figures.
 | RTL branches hit by the regression | at least 90% | 2,872 of 2,912 (98.6%), commit `dca9c54` | `make coverage` |
 | cover point bins of doc/test_plan.rst | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason, commit `dca9c54` | `make coverage` |
 | one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving, commit `076556c` | `make mutants` |
-| CI wall time of the six targets | within 100 minutes on two cores, about 30 minutes on eight | not measured in one piece, projected from CPU seconds at about 75 minutes on two cores and 19 on eight (see below) | `bash .ci/run` |
+| CI wall time of the six targets | within 100 minutes on two cores, about 30 minutes on eight | two cores: not measured in one piece, projected from CPU seconds at about 75 minutes (see below); eight cores: 38 min 51 s on commit `bcccace`, beside a layout and the whole-design timing run, which failed on a stale coverage waiver and two mutant rows that were fixed after it (see known issues) | `bash .ci/run` |
 
 The CI figure comes from a clean clone run as CI runs it, `env -i
 PATH="$PATH" HOME= taskset -c 0,1 /usr/bin/time -v bash .ci/run`, with
