@@ -42,9 +42,11 @@ Verification
   function), on mutant m26, whose old text occurs twice in its file away
   from its moved line, and on m10, whose run hit the wall-clock limit of
   that time (five times its baseline) on the loaded machine. The waiver,
-  the row and the limit were fixed after it, and the coverage report on
-  that run's data then passed (lines 99.3%, branches 99.1%, 160 bins hit,
-  22 waived). The whole CI has not been run again on the landed tree.
+  the row and the limit were fixed after it. The coverage report on that
+  run's data then passed (lines 99.3%, branches 99.1%, 160 bins hit, 22
+  waived), and ``make mutants`` on commit ``41bb539`` killed 28, with 1
+  proved equivalent, 1 waived and none not run. The whole CI has not been
+  run again in one piece on the landed tree.
 - ``make mutants`` builds its five testbenches plain on the unchanged RTL
   (981 CPU seconds on two cores), although ``make coverage`` builds the
   same benches at the same parameters with coverage in the same CI run (734

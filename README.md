@@ -148,10 +148,10 @@ requirements' figures.
 | batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 42 cycles over 64 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
-| RTL lines hit by the regression | at least 90% | 2,626 of 2,655 (98.9%), commit `dca9c54` | `make coverage` |
-| RTL branches hit by the regression | at least 90% | 2,872 of 2,912 (98.6%), commit `dca9c54` | `make coverage` |
-| cover point bins of doc/test_plan.rst | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason, commit `dca9c54` | `make coverage` |
-| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving, commit `076556c` | `make mutants` |
+| RTL lines hit by the regression | at least 90% | 2,660 of 2,678 (99.3%), commit `bcccace` | `make coverage` |
+| RTL branches hit by the regression | at least 90% | 2,859 of 2,886 (99.1%), commit `bcccace` | `make coverage` |
+| cover point bins of doc/test_plan.rst | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason, commit `bcccace` | `make coverage` |
+| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving, commit `41bb539` | `make mutants` |
 | CI wall time of the six targets | within 100 minutes on two cores, about 30 minutes on eight | two cores: not measured in one piece, projected from CPU seconds at about 75 minutes (see below); eight cores: 38 min 51 s on commit `bcccace`, beside a layout and the whole-design timing run, which failed on a stale coverage waiver and two mutant rows that were fixed after it (see known issues) | `bash .ci/run` |
 
 The CI figure comes from a clean clone run as CI runs it, `env -i
