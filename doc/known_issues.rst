@@ -274,8 +274,13 @@ Physical
   ``cz_priority_tree``, ``cz_regs``, ``cz_bucket_control`` and
   ``cz_completion_writer``. ``cz_regs`` and ``cz_bucket_control`` passed on
   RTL from before the scrub credit and register split changes and have not
-  been laid out again. ``cz_update_front``, ``cz_placement`` and
-  ``cz_descriptor_reader`` have not been laid out. Detailed routing takes 8
+  been laid out again. ``cz_update_front`` and
+  ``cz_descriptor_reader`` have not been laid out. ``cz_placement`` (commit
+  ``650f5c0``, the current RTL) met setup (+331.7 ps) after global routing
+  at 42% utilization, and its detailed routing had 929 violations left
+  after the third pass when the machine time ended, so it has no figures.
+  On this top of 25,157 cells without macros the router held 5.7 GB with 8
+  threads already in pin access, before its first pass. Detailed routing takes 8
   to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``), so no more than two
   layouts fit on the build machine beside other builds.
 - ``cz_bucket_bank_group`` has no routed layout (``make pnr

@@ -203,7 +203,8 @@ constraints.
 | `cz_bucket_bank_group` | min | not routed: setup +116.0 ps and hold +20.2 ps after global routing | `make pnr PNR_TOP=cz_bucket_bank_group` |
 | `cz_overflow_group` | min | not routed: setup +609.9 ps and hold +20.0 ps after the clock tree | `make pnr PNR_TOP=cz_overflow_group` |
 | `cz_hit_counter_bank` | min | not placed | `make pnr PNR_TOP=cz_hit_counter_bank` |
-| `cz_descriptor_reader`, `cz_update_front`, `cz_placement` | min | not run | |
+| `cz_placement` | min | not routed: setup +331.7 ps after global routing, 929 router violations left after the third detailed routing pass when the run ended, commit `650f5c0` | `make pnr PNR_TOP=cz_placement` |
+| `cz_descriptor_reader`, `cz_update_front` | min | not run | |
 
 Synthesis at full size (`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`,
 and `max` for the units that grow with the parameters) meets 3.0 ns between
