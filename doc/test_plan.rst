@@ -909,10 +909,22 @@ CI has 120 minutes, and ``bash .ci/run`` must finish within 100 minutes on
 two cores and should take about 30 minutes on eight. The runners print the
 wall time and CPU seconds of every build, run and proof, and ``make ci``
 prints both for each of its five targets, so you can find the cost of each
-part in the CI log. The table gives the CPU seconds measured on two cores
-(``taskset -c 0,1``, ``nproc`` reporting 2) on a clean clone, as CI runs
-it, on the shared 8-core build machine. A CPU figure does not depend on the
-machine's load, but a wall time there was several times the CPU time.
+part in the CI log.
+
+On eight cores, ``bash .ci/run`` on commit ``bcccace`` took 38 min 51 s on
+the shared build machine, beside a layout and the whole-design timing run.
+Coverage took 2,331 s and mutants 2,274 s, side by side. The run failed on
+a stale coverage waiver and two mutant rows, which Known issues lists with
+their fixes.
+
+The two-core figure has not been measured in one piece. A clean clone was
+run as CI runs it (``env -i PATH="$PATH" HOME= taskset -c 0,1
+/usr/bin/time -v bash .ci/run``, with ``nproc`` reporting 2) on the shared
+8-core build machine at a load average of 28 to 68. In 130 minutes it
+finished lint, elab, formal, the unit benches and 12 of the 50 top-level
+runs that the list then held, so its wall time is not a CI figure. The
+table gives the CPU seconds of its parts, which depend far less on the
+machine's load than the wall times, which were several times the CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -958,24 +970,28 @@ machine's load, but a wall time there was several times the CPU time.
      - 479, so about 1,198 for all 30
      - ``make mutants``
 
-The run as CI runs it had not finished after 130 minutes, at a load average
-of 28 to 68, so its wall time is not a CI figure. The parts measured come to
-5,305 CPU seconds. With the estimates in the table the whole CI takes
-about 9,000 CPU seconds. Because the five targets of ``make ci`` now run
-side by side, both cores stay busy until the end, which gives about
-75 minutes on two cores of their own. The coverage report, which the
-run did not reach, is not counted. On eight cores the same CPU time is
-about 19 minutes, and the longest single chain, the maximum build's
-compile (on two of the eight jobs) and its run, takes about 12 minutes, so
-the aim of 30 minutes holds if the estimates do. The top-level runs are
-estimated high, because the runs measured include the two update-rate
-mixes and the Table I placement, the heaviest runs of the list.
+The parts measured come to 5,305 CPU seconds, and with the estimates in the
+table the whole CI takes about 9,000 CPU seconds. The five targets of
+``make ci`` run side by side, so both cores stay busy until the end, which
+gives about 75 minutes on two cores of their own. The coverage report, which
+the run did not reach, is not counted. On eight cores the same CPU time is
+about 19 minutes, and the longest single chain, the maximum build's compile
+(on two of the eight jobs) and its run, takes about 12 minutes. The eight-core
+run above, beside a layout and the whole-design timing run, took twice
+that. The top-level runs are estimated high, because
+the runs measured include the two update-rate mixes and the Table I
+placement, the heaviest runs of the list.
 
-Four changes cut the cost:
+Simulation time goes to the design model, not the testbench. In
+``random_mix_default_amber``, perf puts 75% of the samples in the 128 slot
+RAM wrapper instances, 17% in the rest of the design and 2% in the
+testbench classes (1.5% at the maximum build with 3,000 live rules).
+
+Four measures keep the cost down:
 
 * ``make ci`` starts coverage, mutants, formal, elab and lint together. In
-  the serial order a core idled whenever a phase was down to its last job,
-  for example the single-threaded end of a top-level build, the coverage
+  a serial order a core idles whenever a phase is down to its last job, for
+  example the single-threaded end of a top-level build, the coverage
   report, and the mutant runner's waits for its slowest baseline build and
   run.
 * Coverage and mutants run at nice 10 in CI, because the ring fetch proofs
@@ -991,6 +1007,7 @@ Four changes cut the cost:
   twentieth. The killed runs measured took under 7 CPU seconds either way
   (6 s for m09 with both limits), so this saves little.
 
-No test, run, mutant or target was dropped, and no stimulus was shortened.
-The largest remaining duplicate is the mutants' own plain build of five
-benches that the coverage regression also builds (Known issues).
+No test, run, mutant or target was dropped to save time, and no stimulus
+was shortened. The largest remaining duplicate is the mutants' own plain
+build of five benches that the coverage regression also builds (Known
+issues).
