@@ -59,15 +59,14 @@ commit, in one cycle, so traffic never stops and never sees half a batch.
 - 40-bit packet and 48-bit byte hit counters per rule counter index, with
   read-and-clear.
 - SECDED on every SRAM with scrubbing, error counters, error injection, and a
-  configured fail action for lookups that meet an uncorrectable error. Check
-  bits are computed once where a word is formed, so the two lane copies of
-  every table share one set of encoders.
+  configured fail action for lookups that meet an uncorrectable error. The two
+  lane copies of every table share one set of check bit encoders.
 - AXI4-Lite register port, AXI4 ring-fetch manager, one interrupt.
 
-The specification is in [doc/interface.rst](doc/interface.rst). The unit
-contracts are in [doc/microarchitecture.rst](doc/microarchitecture.rst), the
-design review results in [doc/design_review.rst](doc/design_review.rst), and
-the Murphi models of the epoch protocol in
+You will find the specification in [doc/interface.rst](doc/interface.rst),
+the unit contracts in [doc/microarchitecture.rst](doc/microarchitecture.rst),
+the design review in [doc/design_review.rst](doc/design_review.rst) and the
+Murphi models of the epoch protocol in
 [doc/epoch_model.rst](doc/epoch_model.rst). Software sees the block through
 [sw/include/cz_acl_regs.h](sw/include/cz_acl_regs.h).
 
@@ -85,39 +84,38 @@ build, a minimum build (2, 64, 8, 32) and a maximum build (8, 4,096, 32, 256).
 
 ## Building and testing
 
-The test command is
+You run the per-landing checks with
 
 ```
 make ci
 ```
 
-which runs `coverage` (the whole `test` regression built with coverage, and
-its report), `mutants`, `formal`, `elab` and `lint` at the same time, each
-with its independent parts in parallel, and prints the wall time and CPU
-seconds of each when it ends. `JOBS` (the number of cores by default) sets
-how many builds and runs each target keeps in flight. `.ci/run` checks the
-tools and calls it. It needs Verilator 5.052 with `verilator_coverage`,
-slang, Yosys with `read_slang`, SymbiYosys with Yosys-SMT and eqy, all on the
-PATH of the rtl-flow machines, and g++, make, perl and python3, which it
-installs when missing.
+which starts `coverage`, `mutants`, `formal`, `elab` and `lint` together and
+prints the wall time and CPU seconds of each. `JOBS` (the number of cores by
+default) sets how many builds and runs each target keeps in flight. CI calls
+`bash .ci/run`, which checks the tools and then runs `make ci`. You need
+Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`,
+SymbiYosys with yices and bitwuzla, and eqy on the PATH. The script installs
+g++, make, perl and python3 when they are missing. The cost of each part is
+given in doc/test_plan.rst (CI cost).
 
 | target | what it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the default, minimum and maximum builds; waivers with reasons in `lint/verilator.vlt` and inline |
-| `elab` | Yosys `read_slang` of the default and minimum builds, failing on latches, combinational loops, undriven or multiply driven nets (`elab-max` for the maximum build, outside CI) |
-| `test` | unit testbenches (`dv/unit/*`) and the top-level regression (`dv/tests/cases/top.list`), assertions on |
+| `lint` | Verilator `-Wall` and slang on the default, minimum and maximum builds, with waivers and their reasons in `lint/verilator.vlt` and inline |
+| `elab` | Yosys `read_slang` of the default and minimum builds, failing on a latch, a combinational loop, or an undriven or multiply driven net (`elab-max` for the maximum build, outside CI) |
+| `test` | the unit testbenches (`dv/unit/*`) and the top-level regression (`dv/tests/cases/top.list`), assertions on |
 | `test-top-<name>` | one top-level test, for example `make test-top-random_mix` |
-| `coverage` | `test` built with line, branch and cover point coverage (the maximum build runs without it), then `coverage-report`, which prints the figures per RTL file and every cover point of doc/test_plan.rst and fails below 90% of lines or branches or on a missed cover point; exclusions with reasons in `dv/coverage_waivers.txt` |
-| `model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
-| `synth`, `pnr` | synthesis and place and route through OpenROAD-flow-scripts on ASAP7 (outside CI), see [doc/implementation.rst](doc/implementation.rst) |
-| `synth-top`, `synth-top-netlist` | hierarchical synthesis of the whole design, one netlist per distinct unit, linked and timed in one OpenSTA run (outside CI) |
-| `format` | Verible formatting of the RTL |
+| `coverage` | `test` built with line, branch and cover point coverage (the maximum build without it), then `coverage-report`, which fails below 90% of lines or branches or on a missed cover point, with exclusions and their reasons in `dv/coverage_waivers.txt` |
 | `formal` | SymbiYosys proofs at small sizes, see [doc/formal.rst](doc/formal.rst) |
-| `formal-faults` | the planted faults of the formal proofs, each of which must make its proof fail |
-| `probes` | the planted faults of `dv/checkers/probes.tsv`, each applied to a copy of the RTL, whose test must stop on one of the bound checker assertions named for it (outside CI), see [doc/test_plan.rst](doc/test_plan.rst) |
+| `formal-faults` | the planted faults of the proofs, each of which must make its proof fail |
 | `mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, see [doc/mutants.rst](doc/mutants.rst) |
+| `probes` | the planted faults of `dv/checkers/probes.tsv`, each of which must stop its test on a named bound checker assertion (outside CI), see [doc/test_plan.rst](doc/test_plan.rst) |
+| `model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
+| `synth`, `synth-top`, `pnr`, `pnr-check`, `pnr-release` | synthesis, whole-design timing and place and route through OpenROAD-flow-scripts on ASAP7 (outside CI), see [doc/implementation.rst](doc/implementation.rst) |
+| `gate-synth`, `gate-reset`, `gate-test` | the gate-level checks of the synthesized netlist (outside CI) |
+| `format` | Verible formatting of the RTL |
 
-## Layout
+## Repository layout
 
 | folder | contents |
 |---|---|
@@ -152,18 +150,7 @@ requirements' figures.
 | RTL branches hit by the regression | at least 90% | 2,859 of 2,886 (99.1%), commit `bcccace` | `make coverage` |
 | cover point bins of doc/test_plan.rst | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason, commit `bcccace` | `make coverage` |
 | one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving, commit `41bb539` | `make mutants` |
-| CI wall time of the six targets | within 100 minutes on two cores, about 30 minutes on eight | two cores: not measured in one piece, projected from CPU seconds at about 75 minutes (see below); eight cores: 38 min 51 s on commit `bcccace`, beside a layout and the whole-design timing run, which failed on a stale coverage waiver and two mutant rows that were fixed after it (see known issues) | `bash .ci/run` |
-
-The CI figure comes from a clean clone run as CI runs it, `env -i
-PATH="$PATH" HOME= taskset -c 0,1 /usr/bin/time -v bash .ci/run`, with
-`nproc` reporting 2, on the shared 8-core build machine at a load average
-of 28 to 68. That run had not finished after 130 minutes, so its wall time
-says little. The runners print the CPU seconds of every build, run and
-proof, and doc/test_plan.rst (CI cost) lists them. The parts measured come
-to 5,305 CPU seconds, and with the parts not measured estimated as
-described there, the whole CI takes about 9,000 CPU seconds, which is
-about 75 minutes on two cores of its own now that the five targets run
-side by side.
+| CI wall time | within 100 minutes on two cores, about 30 minutes on eight | two cores: not measured in one piece, about 75 minutes projected from the CPU seconds of its parts (doc/test_plan.rst, CI cost); eight cores: 38 min 51 s on commit `bcccace`, in a run that failed on a stale coverage waiver and two mutant rows, both fixed since (see known issues) | `bash .ci/run` |
 
 Further figures have no target.
 
@@ -175,19 +162,19 @@ Further figures have no target.
 | corrected-error interrupts from planted errors in consecutive hit counter words | one scrub interval apart at 256 (the reset value), 37 and 0 (one word per cycle) cycles | `make test-top-scrub_interval` |
 | random mix at the minimum build, filled past capacity | live-rule peak 853, 590 FULL rejects, 40 overflow placements (11 spilled from a full leaf), 128 of 128 leaves full at some time | `make test-top-random_mix` |
 | random mix at the maximum build, insert-only fill then 600 mixed commands | live-rule peak 4,161, 297 CPU seconds | `make test-top-random_mix` |
-| Murphi models of the epoch protocol and the update pipeline | pass in 69 s and under 1 s | `make model` |
+| Murphi models of the epoch protocol and the update pipeline | pass in 69 s and under 1 s (the update pipeline model still describes the five-stage engine) | `make model` |
 
-Place and route runs unit by unit at the minimum build (TREES 2, LEAVES 64,
-SLOTS 8, OVERFLOW 32) from one config and SDC, because the whole design is
-past 40,000 cells at every build. The overflow array is laid out as groups
-of eight entries (`cz_overflow_group`) and its reduction tree, a bucket match
-lane as its bank groups (`cz_bucket_bank_group`) and lane control
-(`cz_bucket_control`), and the hit counters one lane's bank at a time
-(`cz_hit_counter_bank`). `make pnr-release` lays out every top in turn and
-`make pnr-check` reads their ORFS reports. The target for every top is every
-net routed, no router DRC violation and no negative setup or hold slack at
-the WC and BC corners. doc/implementation.rst gives the method and
-constraints.
+## Place and route
+
+Every build of the whole design is past 40,000 cells, so place and route
+runs unit by unit at the minimum build (TREES 2, LEAVES 64, SLOTS 8,
+OVERFLOW 32), from one config and SDC. The larger units are split into
+layout tops along physical lines, and
+[doc/implementation.rst](doc/implementation.rst) lists them with the method
+and the constraints. `make pnr-release` lays out every top in turn and
+`make pnr-check` reads their reports. The target for every top is every net
+routed, no router DRC violation and no negative setup or hold slack at the
+WC and BC corners.
 
 | top | build | result | make target |
 |---|---|---|---|
@@ -199,16 +186,24 @@ constraints.
 | `cz_completion_writer` | min | pass: routed, 0 DRC, setup +330.4 ps (WC) and +1089.0 ps (BC), hold +82.8 ps (WC) and +25.3 ps (BC) | `make pnr PNR_TOP=cz_completion_writer`, `make pnr-check` |
 | `cz_result_resolver` | min | not routed: setup +165.4 ps and hold +20.1 ps after global routing | `make pnr PNR_TOP=cz_result_resolver` |
 | `cz_epoch_ctrl` | min | not routed: setup +52.3 ps and hold +21.2 ps after global routing | `make pnr PNR_TOP=cz_epoch_ctrl` |
+| `cz_placement` | min | not routed: setup +331.7 ps after global routing, 929 router violations left after the third detailed routing pass when the run ended, commit `650f5c0` | `make pnr PNR_TOP=cz_placement` |
 | `cz_update_back` | min | not laid out since the placement decision was registered at its input | `make pnr PNR_TOP=cz_update_back` |
 | `cz_bucket_bank_group` | min | not routed: setup +116.0 ps and hold +20.2 ps after global routing | `make pnr PNR_TOP=cz_bucket_bank_group` |
 | `cz_overflow_group` | min | not routed: setup +609.9 ps and hold +20.0 ps after the clock tree | `make pnr PNR_TOP=cz_overflow_group` |
 | `cz_hit_counter_bank` | min | not placed | `make pnr PNR_TOP=cz_hit_counter_bank` |
-| `cz_placement` | min | not routed: setup +331.7 ps after global routing, 929 router violations left after the third detailed routing pass when the run ended, commit `650f5c0` | `make pnr PNR_TOP=cz_placement` |
 | `cz_descriptor_reader`, `cz_update_front` | min | not run | |
 
-Synthesis at full size (`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`,
-and `max` for the units that grow with the parameters) meets 3.0 ns between
-flops in every unit. doc/implementation.rst gives the figures of each unit.
+Several of these runs predate later RTL changes to their unit, and
+doc/known_issues.rst says which.
+
+## Synthesis and timing
+
+Every unit meets 3.0 ns between flops at the default build
+(`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`), and
+doc/implementation.rst gives the figure of each unit. At the maximum build
+only the bucket bank group, the overflow array's two parts and the placement
+have been synthesized. The whole design is timed from its linked unit
+netlists.
 
 | target | required | measured | make target |
 |---|---|---|---|
@@ -217,6 +212,6 @@ flops in every unit. doc/implementation.rst gives the figures of each unit.
 
 ## Known issues
 
-[doc/known_issues.rst](doc/known_issues.rst) lists the 53 open
-items, grouped by function, verification and physical design, each with its
-reason and current figure.
+[doc/known_issues.rst](doc/known_issues.rst) lists the 56 open items,
+grouped by function, verification and physical design, each with its reason
+and current figure.
