@@ -30,9 +30,9 @@ output delay, minimum     100 ps
 
 Hold has its own uncertainty of 20 ps, because hold is checked on one
 clock edge. With the 50 ps of setup, a direct flop-to-flop step (about 61 ps
-of data delay at the fast corner) needed about two ``BUFx2`` hold buffers,
-more than the resizer's limit of 20% of the instances in a top made mostly
-of pipeline flops.
+of data delay at the fast corner) would need about two ``BUFx2`` hold
+buffers, more than the resizer's limit of 20% of the instances in a top
+made mostly of pipeline flops.
 
 The port delays are given against the clock at the clock pin of one of the
 top's own flops (``-reference_pin``), not against the ideal clock. The flops
@@ -78,14 +78,15 @@ and ``cz_hit_counter_bank``                    ``syn/macro_array.tcl`` in a die 
                                                (``syn/pnr_signoff.tcl``)
 =============================================  ==========================================
 
-The clock tree options are the ORFS defaults. On the result resolver the
-macro placer spread the 27 action RAMs around a 484 um die, away from the
-flops, and the macro clock pins came out about 470 ps later than the flops,
-which hold repair could not recover. Buffering each macro clock pin like a
-flop cluster (``-macro_clustering_size 1``) stops OpenROAD 26Q2 clock tree
-synthesis with a segmentation fault, and the other options gave a larger
-skew, as measured by running ``clock_tree_synthesis`` by hand on the placed
-resolver and reading ``report_clock_latency`` before any repair.
+The clock tree options are the ORFS defaults. Left to the macro placer, the
+27 action RAMs of the result resolver spread around a 484 um die, away from
+the flops, and their clock pins arrive about 470 ps after the flops, which
+hold repair cannot recover. Buffering each macro clock pin like a flop
+cluster (``-macro_clustering_size 1``) stops OpenROAD 26Q2 clock tree
+synthesis with a segmentation fault, and the other options give a larger
+skew. The table gives the skew (``report_clock_latency``) and the worst
+hold slack after ``clock_tree_synthesis`` on the placed resolver, before
+any repair.
 
 =================================================  ==========  ==================
 clock tree options beyond the defaults             skew        worst hold slack
@@ -97,17 +98,16 @@ none (the defaults)                                471.8 ps    -134.8 ps
 =================================================  ==========  ==================
 
 ``-delay_buffer_derate`` (0, 2 and 4), ``-balance_levels`` and a macro
-cluster diameter of 50 built the same tree as the defaults. The skew is
-therefore set by the floorplan. ``syn/macro_array.tcl`` places the macros in
+cluster diameter of 50 build the same tree as the defaults, so the skew is
+set by the floorplan. ``syn/macro_array.tcl`` places the macros in
 two tiers of pairs whose pin edges face narrow cell channels, with the clock,
 enable and address pins of both tiers facing a middle band, in a die sized to
 the array (425 x 370 um for the resolver). The hit counter bank's 256
 register files would make one such array about 2.2 mm wide, so they stand in
 four bands of two tiers (``CZ_MACRO_BANDS``), four RAM groups to a band, in
 a 600 x 430 um die. On the resolver the macro clock
-pins then arrive about 460 ps before the flops, which hold repair handles:
-worst hold after the tree -113.4 ps, +20.0 ps after 4,304 hold buffers, and
-no setup violation.
+pins then arrive about 460 ps before the flops, which hold repair recovers
+(Layout results).
 
 Memories
 --------
@@ -210,35 +210,35 @@ engine's parts register the flags that pass between them, which moves some
 of the engine's events by a cycle (Microarchitecture, Update path).
 
 The release layout tops are listed below in the order ``make pnr-release``
-runs them. Cells are the standard cells and macros after synthesis at
-``min`` (``make synth SYNTH_TOP=<top> SYNTH_BUILD=min``).
+runs them.
 
-=========================  ==============================================  ========================
-top                        unit covered                                    cells (macros)
-=========================  ==============================================  ========================
-``cz_key_intake``          key intake, one lane                            1,185
-``cz_tree_index``          tree index, one lane                            8,975
-``cz_priority_tree``       overflow array reduction, one lane (4 inputs)   1,734
-``cz_bucket_bank_group``   bucket match, two slot banks of one lane        18,837 (4)
-``cz_overflow_group``      overflow array, eight entries                   27,763
-``cz_bucket_control``      bucket match, lane control                      22,208
-``cz_completion_writer``   ring fetch, completion writer                   12,751
-``cz_descriptor_reader``   ring fetch, descriptor reader                   44,578 (13)
-``cz_regs``                registers, ECC event log and AXI4-Lite port     5,680
-``cz_result_resolver``     result resolver with its action table           8,968 (27)
-``cz_epoch_ctrl``          epoch controller, free list, cleanup            22,475 (12)
-``cz_update_front``        update engine front end with the directory      44,729 (32)
-``cz_placement``           update engine placement                         25,725
-``cz_update_back``         update engine back end                          29,667
-``cz_hit_counter_bank``    hit counters, one lane's bank                   40,062 (256)
-=========================  ==============================================  ========================
+=========================  ==============================================
+top                        unit covered
+=========================  ==============================================
+``cz_key_intake``          key intake, one lane
+``cz_tree_index``          tree index, one lane
+``cz_priority_tree``       overflow array reduction, one lane (4 inputs)
+``cz_bucket_bank_group``   bucket match, two slot banks of one lane
+``cz_overflow_group``      overflow array, eight entries
+``cz_bucket_control``      bucket match, lane control
+``cz_completion_writer``   ring fetch, completion writer
+``cz_descriptor_reader``   ring fetch, descriptor reader
+``cz_regs``                registers, ECC event log and AXI4-Lite port
+``cz_result_resolver``     result resolver with its action table
+``cz_epoch_ctrl``          epoch controller, free list, cleanup
+``cz_update_front``        update engine front end with the directory
+``cz_placement``           update engine placement
+``cz_update_back``         update engine back end
+``cz_hit_counter_bank``    hit counters, one lane's bank
+=========================  ==============================================
 
-Every top is under the limit. The whole update engine (96,500 cells at
-``min`` before it was split) and the whole ring fetch stay synthesis tops and
-are not laid out. The figures of the hit counter bank and the two ring
-fetch parts are at ``default``, which equals ``min`` for units that take no
-build parameters. The glue in ``cz_acl_top`` (reset synchronizer,
-write encoders, ECC event wiring) is not laid out on its own.
+Every top is under the limit. Their cells at ``min`` are in the unit table
+of Top-level timing (``make synth-top SYNTH_BUILD=min``, commit
+``d685a0f``), where the largest, ``cz_update_front``, has 44,825 cells
+(32 macros). The whole update engine (96,500 cells at ``min`` before it was
+split) and the whole ring fetch stay synthesis tops and are not laid out.
+The glue in ``cz_acl_top`` (reset synchronizer, write encoders, ECC event
+wiring) is not laid out on its own.
 
 Synthesis and slow-corner timing
 --------------------------------
@@ -247,12 +247,17 @@ Every path between flops, and every path into or out of a macro, must meet
 the 3.0 ns clock at the slow corner with an ideal clock before placement.
 The table gives the worst internal path (group ``clk``) and the worst port
 path (groups ``inputs``, ``outputs`` and ``feedthrough``) of each unit at
-``default``, and at ``max`` for the units whose logic grows with the build
-parameters. Port paths are timed against the block's port budgets and are
-pessimistic wherever the neighbour unit has a flop at the port. Each figure
-is from ``make synth SYNTH_TOP=<top> SYNTH_BUILD=<build>`` on the commit
-given, on an 8-core machine shared with other builds, so the wall times vary
-with its load.
+``default``, and at the other builds where they have been run. Port paths
+are timed against the block's port budgets and are pessimistic wherever the
+neighbour unit has a flop at the port. Each figure is from ``make synth
+SYNTH_TOP=<top> SYNTH_BUILD=<build>`` on the commit given. At ``max`` only
+the bucket bank group, the overflow array's two parts and the placement have
+a result (Known issues). Only the rows of ``cz_result_resolver`` at
+``min``, ``cz_ring_fetch``, ``cz_descriptor_reader`` and ``cz_placement``
+at ``min`` are on the current files of their unit. The other units have
+changed since their row, some only in the shared package ``cz_acl_pkg``,
+and their current figures at ``default`` are those of ``make synth-top``
+on commit ``d21929e`` (Top-level timing).
 
 =======================  =======  ========  ========================  ===========  ==============  ==============
 top                      build    commit    cells (macros)            flops        internal slack  port-path slack
@@ -287,15 +292,16 @@ cz_update_back           default  151e17e   50,899                    10,454    
 =======================  =======  ========  ========================  ===========  ==============  ==============
 
 Every unit meets 3.0 ns between flops and into and out of its macros. The
-whole update engine at ``default`` missed the 550 ps feedthrough budget from
-``epoch_busy`` to three outputs: ``match_write`` (-135.8 ps) and
-``match_push`` (-93.6 ps) through the lane queues' ready flags and rotating
-grant, and ``shadow_read`` (-63.6 ps) through the issue decision. Its paths
-from the inputs to flops and macros met with +642.9 ps and from flops to the
-outputs with +693.6 ps. These per-port figures were read from the netlist of
-that run with OpenSTA, because the report's port groups overlap. The back end
+whole update engine at ``default`` (commit ``375f59f``) misses the 550 ps
+feedthrough budget from ``epoch_busy`` to ``match_write`` (-135.8 ps) and
+``match_push`` (-93.6 ps), through the lane queues' ready flags and rotating
+grant, and to ``shadow_read`` (-63.6 ps), through the issue decision. Its
+paths from the inputs to flops and macros meet with +642.9 ps and from flops
+to the outputs with +693.6 ps. These per-port figures are read from the
+netlist with OpenSTA, because the report's port groups overlap. The back end
 now registers ``epoch_busy`` before issue and the lane queues, and the whole
-engine was not synthesized again. It was never synthesized at ``max``.
+engine, which is not a layout top, has no result on the current RTL and none
+at ``max``.
 
 The three parts of the update engine meet their port budgets at ``min`` and
 ``default``, and the placement at ``max``. Paths that were inside the
@@ -318,26 +324,37 @@ per port was read from each netlist with OpenSTA.
 The descriptor buffer holds 128 descriptors on 13 ``fakeregfile_128x64``.
 The descriptor reader and the result resolver register ``inject_taken`` with
 ``cz_inject_once``, so neither has a feedthrough from a RAM write enable to
-its port. The resolver's worst port path had been -390.1 ps at ``min``
-(commit ``014af15``), from its write queue through the action RAM write
-enable, which synthesis drives from one ``HB1xp67`` to 30 loads, to
-``inject_taken``. The worst internal path of the resolver (+293.7 ps) is
-that same net.
+its port. The resolver's worst internal path at ``min`` (+293.7 ps) runs
+from its write queue through the action RAM write enable net, which
+synthesis drives from one ``HB1xp67`` to 30 loads.
 
-Every layout top was synthesized at ``min`` for its port paths (``make synth
-SYNTH_TOP=<top> SYNTH_BUILD=min``). At commit ``c3833c9``, or at ``014af15``
-where marked, the worst port paths were: ``cz_key_intake`` +1570.5 ps,
-``cz_tree_index`` +1117.4 ps, ``cz_priority_tree`` +1305.4 ps,
-``cz_bucket_bank_group`` +310.4 ps, ``cz_overflow_group`` +1091.2 ps
-(``014af15``), ``cz_bucket_control`` +145.2 ps (``014af15``),
-``cz_completion_writer`` +741.7 ps, ``cz_regs`` +1262.7 ps,
-``cz_epoch_ctrl`` +262.9 ps and ``cz_hit_counter_bank`` +384.4 ps
-(``014af15``). The figures of the engine parts, the descriptor reader and
-the resolver are in the table above.
+The layout tops are synthesized at ``min`` for their port paths as well
+(``make synth SYNTH_TOP=<top> SYNTH_BUILD=min``). The engine parts, the
+descriptor reader and the resolver are in the table above, and the others
+are below.
 
-The overflow array at ``max`` (about 850,000 cells) was synthesized as its
+==========================  ========  ==================
+top                         commit    worst port path
+==========================  ========  ==================
+``cz_key_intake``           c3833c9   +1570.5 ps
+``cz_tree_index``           c3833c9   +1117.4 ps
+``cz_priority_tree``        c3833c9   +1305.4 ps
+``cz_bucket_bank_group``    c3833c9   +310.4 ps
+``cz_overflow_group``       014af15   +1091.2 ps
+``cz_bucket_control``       014af15   +145.2 ps
+``cz_completion_writer``    c3833c9   +741.7 ps
+``cz_regs``                 c3833c9   +1262.7 ps
+``cz_epoch_ctrl``           c3833c9   +262.9 ps
+``cz_hit_counter_bank``     014af15   +384.4 ps
+==========================  ========  ==================
+
+The rows of ``cz_bucket_control`` and ``cz_epoch_ctrl`` predate later
+changes to their files, and the other rows are on the current files of their
+top.
+
+The overflow array at ``max`` (about 850,000 cells) is synthesized as its
 two parts, ``cz_overflow_group`` and ``cz_priority_tree`` with 32 inputs,
-because the whole array at ``default`` alone took 118 minutes. The overflow
+because the whole array takes 118 minutes at ``default`` already. The overflow
 group takes no build parameter, so its row holds at every build.
 
 Yosys merges register copies that have the same inputs, so the per-bank
@@ -358,7 +375,7 @@ hours. ``make synth-top`` times the whole design from unit netlists instead
 four bucket matches of 338,073 cells each, the overflow array (430,753),
 the hit counters (80,720), two tree indexes, two result resolvers, the
 update engine, the epoch controller, the ring fetch and the register block.
-The whole top at ``min`` took about 77 minutes in ``make gate-synth`` with
+At ``min`` the whole top takes about 77 minutes in ``make gate-synth`` with
 hierarchical synthesis (below).
 
 Gate-level checks
@@ -452,18 +469,28 @@ Layout results
 The targets are every net routed, no router DRC violation and no negative
 setup or hold slack at the WC and BC corners. A passing result is from
 ``make pnr PNR_TOP=<top>`` at ``min`` on the commit given, followed by
-``make pnr-check``, whose figures the table repeats. Wall time and memory
-(the peak resident size of the largest flow step) are from an 8-core build
-machine shared with other builds, so the wall times vary with its load.
-Detailed routing takes far more memory than the earlier stages. The bucket
-bank group (18,835 cells) grew from 1.1 GB to 8.8 GB during its first
-detailed routing pass, after global routing had used 14.5% of the routing
-resources, so a top of this size needs about 9 GB to itself, and no more
-than two layouts fit on the build machine beside other builds.
+``make pnr-check``, whose figures the table repeats. For a top that has not
+been routed, the table gives the worst setup and hold slack of the ORFS
+global route report (``5_global_route.rpt``), taken after hold repair to its
+20 ps margin. Wall time and memory (the peak resident size of the largest
+flow step) are from an 8-core build machine shared with other builds, so the
+wall times vary with its load.
 
-For a top that has not been routed, the table gives the worst setup and
-hold slack of the ORFS global route report (``5_global_route.rpt``), taken
-after hold repair to its 20 ps margin.
+Detailed routing takes far more memory than the earlier stages. The bucket
+bank group (18,835 cells, 14.5% of the routing resources after global
+routing) goes from 1.1 GB to about 9 GB in its first detailed routing pass,
+so you can fit no more than two layouts on a 23 GiB machine beside other
+builds.
+
+Not every row is a result on the current RTL. The source files of
+``cz_key_intake``, ``cz_tree_index``, ``cz_priority_tree`` and
+``cz_completion_writer`` are unchanged since their runs except for the
+shared package ``cz_acl_pkg``. Every other row was run on files of its unit
+that have changed since, so those tops have no layout result on the
+current RTL. ``cz_placement`` was run after the table was written, on
+commit ``650f5c0``, whose files are current, and did not finish detailed
+routing (Known issues). ``cz_descriptor_reader`` and ``cz_update_front``
+have not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -635,9 +662,9 @@ of those files beside each netlist (``units/<unit>.d``), and the build
 parameters are fixed by the build folder. The top's own logic is
 synthesized again after any RTL change. A second run with no change
 therefore only links and times the netlist, and a change to one unit adds
-that unit and the top's own logic. At ``min``, touching
-``rtl/cz_regs.sv`` made ``make synth-top-netlist`` synthesize exactly
-those two again, in 99 s.
+that unit and the top's own logic. At ``min``, a change to
+``rtl/cz_regs.sv`` makes ``make synth-top-netlist`` synthesize exactly
+those two again, which takes about 99 s.
 
 The report (``cz_acl_top_sta.log`` in the build folder) gives the cell,
 flop and macro counts, the worst path of each path group (``clk`` for
@@ -655,10 +682,13 @@ a path from one unit through the top's own logic into another appears
 under two pairs.
 
 The table gives the last run of ``make synth-top`` at each build, on the
-8-core, 23 GiB build machine. The ``min`` run is on commit ``d685a0f`` and
-the ``default`` run on commit ``d21929e``, whose RTL is that of this
-release. The ``default`` run reused the unit netlists that had not changed
-since ``d685a0f`` and synthesized the others again. Synthesis is the sum of
+8-core, 23 GiB build machine. The ``min`` run is on commit ``d685a0f``,
+before the sixth engine stage and the registered injection flags, so the
+minimum build has no whole-design timing on the current RTL. The
+``default`` run is on commit ``d21929e``, whose RTL differs from the
+current RTL only in the name of one parameter of ``cz_update_write``, which
+has the same value, and it reused the unit netlists that had not changed
+since ``d685a0f``. Synthesis is the sum of
 the Yosys steps of every unit and the top's own logic, as the ORFS logs give
 them, and no Yosys step took more than 286 MB. OpenSTA memory is the peak
 resident size that ``/usr/bin/time`` reports.
@@ -820,7 +850,6 @@ top's own logic            1          10,957          51 s    11,154          95
 =========================  =========  ==============  ======  ==============  ======
 
 The ``min`` column is from commit ``d685a0f`` and the ``default`` column
-from ``d21929e`` (the units reused from ``d685a0f`` keep their times). The
-``min`` syntheses ran while several layouts and regressions shared the
-machine, so their times are longer than those of ``default``. The top's own
-logic at ``min`` was synthesized again after the reuse check above.
+from ``d21929e``, where the units reused from ``d685a0f`` keep their times.
+The times vary with the load of the shared machine, which was higher during
+the ``min`` run.
