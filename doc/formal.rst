@@ -64,6 +64,10 @@ in 46 seconds of wall time and 33 seconds of CPU time. With ``yices`` the
 same induction step took from 4 minutes to more than the 600-second limit,
 so the proof uses ``bitwuzla``.
 
+``cz_commit_alone`` was added last. ``make formal-cz_commit_alone`` passed
+in 1 s of wall time and 1 s of CPU time at a load average of about 7 on 8
+cores.
+
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
 never touches ``rtl/``. ``make formal-open`` runs the proofs in
@@ -422,6 +426,15 @@ bound checker that carries the concurrent form.
      - unbounded
      - pass
      - ``cz_update_lanes_checker``
+   * - a commit request never meets a command in the write stage
+       (``commit_request`` and ``write_valid`` are never high together
+       after reset), with every input of the unit free
+     - ``cz_update_issue``
+     - TREES 2, SLOTS 8
+     - k-induction
+     - depth 8
+     - pass
+     - none (see Known issues)
    * - every action entry is exactly once in the free list (its list RAM
        from the head, the two reads in flight and the prefetch buffer) or
        held by the engine, and the offered entry is a valid index
@@ -507,8 +520,9 @@ with a bounded run of 30 cycles from reset (``smtbmc``) instead, because
 ``abc pdr`` took close to the limit to find it, and the drain fault with a
 bounded run of 32 cycles and the two ring read faults with runs of 16 and
 20 cycles, so that they fail with a trace from reset. The free list fault is
-searched with a bounded run of 16 cycles, and the leaf counter fault on the
-open leaf counter proof with ``abc bmc3`` over 30 cycles. These bounded runs
+searched with a bounded run of 16 cycles, the commit barrier fault with one
+of 12 cycles, and the leaf counter fault on the open leaf counter proof with
+``abc bmc3`` over 30 cycles. These bounded runs
 leave out the induction helpers, so the property itself must fail. A fault counts as caught
 when the proof ends in FAIL with a counterexample, or in UNKNOWN when its
 induction step fails. The epoch faults are of the second kind, because no
@@ -607,6 +621,11 @@ commit can happen within the base case's depth after reset.
        lost and the prefetch buffer takes the previous read's data again
      - each entry is exactly once in the list or held (16 cycles from
        reset)
+   * - ``commit_alone_without_barrier``
+     - ``cz_update_issue``
+     - the commit barrier leaves out the back pipeline (``back_busy``)
+     - a commit request and a write-stage command are never high together
+       (12 cycles from reset)
    * - ``leaf_count_pair_counted_once``
      - ``cz_update_write``
      - an IPv6 rule placed in a leaf adds one to the leaf counter instead of
