@@ -1,10 +1,10 @@
 Known issues
 ============
 
-These are the open items of Chenzhou-ACL: behaviour that differs from what
-you might expect, checks that have not run or not closed, and layout and
+This list holds the open items of Chenzhou-ACL. They are behaviour that you
+might not expect, checks that have not run or not closed, and layout and
 timing results that are missing. Each item gives its reason and its current
-figure, and the make target that measured a figure is named beside it.
+figure, with the make target that measured the figure.
 
 Function
 --------
@@ -30,23 +30,24 @@ Function
 Verification
 ------------
 
-- The two-core CI time has not been measured in one piece. A clean clone
-  run as CI runs it under ``taskset -c 0,1`` on the shared build machine
-  (load average 28 to 68) finished lint, elab, formal, the unit benches and
-  12 of its 50 top-level runs in 130 minutes. From the measured CPU seconds
-  it is projected at about 75 minutes on two cores (Test plan, CI cost). On
-  eight cores, beside a layout and the whole-design timing run, ``bash
-  .ci/run`` on commit ``bcccace`` took 38 min 51 s (coverage 2,331 s and
-  mutants 2,274 s side by side), past the aim of 30 minutes. That run failed
-  on a coverage waiver that no longer matched (the bucket lane gained a
-  function), on mutant m26, whose old text occurs twice in its file away
-  from its moved line, and on m10, whose run hit the wall-clock limit of
-  that time (five times its baseline) on the loaded machine. The waiver,
-  the row and the limit were fixed after it. The coverage report on that
-  run's data then passed (lines 99.3%, branches 99.1%, 160 bins hit, 22
-  waived), and ``make mutants`` on commit ``41bb539`` killed 28, with 1
-  proved equivalent, 1 waived and none not run. The whole CI has not been
-  run again in one piece on the landed tree.
+- The two-core CI time has not been measured in one piece. A clean clone run
+  as CI runs it under ``taskset -c 0,1`` on the shared build machine (load
+  average 28 to 68) finished lint, elab, formal, the unit benches and 12 of
+  its 50 top-level runs in 130 minutes. From the CPU seconds of its parts it
+  is projected at about 75 minutes (Test plan, CI cost).
+- The eight-core CI run took longer than the aim of 30 minutes and failed,
+  and the whole CI has not been run again in one piece since its fixes.
+  ``bash .ci/run`` on commit ``bcccace`` took
+  38 min 51 s beside a layout and the whole-design timing run. It failed on
+  a coverage waiver that no longer matched, on mutant m26, whose old text
+  occurs twice in its file away from its moved line, and on m10, whose run
+  hit the wall-clock limit of five times its baseline on the loaded machine.
+  Commit ``a85d051`` dropped the waiver, and commit ``41bb539`` moved m26 to
+  its line and raised the limit to ten times the baseline and at least ten
+  minutes. The coverage report on that run's data then passed (lines 99.3%,
+  branches 99.1%, 160 bins hit, 22 waived), and ``make mutants`` on commit
+  ``41bb539`` killed 28, with 1 proved equivalent, 1 waived and none not
+  run.
 - ``make mutants`` builds its five testbenches plain on the unchanged RTL
   (981 CPU seconds on two cores), although ``make coverage`` builds the
   same benches at the same parameters with coverage in the same CI run (734
@@ -66,12 +67,12 @@ Verification
 - Mutant m12 (the epoch controller marks a scrubbed free-list word dirty on
   a read as well as a write) survives and is waived, because no test places
   a free-list read between a control memory scrub read and its write-back.
-  ``free_list_scrub`` does not kill it either, because its planted errors
-  land in the word that a cleanup pushes, which is read again only after
-  about 16,600 pops at the minimum build, and the control memories are
-  scrubbed only while the engine and the epoch controller are idle (design
-  review R10). By reasoning not shown in a run, only the pops that refill
-  the engine's prefetch buffer as a cleanup ends can meet a scrub read.
+  ``free_list_scrub`` does not kill it either. Its planted errors land in
+  the word that a cleanup pushes, which is read again only after about
+  16,600 pops at the minimum build, and the control memories are scrubbed
+  only while the engine and the epoch controller are idle (design review
+  R10). By reasoning not shown in a run, only the pops that refill the
+  engine's prefetch buffer as a cleanup ends can meet a scrub read.
 - ``free_list_scrub`` accepts one or two reports of each planted error,
   because the interface specification (Memory protection) gives the order
   and fastest pace of the control memory scrubbers but not the cycle at
@@ -92,18 +93,16 @@ Verification
   package classes and in a bound module, and the coverage report cannot
   tell a wrong count from a right one.
 - A plain and a coverage build of a top-level run with sustained lookup
-  traffic still end at different cycles. The testbench no longer draws
-  random numbers inside ``&&``, ``||`` or ``?:``, which Verilator 5.052
-  evaluates in full in a plain build and lazily in a coverage build, and the
-  INIT_DONE poll now agrees in every run compared. Of the 16 minimum-build
-  runs 7 still differ, and 2 of the 6 default-build runs compared (on the
-  design before the sixth engine stage), for example
-  ``bad_commands_min_elm`` ends at cycle 35,099 with 2,683 lookups checked
-  in the plain build and at 34,999 with 2,532 in the coverage build. Every
-  random draw agrees up to the cycle where the block raises
-  ``m_axi_awvalid`` in one build only, and the cause has not been found. 32
-  default-build runs and the maximum build have not been compared (Test
-  plan, Plain and coverage builds).
+  traffic can end at different cycles. The testbench no longer draws random
+  numbers inside ``&&``, ``||`` or ``?:``, and the INIT_DONE poll now agrees
+  in every run compared, but 7 of the 16 minimum-build runs still differ,
+  and 2 of the 6 default-build runs compared (on the design before the sixth
+  engine stage). For example, ``bad_commands_min_elm`` ends at cycle 35,099
+  with 2,683 lookups checked in the plain build and at 34,999 with 2,532 in
+  the coverage build. Every random draw agrees up to the cycle where the
+  block raises ``m_axi_awvalid`` in one build only, and the cause has not
+  been found. 32 default-build runs and the maximum build have not been
+  compared (Test plan, Plain and coverage builds).
 - The unit benches still draw random numbers inside ``&&``, ``||`` and
   ``?:``. Their 15 runs agreed between plain and coverage builds in the
   earlier comparison, but they have not been rewritten or compared again.
@@ -124,25 +123,34 @@ Verification
   only the tree-cycles spent ready without a push grew (188 against 130 at
   the minimum build). A test would need a tree whose queue stays ready
   while another tree waits, which the engine's push rate does not give.
-- Six assertions have never been seen to fail, because a twin that checks
+- Eight assertions have never been seen to fail, because a twin that checks
   the same rule in the same cycle stops the run first and Verilator stops at
   the first failure. ``assert_read_bursts_push``, ``assert_read_bursts_pop``,
   ``assert_records_push``, ``assert_records_pop`` and
   ``assert_write_bursts_push`` sit behind the queues' own
-  ``cz_update_fifo_checker``, and ``assert_w_last`` sits behind
-  ``assert_w_count`` (Test plan, Assertion probes).
-- ``make probes`` has not been run in one piece. Its 47 active rows ran in
-  groups through ``dv/checkers/run_probes.sh``: 39 fired their named
-  assertion, 6 stopped on a twin and 2 passed their tests (the
-  fixed-priority lane arbiter, below). Five results date from before the
-  memory identifiers became strapped ports, the descriptor reader rows that
-  were not moved date from before the 128-entry buffer, and the two probes
-  of the sixth engine stage (``interlock_skips_write_stage`` and
-  ``overflow_view_skips_last_fill``) have not been run.
+  ``cz_update_fifo_checker``, ``assert_w_last`` behind ``assert_w_count``,
+  ``assert_descriptors_limit`` of ``cz_axi_checker`` behind
+  ``assert_descriptors_open`` of ``cz_ring_read_checker``, and
+  ``assert_result_latency`` of ``cz_result_resolver_checker`` behind the
+  port check of ``cz_lookup_checker`` (Test plan, Twins and write-side
+  limits).
+- ``make probes`` has not been run in one piece. Of its 50 active rows, 48
+  ran in groups through ``dv/checkers/run_probes.sh`` or by hand with its
+  steps. 40 fired their named assertion, 6 stopped on a twin and 2 passed
+  their tests (the fixed-priority lane arbiter, above). Five results date
+  from before the memory identifiers became strapped ports, and the
+  descriptor reader rows that were not moved date from before the
+  128-entry buffer. The two probes of the sixth engine stage
+  (``interlock_skips_write_stage`` and ``overflow_view_skips_last_fill``)
+  have not been run.
 - ``epoch_commit_waits_for_log`` is kept out of ``make probes`` as a
   comment, because its fault cannot change the design. A commit request
   never meets a batch log push, which ``make formal-cz_commit_alone``
   proves on ``cz_update_issue``.
+- The exclusion of a commit request and a write-stage command, which ``make
+  formal-cz_commit_alone`` proves (1 s, with its planted fault caught in a
+  12-cycle search), has no concurrent assertion in a bound checker, so the
+  top-level tests do not check it.
 - ``cz_leaf_count_checker`` and ``cz_free_list_checker`` have not been shown
   to fire in simulation. The free list fault cannot act in
   ``random_mix_min_birch``, which never returns an entry while the prefetch
@@ -153,11 +161,11 @@ Verification
   run at the maximum build.
 - The ring fetch's data properties have only bounded proofs, 16 cycles from
   reset for the command data and 13 cycles for the place of the completion
-  records and the ring space (``make formal-open``, Formal verification),
-  which is about as long as the first command takes. k-induction with
-  helpers on the completion side had not finished after 15 minutes, and the
-  command side has no induction helpers for the descriptor buffer's data.
-  Simulation checks both through ``cz_ring_order_checker``.
+  records and the ring space (``make formal-open``, Formal proofs, Not
+  proved), which is about as long as the first command takes. k-induction
+  with helpers on the completion side had not finished after 15 minutes,
+  and the command side has no induction helpers for the descriptor
+  buffer's data. Simulation checks both through ``cz_ring_order_checker``.
 - The leaf counter invariant is not proved. Its bounded search
   (``dv/formal/open/cz_leaf_count.sby``) checked 37 of the about 45 cycles
   that a full leaf, a spill and a commit need, in 3,600 s, and ``make
@@ -165,8 +173,8 @@ Verification
   failure. The harness drives only key bits 1 and 0 and cut positions 0 and
   1, so range eligibility is not covered, and error injection is off.
   ``cz_leaf_count_checker`` asserts the invariant in every top-level test.
-  Its planted fault took 88 to 505 s against the 600 s limit, so ``make
-  formal-faults`` may time out on it on a loaded machine.
+  Its planted fault took 155 to 505 s in three runs against the 600 s
+  limit, so ``make formal-faults`` may time out on it on a loaded machine.
 - The lookup result proof (``make formal-cz_lookup_result``) is bounded at
   32 cycles, one short of the 33 at which a full leaf, an overflow spill and
   a commit first meet in a checked result. The 33-cycle run
@@ -217,10 +225,6 @@ Verification
   16,640 after the push (interface specification, Action entries). The
   reference model gives that hand-out, and the test checks that the engine
   stops within the eight hand-outs before it that the read-ahead allows.
-- Simulation time goes to the design model, not the testbench. In
-  ``random_mix_default_amber``, perf puts 75% of the samples in the 128
-  slot RAM wrapper instances, 17% in the rest of the design and 2% in the
-  testbench classes (1.5% at the maximum build with 3,000 live rules).
 
 Physical
 --------
@@ -228,12 +232,18 @@ Physical
 - A flat ``make synth`` of the whole design would not finish on the build
   machine. The whole design is timed from its linked unit netlists instead
   (``make synth-top``, Implementation, Top-level timing), where no path
-  misses 3.0 ns at ``min`` or ``default``.
-- At the maximum build, only the placement of the update engine has been
-  synthesized (``make synth SYNTH_TOP=cz_placement SYNTH_BUILD=max``,
-  +1115.7 ps between flops, +105.4 ps on port paths). The whole overflow
-  array at the maximum build (about 850,000 cells) has been synthesized
-  only as its group and its reduction tree.
+  misses 3.0 ns at ``min`` or ``default``. The ``min`` run (commit
+  ``d685a0f``) predates the sixth engine stage and the registered injection
+  flags and has not been repeated on the current RTL. The whole design has
+  not been synthesized or timed at ``max``.
+- At the maximum build, only ``cz_bucket_bank_group``, ``cz_placement`` and
+  the two parts of the overflow array (``cz_overflow_group``, and
+  ``cz_priority_tree`` with 32 inputs) have been synthesized, each meeting
+  3.0 ns between flops (Implementation, Synthesis and slow-corner timing).
+  The other units that take build parameters (``cz_tree_index``,
+  ``cz_bucket_control``, ``cz_regs``, ``cz_result_resolver``,
+  ``cz_epoch_ctrl``, ``cz_update_front`` and ``cz_update_back``) have no
+  synthesis result at ``max``.
 - The whole update engine (``make synth SYNTH_TOP=cz_update_engine``) was
   last synthesized at the default build before it was split into three
   layout tops. It then missed the 550 ps feedthrough budget from
@@ -274,29 +284,32 @@ Physical
   ``cz_priority_tree``, ``cz_regs``, ``cz_bucket_control`` and
   ``cz_completion_writer``. ``cz_regs`` and ``cz_bucket_control`` passed on
   RTL from before the scrub credit and register split changes and have not
-  been laid out again. ``cz_update_front`` and
-  ``cz_descriptor_reader`` have not been laid out. ``cz_placement`` (commit
-  ``650f5c0``, the current RTL) met setup (+331.7 ps) after global routing
-  at 42% utilization, and its detailed routing had 929 violations left
-  after the third pass when the machine time ended, so it has no figures.
-  On this top of 25,157 cells without macros the router held 5.7 GB with 8
-  threads already in pin access, before its first pass. Detailed routing takes 8
-  to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``), so no more than two
-  layouts fit on the build machine beside other builds.
+  been laid out again. The other four passed on RTL whose files differ from
+  the current ones only in the shared package ``cz_acl_pkg``. ``cz_update_front`` and ``cz_descriptor_reader`` have
+  not been laid out. Detailed routing takes 8 to 14 GB a top (13.4 GB for
+  ``cz_epoch_ctrl``), so no more than two layouts fit on the build machine
+  beside other builds.
+- The layout figures of ``cz_bucket_bank_group``, ``cz_overflow_group``,
+  ``cz_result_resolver``, ``cz_epoch_ctrl`` and ``cz_hit_counter_bank``
+  below are from RTL older than their current files (Implementation, Layout
+  results), so of the tops that have not been routed only ``cz_placement``
+  has figures on the current RTL.
+- ``cz_placement`` has no routed layout (``make pnr PNR_TOP=cz_placement``).
+  On commit ``650f5c0``, the current RTL, it met setup (+331.7 ps) after
+  global routing at 42% utilization, and its detailed routing had 929
+  violations left after the third pass when the run ended. On this top of
+  25,157 cells without macros the router held 5.7 GB with 8 threads in pin
+  access, before its first pass.
 - ``cz_bucket_bank_group`` has no routed layout (``make pnr
   PNR_TOP=cz_bucket_bank_group``). It meets setup (+116.0 ps) and hold
   (+20.2 ps) after global routing with no overflow, but its detailed
   routing needs about 9 GB to itself and ran out of memory at 8.8 GB
-  halfway through the first pass on the shared 23 GiB machine. Before the
-  HB hold buffers were allowed, clock tree hold repair stopped at the
-  resizer's buffer limit at -36.8 ps on a slot RAM address pin.
+  halfway through the first pass on the shared 23 GiB machine.
 - ``cz_result_resolver`` has no routed layout (``make pnr
   PNR_TOP=cz_result_resolver``). After global routing with no overflow it
   meets setup (+165.4 ps) and hold (+20.1 ps) with 521 hold buffers, but
   its first detailed routing pass reached only 10% in 17 minutes at
-  8.7 GB, too slowly to finish in the machine time available. With the
-  RAMs placed by the macro placer, clock tree hold repair had stopped at
-  -463.1 ps, which the macro array placement fixed.
+  8.7 GB, too slowly to finish in the machine time available.
 - ``cz_epoch_ctrl`` has no routed layout (``make pnr
   PNR_TOP=cz_epoch_ctrl``). It meets setup (+52.3 ps) and hold (+21.2 ps)
   after global routing, and its first detailed routing pass ended with
@@ -306,9 +319,10 @@ Physical
   registered at its input (``make pnr PNR_TOP=cz_update_back``). Its worst
   port path at synthesis is now +233.1 ps at the minimum build and +178.6 ps
   at the default build (``make synth SYNTH_TOP=cz_update_back``), where it
-  was +69.4 ps. The last run, on the RTL before that change, met setup
-  (+6.0 ps) and hold (+20.2 ps) after global routing and was in its third
-  detailed routing pass with 1,037 violations when it ended.
+  was +69.4 ps. The last layout, on the RTL before that change (commit
+  ``c88f127``), met setup (+6.0 ps) and hold (+20.2 ps) after global
+  routing and had 1,037 violations left after its second detailed routing
+  pass when it ended.
 - ``cz_overflow_group`` has no routed layout (``make pnr
   PNR_TOP=cz_overflow_group``). Its best figures are setup +609.9 ps and
   hold +20.0 ps after the clock tree. Its two runs were interrupted, not
