@@ -672,9 +672,9 @@ internal paths, ``inputs``, ``outputs`` and ``feedthrough`` for the top's
 ports), every endpoint with less than 100 ps of setup slack, the worst path
 into and out of a macro, the worst slack through the ports of each unit,
 and the worst path between each pair of neighbouring units. The slack
-through a unit port is the worst slack of the leaf pins on its net: the
-loads inside the unit for an input, and the loads in the top's own logic or
-at a top port for an output. An output that drives another unit directly
+through a unit port is the worst slack of the leaf pins on its net, which
+are the loads inside the unit for an input, and the loads in the top's own
+logic or at a top port for an output. An output that drives another unit directly
 is counted as that unit's input, and the clock and reset ports are left
 out. Each pair's path is then found with ``-through`` its worst pin. In
 the pair list, ``top`` is the top's own logic and ``port`` a top port, so

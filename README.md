@@ -51,7 +51,7 @@ commit, in one cycle, so traffic never stops and never sees half a batch.
   a tie.
 - Insert, delete, modify, commit and tree-cut commands from a 128-byte
   descriptor ring, with a 16-byte completion record per command.
-- Batches under epochs: writes land in idle lookup slots in both lane copies
+- Batches under epochs. Writes land in idle lookup slots in both lane copies
   while invisible, a commit flips the active epoch in one cycle, and the old
   epoch is cleaned up after its lookups drain.
 - Placement by the least-filled eligible leaf, overflow fallback, per-leaf
@@ -150,7 +150,7 @@ requirements' figures.
 | RTL branches hit by the regression | at least 90% | 2,859 of 2,886 (99.1%), commit `bcccace` | `make coverage` |
 | cover point bins of doc/test_plan.rst | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason, commit `bcccace` | `make coverage` |
 | one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving, commit `41bb539` | `make mutants` |
-| CI wall time | within 100 minutes on two cores, about 30 minutes on eight | two cores: not measured in one piece, about 75 minutes projected from the CPU seconds of its parts (doc/test_plan.rst, CI cost); eight cores: 38 min 51 s on commit `bcccace`, in a run that failed on a stale coverage waiver and two mutant rows, both fixed since (see known issues) | `bash .ci/run` |
+| CI wall time | within 100 minutes on two cores, about 30 minutes on eight | not measured in one piece on two cores, where the CPU seconds of its parts project about 75 minutes (doc/test_plan.rst, CI cost). 38 min 51 s on eight cores on commit `bcccace`, in a run that failed on a stale coverage waiver and two mutant rows, both fixed since (see known issues) | `bash .ci/run` |
 
 Further figures have no target.
 
@@ -176,25 +176,26 @@ and the constraints. `make pnr-release` lays out every top in turn and
 routed, no router DRC violation and no negative setup or hold slack at the
 WC and BC corners.
 
-| top | build | result | make target |
-|---|---|---|---|
-| `cz_tree_index` | min | pass: routed, 0 DRC, setup +556.9 ps (WC) and +1154.8 ps (BC), hold +36.9 ps (WC) and +22.9 ps (BC) | `make pnr PNR_TOP=cz_tree_index`, `make pnr-check` |
-| `cz_key_intake` | min | pass: routed, 0 DRC, setup +1194.8 ps (WC) and +1479.9 ps (BC), hold +82.6 ps (WC) and +30.7 ps (BC) | `make pnr PNR_TOP=cz_key_intake`, `make pnr-check` |
-| `cz_priority_tree` | min | pass: routed, 0 DRC, setup +1051.1 ps (WC) and +1437.1 ps (BC), hold +70.2 ps (WC) and +24.2 ps (BC) | `make pnr PNR_TOP=cz_priority_tree`, `make pnr-check` |
-| `cz_regs` | min | pass: routed, 0 DRC, setup +1064.3 ps (WC) and +1432.0 ps (BC), hold +66.6 ps (WC) and +18.1 ps (BC) | `make pnr PNR_TOP=cz_regs`, `make pnr-check` |
-| `cz_bucket_control` | min | pass: routed, 0 DRC, setup +82.8 ps (WC) and +325.0 ps (BC), hold +67.3 ps (WC) and +19.2 ps (BC) | `make pnr PNR_TOP=cz_bucket_control`, `make pnr-check` |
-| `cz_completion_writer` | min | pass: routed, 0 DRC, setup +330.4 ps (WC) and +1089.0 ps (BC), hold +82.8 ps (WC) and +25.3 ps (BC) | `make pnr PNR_TOP=cz_completion_writer`, `make pnr-check` |
-| `cz_result_resolver` | min | not routed: setup +165.4 ps and hold +20.1 ps after global routing | `make pnr PNR_TOP=cz_result_resolver` |
-| `cz_epoch_ctrl` | min | not routed: setup +52.3 ps and hold +21.2 ps after global routing | `make pnr PNR_TOP=cz_epoch_ctrl` |
-| `cz_placement` | min | not routed: setup +331.7 ps after global routing, 929 router violations left after the third detailed routing pass when the run ended, commit `650f5c0` | `make pnr PNR_TOP=cz_placement` |
-| `cz_update_back` | min | not laid out since the placement decision was registered at its input | `make pnr PNR_TOP=cz_update_back` |
-| `cz_bucket_bank_group` | min | not routed: setup +116.0 ps and hold +20.2 ps after global routing | `make pnr PNR_TOP=cz_bucket_bank_group` |
-| `cz_overflow_group` | min | not routed: setup +609.9 ps and hold +20.0 ps after the clock tree | `make pnr PNR_TOP=cz_overflow_group` |
-| `cz_hit_counter_bank` | min | not placed | `make pnr PNR_TOP=cz_hit_counter_bank` |
-| `cz_descriptor_reader`, `cz_update_front` | min | not run | |
+| top | result | setup slack, WC and BC | hold slack, WC and BC | make target |
+|---|---|---|---|---|
+| `cz_tree_index` | pass, routed with 0 DRC | +556.9 ps, +1154.8 ps | +36.9 ps, +22.9 ps | `make pnr PNR_TOP=cz_tree_index`, `make pnr-check` |
+| `cz_key_intake` | pass, routed with 0 DRC | +1194.8 ps, +1479.9 ps | +82.6 ps, +30.7 ps | `make pnr PNR_TOP=cz_key_intake`, `make pnr-check` |
+| `cz_priority_tree` | pass, routed with 0 DRC | +1051.1 ps, +1437.1 ps | +70.2 ps, +24.2 ps | `make pnr PNR_TOP=cz_priority_tree`, `make pnr-check` |
+| `cz_regs` | pass, routed with 0 DRC | +1064.3 ps, +1432.0 ps | +66.6 ps, +18.1 ps | `make pnr PNR_TOP=cz_regs`, `make pnr-check` |
+| `cz_bucket_control` | pass, routed with 0 DRC | +82.8 ps, +325.0 ps | +67.3 ps, +19.2 ps | `make pnr PNR_TOP=cz_bucket_control`, `make pnr-check` |
+| `cz_completion_writer` | pass, routed with 0 DRC | +330.4 ps, +1089.0 ps | +82.8 ps, +25.3 ps | `make pnr PNR_TOP=cz_completion_writer`, `make pnr-check` |
+| `cz_result_resolver` | not routed, slack after global routing | +165.4 ps | +20.1 ps | `make pnr PNR_TOP=cz_result_resolver` |
+| `cz_epoch_ctrl` | not routed, slack after global routing | +52.3 ps | +21.2 ps | `make pnr PNR_TOP=cz_epoch_ctrl` |
+| `cz_placement` | not routed, slack after global routing, 929 router violations left after the third detailed routing pass when the run ended, commit `650f5c0` | +331.7 ps | | `make pnr PNR_TOP=cz_placement` |
+| `cz_bucket_bank_group` | not routed, slack after global routing | +116.0 ps | +20.2 ps | `make pnr PNR_TOP=cz_bucket_bank_group` |
+| `cz_overflow_group` | not routed, slack after the clock tree | +609.9 ps | +20.0 ps | `make pnr PNR_TOP=cz_overflow_group` |
+| `cz_update_back` | not laid out since the placement decision was registered at its input | | | `make pnr PNR_TOP=cz_update_back` |
+| `cz_hit_counter_bank` | not placed | | | `make pnr PNR_TOP=cz_hit_counter_bank` |
+| `cz_descriptor_reader`, `cz_update_front` | not run | | | |
 
-Several of these runs predate later RTL changes to their unit, and
-doc/known_issues.rst says which.
+For a top that has not been routed, the one figure is the worst slack of
+the ORFS report after the step named. Several of these runs predate later
+RTL changes to their unit, and doc/known_issues.rst says which.
 
 ## Synthesis and timing
 
