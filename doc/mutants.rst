@@ -170,9 +170,11 @@ Results
 
 With the new tests, the proof and the waiver below, ``make mutants JOBS=4``
 ends with 28 killed, 1 equivalent, 1 waived, no survivor and no row left
-unrun. It took 11 minutes 32 seconds of wall time and 37 CPU minutes on this
-machine, shared with other jobs at a load average near 30 on 8 cores. Most
-of the time goes into the baseline builds of the five testbenches.
+unrun. It took 11 minutes 32 seconds of wall time and 37 CPU minutes on an
+8-core machine shared with other jobs at a load average near 30. Most of the
+time goes into the baseline builds of the five testbenches. The latest run,
+on commit ``41bb539`` after m26 followed its moved line, gave the same
+result.
 
 The first run of the table, before any new test, killed 24 of the 30 faults
 in their tests. One (m10) hung the update engine and ran into the wall-clock
