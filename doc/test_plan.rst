@@ -914,8 +914,16 @@ part in the CI log.
 On eight cores, ``bash .ci/run`` on commit ``bcccace`` took 38 min 51 s on
 the shared build machine, beside a layout and the whole-design timing run.
 Coverage took 2,331 s and mutants 2,274 s, side by side. The run failed on
-a stale coverage waiver and two mutant rows, which Known issues lists with
-their fixes.
+a coverage waiver that no longer matched, because the bucket lane had gained
+a function, on mutant m26, whose old text occurs twice in its file away from
+its moved line, and on m10, whose run hit the wall-clock limit of that time
+(five times its baseline) on the loaded machine. Commit ``a85d051`` dropped
+the waiver, and commit ``41bb539`` moved m26 to its line and set the limit
+to ten times the baseline and at least ten minutes. The coverage report on
+that run's data then passed (lines 99.3%, branches 99.1%, 160 bins hit and
+22 waived), and ``make mutants`` on commit ``41bb539`` killed 28, with 1
+proved equivalent, 1 waived and none left unrun. The whole CI has not been
+run again in one piece.
 
 The two-core figure has not been measured in one piece. A clean clone was
 run as CI runs it (``env -i PATH="$PATH" HOME= taskset -c 0,1

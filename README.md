@@ -213,6 +213,6 @@ netlists.
 
 ## Known issues
 
-[doc/known_issues.rst](doc/known_issues.rst) lists the 56 open items,
+[doc/known_issues.rst](doc/known_issues.rst) lists the 57 open items,
 grouped by function, verification and physical design, each with its reason
 and current figure.
