@@ -133,8 +133,9 @@ given in doc/test_plan.rst (CI cost).
 
 ## Measured results
 
-Every figure below was printed by the named make target. The targets are the
-requirements' figures.
+Every figure below was printed by the named make target, except the two-core
+CI time, which is projected from the CPU seconds that the runners print. The
+targets are the requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
