@@ -101,12 +101,10 @@ Verification
   ``assert_read_bursts_pop``, ``assert_records_push``,
   ``assert_records_pop``, ``assert_write_bursts_push``, ``assert_w_last``,
   ``assert_descriptors_limit`` and ``assert_result_latency``.
-- ``make probes`` has not been run in one piece, and the two probes of the
-  sixth engine stage (``interlock_skips_write_stage`` and
-  ``overflow_view_skips_last_fill``) have not been run. Of the other 48
-  active rows, run in groups, 40 fired their named assertion, 6 stopped on a
-  twin and 2 passed, and some of these results predate later RTL changes
-  (Test plan, Probe results).
+- ``make probes`` has not been run in one piece. Its 50 active rows ran in
+  groups, where 42 fired their named assertion, 6 stopped on a twin and 2
+  passed, and some of these results predate later RTL changes (Test plan,
+  Probe results).
 - ``epoch_commit_waits_for_log`` is kept out of ``make probes`` as a
   comment, because its fault cannot change the design. A commit request
   never meets a batch log push, which ``make formal-cz_commit_alone``

@@ -425,7 +425,11 @@ the same assertions as before. ``bucket_lane_queue_waits_for_scrub``,
 run again, and their results are from the RTL before that change.
 ``inject_taken_on_load`` was added after the descriptor reader's
 ``inject_taken`` was registered, and ran on its own through
-``dv/checkers/run_probes.sh``.
+``dv/checkers/run_probes.sh``. The two probes of the sixth engine stage,
+``interlock_skips_write_stage`` and ``overflow_view_skips_last_fill``, ran
+together through ``dv/checkers/run_probes.sh`` at ``JOBS=1`` on the current
+RTL, and both fired (13 min 18 s of wall time, 376 CPU seconds of mutant
+builds).
 
 .. list-table::
    :header-rows: 1
@@ -680,6 +684,16 @@ run again, and their results are from the RTL before that change.
      - ``first_cycle_default_willow``
      - ``g_front[1].u_tree_index.u_tree_index_checker.assert_leaf``
      - fired
+   * - ``interlock_skips_write_stage``
+     - the leaf interlock leaves out the write stage
+     - ``random_mix_min_birch``
+     - ``u_update_engine.u_update_checker.g_interlock[1].assert_interlock_write_stage``
+     - fired
+   * - ``overflow_view_skips_last_fill``
+     - the overflow view ignores the last decided fill
+     - ``random_mix_min_birch``
+     - ``u_update_engine.u_update_checker.assert_overflow_fill_free``
+     - fired
 
 Results per checker
 ~~~~~~~~~~~~~~~~~~~
@@ -774,8 +788,10 @@ that fired.
      - fired on both
    * - ``cz_update_checker``
      - ``command_dropped_before_ready``, ``lanes_fixed_priority_min``,
-       ``lanes_fixed_priority_default``
-     - fired in ``u_command_held``, the lane grant bound did not fire
+       ``lanes_fixed_priority_default``, ``interlock_skips_write_stage``,
+       ``overflow_view_skips_last_fill``
+     - fired in ``u_command_held``, ``assert_interlock_write_stage`` and
+       ``assert_overflow_fill_free``, the lane grant bound did not fire
    * - ``cz_update_fifo_checker``
      - ``update_fifo_head_from_tail``
      - fired
