@@ -200,12 +200,11 @@ RTL changes to their unit, and doc/known_issues.rst says which.
 
 ## Synthesis and timing
 
-Every unit meets 3.0 ns between flops at the default build
-(`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`), and
-doc/implementation.rst gives the figure of each unit. At the maximum build
-only the bucket bank group, the overflow array's two parts and the placement
-have been synthesized. The whole design is timed from its linked unit
-netlists.
+At the default build every unit meets 3.0 ns between flops, both alone
+(`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`, with the figure of each
+unit in doc/implementation.rst) and in the linked whole design below. At the
+maximum build only the bucket bank group, the overflow array's two parts and
+the placement have been synthesized.
 
 | target | required | measured | make target |
 |---|---|---|---|
