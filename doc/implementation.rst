@@ -150,7 +150,7 @@ max      8      4096    32     256
 
 For example::
 
-    make synth BUILD=/path/out SYNTH_TOP=cz_overflow_array SYNTH_BUILD=max
+    make synth BUILD=/path/out SYNTH_TOP=cz_placement SYNTH_BUILD=max
     make pnr BUILD=/path/out PNR_TOP=cz_result_resolver NUM_CORES=4
     make pnr-check BUILD=/path/out PNR_CHECK_TOPS=cz_result_resolver
     make pnr-release BUILD=/path/out NUM_CORES=4
