@@ -947,7 +947,7 @@ run as CI runs it (``env -i PATH="$PATH" HOME= taskset -c 0,1
 8-core build machine at a load average of 28 to 68. In 130 minutes it
 finished lint, elab, formal, the unit benches and 12 of the 50 top-level
 runs that the list then held, so its wall time is not a CI figure. The
-table gives the CPU seconds of its parts, which depend far less on the
+table gives the CPU seconds of its parts. They depend far less on the
 machine's load than the wall times, which were several times the CPU time.
 
 .. list-table::
