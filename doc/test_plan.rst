@@ -425,7 +425,11 @@ the same assertions as before. ``bucket_lane_queue_waits_for_scrub``,
 run again, and their results are from the RTL before that change.
 ``inject_taken_on_load`` was added after the descriptor reader's
 ``inject_taken`` was registered, and ran on its own through
-``dv/checkers/run_probes.sh``.
+``dv/checkers/run_probes.sh``. The two probes of the sixth engine stage,
+``interlock_skips_write_stage`` and ``overflow_view_skips_last_fill``, ran
+together through ``dv/checkers/run_probes.sh`` at ``JOBS=1`` on the current
+RTL, and both fired (13 min 18 s of wall time, 376 CPU seconds of mutant
+builds).
 
 .. list-table::
    :header-rows: 1
@@ -680,6 +684,16 @@ run again, and their results are from the RTL before that change.
      - ``first_cycle_default_willow``
      - ``g_front[1].u_tree_index.u_tree_index_checker.assert_leaf``
      - fired
+   * - ``interlock_skips_write_stage``
+     - the leaf interlock leaves out the write stage
+     - ``random_mix_min_birch``
+     - ``u_update_engine.u_update_checker.g_interlock[1].assert_interlock_write_stage``
+     - fired
+   * - ``overflow_view_skips_last_fill``
+     - the overflow view ignores the last decided fill
+     - ``random_mix_min_birch``
+     - ``u_update_engine.u_update_checker.assert_overflow_fill_free``
+     - fired
 
 Results per checker
 ~~~~~~~~~~~~~~~~~~~
@@ -774,8 +788,10 @@ that fired.
      - fired on both
    * - ``cz_update_checker``
      - ``command_dropped_before_ready``, ``lanes_fixed_priority_min``,
-       ``lanes_fixed_priority_default``
-     - fired in ``u_command_held``, the lane grant bound did not fire
+       ``lanes_fixed_priority_default``, ``interlock_skips_write_stage``,
+       ``overflow_view_skips_last_fill``
+     - fired in ``u_command_held``, ``assert_interlock_write_stage`` and
+       ``assert_overflow_fill_free``, the lane grant bound did not fire
    * - ``cz_update_fifo_checker``
      - ``update_fifo_head_from_tail``
      - fired
@@ -909,10 +925,30 @@ CI has 120 minutes, and ``bash .ci/run`` must finish within 100 minutes on
 two cores and should take about 30 minutes on eight. The runners print the
 wall time and CPU seconds of every build, run and proof, and ``make ci``
 prints both for each of its five targets, so you can find the cost of each
-part in the CI log. The table gives the CPU seconds measured on two cores
-(``taskset -c 0,1``, ``nproc`` reporting 2) on a clean clone, as CI runs
-it, on the shared 8-core build machine. A CPU figure does not depend on the
-machine's load, but a wall time there was several times the CPU time.
+part in the CI log.
+
+On eight cores, ``bash .ci/run`` on commit ``bcccace`` took 38 min 51 s on
+the shared build machine, beside a layout and the whole-design timing run.
+Coverage took 2,331 s and mutants 2,274 s, side by side. The run failed on
+a coverage waiver that no longer matched, because the bucket lane had gained
+a function, on mutant m26, whose old text occurs twice in its file away from
+its moved line, and on m10, whose run hit the wall-clock limit of that time
+(five times its baseline) on the loaded machine. Commit ``a85d051`` dropped
+the waiver, and commit ``41bb539`` moved m26 to its line and set the limit
+to ten times the baseline and at least ten minutes. The coverage report on
+that run's data then passed (lines 99.3%, branches 99.1%, 160 bins hit and
+22 waived), and ``make mutants`` on commit ``41bb539`` killed 28, with 1
+proved equivalent, 1 waived and none left unrun. The whole CI has not been
+run again in one piece.
+
+The two-core figure has not been measured in one piece. A clean clone was
+run as CI runs it (``env -i PATH="$PATH" HOME= taskset -c 0,1
+/usr/bin/time -v bash .ci/run``, with ``nproc`` reporting 2) on the shared
+8-core build machine at a load average of 28 to 68. In 130 minutes it
+finished lint, elab, formal, the unit benches and 12 of the 50 top-level
+runs that the list then held, so its wall time is not a CI figure. The
+table gives the CPU seconds of its parts. They depend far less on the
+machine's load than the wall times, which were several times the CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -958,24 +994,28 @@ machine's load, but a wall time there was several times the CPU time.
      - 479, so about 1,198 for all 30
      - ``make mutants``
 
-The run as CI runs it had not finished after 130 minutes, at a load average
-of 28 to 68, so its wall time is not a CI figure. The parts measured come to
-5,305 CPU seconds. With the estimates in the table the whole CI takes
-about 9,000 CPU seconds. Because the five targets of ``make ci`` now run
-side by side, both cores stay busy until the end, which gives about
-75 minutes on two cores of their own. The coverage report, which the
-run did not reach, is not counted. On eight cores the same CPU time is
-about 19 minutes, and the longest single chain, the maximum build's
-compile (on two of the eight jobs) and its run, takes about 12 minutes, so
-the aim of 30 minutes holds if the estimates do. The top-level runs are
-estimated high, because the runs measured include the two update-rate
-mixes and the Table I placement, the heaviest runs of the list.
+The parts measured come to 5,305 CPU seconds, and with the estimates in the
+table the whole CI takes about 9,000 CPU seconds. The five targets of
+``make ci`` run side by side, so both cores stay busy until the end, which
+gives about 75 minutes on two cores of their own. The coverage report, which
+the run did not reach, is not counted. On eight cores the same CPU time is
+about 19 minutes, and the longest single chain, the maximum build's compile
+(on two of the eight jobs) and its run, takes about 12 minutes. The eight-core
+run above, beside a layout and the whole-design timing run, took twice
+that. The top-level runs are estimated high, because
+the runs measured include the two update-rate mixes and the Table I
+placement, the heaviest runs of the list.
 
-Four changes cut the cost:
+Simulation time goes to the design model, not the testbench. In
+``random_mix_default_amber``, perf puts 75% of the samples in the 128 slot
+RAM wrapper instances, 17% in the rest of the design and 2% in the
+testbench classes (1.5% at the maximum build with 3,000 live rules).
+
+Four measures keep the cost down:
 
 * ``make ci`` starts coverage, mutants, formal, elab and lint together. In
-  the serial order a core idled whenever a phase was down to its last job,
-  for example the single-threaded end of a top-level build, the coverage
+  a serial order a core idles whenever a phase is down to its last job, for
+  example the single-threaded end of a top-level build, the coverage
   report, and the mutant runner's waits for its slowest baseline build and
   run.
 * Coverage and mutants run at nice 10 in CI, because the ring fetch proofs
@@ -991,6 +1031,7 @@ Four changes cut the cost:
   twentieth. The killed runs measured took under 7 CPU seconds either way
   (6 s for m09 with both limits), so this saves little.
 
-No test, run, mutant or target was dropped, and no stimulus was shortened.
-The largest remaining duplicate is the mutants' own plain build of five
-benches that the coverage regression also builds (Known issues).
+No test, run, mutant or target was dropped to save time, and no stimulus
+was shortened. The largest remaining duplicate is the mutants' own plain
+build of five benches that the coverage regression also builds (Known
+issues).
