@@ -652,9 +652,10 @@ read descriptors by the interface rule, passed in
 other checkers, some of them with the faults above, are listed in the test
 plan under Assertion probes.
 
-Neither ``cz_free_list_checker`` nor ``cz_leaf_count_checker`` has been
-shown to fire in simulation yet. ``random_mix_min_birch`` passed on a copy of
-the RTL with ``free_list_read_beside_return`` applied. In the block the fault
+``cz_free_list_checker`` and ``cz_leaf_count_checker`` fire in simulation
+on probes of their own (test plan, Assertion probes), but not on this
+fault. ``random_mix_min_birch`` passed on a copy of the RTL with
+``free_list_read_beside_return`` applied. In the block the fault
 takes effect only when a return meets a prefetch read, which needs room in
 the prefetch buffer. The cleanup returns entries only after the drain, and
 the engine takes no entry while the cleanup runs, so the buffer has refilled

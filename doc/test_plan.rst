@@ -384,52 +384,28 @@ own file under the instance that the checker names (for example
 Probe results
 ~~~~~~~~~~~~~
 
-The results come from two rounds. In the first, the seven descriptor reader
-probes ran through ``dv/checkers/run_probes.sh``, and the others of that
-round were built and run by hand with the build and run steps of
-``dv/mutants/run.sh``, against the baseline builds of that run, because its
-process ended before it reached them. Every other row ran in the second
-round through ``dv/checkers/run_probes.sh`` at ``JOBS=2``, in three calls
-grouped by build, except ``resolver_ignores_overflow``, which was added last
-and built and run the same way by hand against the baseline objects of the
-third call. The first call was stopped after eight rows to free memory on
-the shared machine, and its other five rows ran in the third. The summary
-lines of the first two calls were lost with that stop and with an edit of
-the runner during the second, so their results were read from each run's log
-with the runner's rule.
+The table gives the result of every row from one run of ``make probes
+JOBS=2`` on the table as committed, 61 rows with the comment row left out.
+The run took 86 min 1 s of wall time and 6,946 CPU seconds (user and system
+time of the run and of every process it started, from ``/usr/bin/time``),
+on the shared 8-core build machine at a load average of about 23, with a
+layout run beside it for part of the time. Of the CPU seconds, the two baseline builds (minimum and
+default) took 915, the ten baseline runs 238, the row builds 5,456 and the
+row runs 296, as the mutant runner's summary prints them. The largest
+single process peaked at 840 MB. Every row built and ran.
 
-The descriptor buffer has since grown to 128 entries with 32 descriptors in
-flight, and three descriptor reader rows no longer found their old lines, so
+Of the 61 rows, 48 fired a named assertion and 13 did not. Eight of
+these stopped first on a twin, which is another assertion that checks the
+same rule and fails in the same cycle or earlier. Two stopped first on
+another checker that catches the effect of the fault earlier, one ended at the test's error limit with no
+assertion failed, and two passed their tests (the fixed-priority lane
+arbiter, Known issues). ``make probes`` therefore ends with a failure
+status.
+
+``overflow_free_ignores_odd_plane`` was moved to its new line in
+``cz_placement``, where the overflow view now also applies the decision on
+the placement outputs. The fault itself is unchanged. Before the move,
 ``make probes`` stopped at its table check.
-``read_claim_ignores_requested``, ``read_claim_ignores_buffer`` and
-``read_bursts_queue_of_two`` were moved to the new lines and run again by
-hand against the baseline objects of the write-side rerun. The in-flight
-descriptors now have a limit of their own, so leaving them out of the buffer
-claim overfills the buffer, and ``read_claim_ignores_requested`` also lists
-``assert_buffer_push``. The other descriptor reader results are from before
-the change. The four write-side rows on
-``completion_backpressure_min_puffin`` were run a second time after the
-memory model's burst checks were merged, with the same results. A twin is
-another assertion that checks the same rule in the same cycle and stopped
-the run first.
-
-A later change turned the overflow group's first entry and the memory
-identifiers into strapped input ports and touched the files of nine rows.
-The overflow pair row was moved to its new line.
-``overflow_pair_high_wrong_entry``, ``resolver_ignores_overflow``,
-``counter_scrub_under_hit`` and ``bucket_write_under_lookup`` were run again
-on the changed RTL through ``dv/checkers/run_probes.sh``, and all four fired
-the same assertions as before. ``bucket_lane_queue_waits_for_scrub``,
-``counter_ready_while_busy``, ``counter_response_held``,
-``resolver_drops_back_to_back`` and ``action_event_both_classes`` were not
-run again, and their results are from the RTL before that change.
-``inject_taken_on_load`` was added after the descriptor reader's
-``inject_taken`` was registered, and ran on its own through
-``dv/checkers/run_probes.sh``. The two probes of the sixth engine stage,
-``interlock_skips_write_stage`` and ``overflow_view_skips_last_fill``, ran
-together through ``dv/checkers/run_probes.sh`` at ``JOBS=1`` on the current
-RTL, and both fired (13 min 18 s of wall time, 376 CPU seconds of mutant
-builds).
 
 .. list-table::
    :header-rows: 1
@@ -455,9 +431,9 @@ builds).
      - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_buffer_push``
      - fired
    * - ``read_buffer_one_over``
-     - a read burst may fill the descriptor buffer to 33
+     - a read burst may fill the descriptor buffer one past its size
      - ``random_mix_min_birch``
-     - ``u_ring_fetch.u_ring_read_checker.assert_descriptors_open``
+     - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_buffer_push``
      - fired
    * - ``read_claim_ignores_buffer``
      - the buffer claim leaves out the descriptors buffered
@@ -478,11 +454,6 @@ builds).
      - descriptor load without checking the buffer
      - ``random_mix_min_birch``
      - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_buffer_pop``
-     - fired
-   * - ``inject_taken_on_load``
-     - ``inject_taken`` also reported after every descriptor load
-     - ``random_mix_min_birch``
-     - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_inject_after_write``
      - fired
    * - ``records_push_when_full``
      - completion_ready ignores a full record buffer
@@ -547,7 +518,7 @@ builds).
    * - ``resolver_drops_back_to_back``
      - result of a lookup right behind another dropped
      - ``random_mix_min_birch``
-     - ``u_lookup_checker.g_lane[1].assert_result_due``
+     - ``u_lookup_checker.g_lane[0].assert_result_due``
      - fired
    * - ``resolver_ignores_overflow``
      - overflow candidates left out of the resolve
@@ -564,11 +535,6 @@ builds).
      - ``random_mix_min_birch``
      - ``u_epoch_ctrl.u_epoch_checker.assert_epoch_step``
      - fired
-   * - ``epoch_commit_waits_for_log``
-     - a commit also waits for a cycle without a batch log push
-     - ``random_mix_min_birch``
-     - none
-     - did not fire (test passed), kept out of the run because the fault changes nothing (see below)
    * - ``epoch_commit_waits_for_empty_log``
      - a commit waits until the batch log is empty
      - ``random_mix_min_birch``
@@ -592,8 +558,8 @@ builds).
    * - ``lanes_push_into_full_match_queue``
      - lane push ignores a full bucket match queue
      - ``random_mix_min_birch``
-     - ``u_update_engine.u_back.u_lanes.u_update_lanes_checker.assert_match_credit``
-     - fired
+     - ``g_tree[0].u_bucket_match.g_lane[1].u_lane.u_control.u_queue.u_write_queue_checker.assert_push_not_full``
+     - did not fire (twin first)
    * - ``axil_read_response_dropped``
      - RVALID dropped without RREADY
      - ``random_mix_min_birch``
@@ -657,12 +623,12 @@ builds).
    * - ``overflow_free_ignores_odd_plane``
      - an overflow entry visible only in the odd epoch counted free
      - ``random_mix_min_birch``
-     - ``u_overflow_array.u_overflow_checker.assert_word_into_free``
-     - fired
+     - ``u_update_engine.u_update_checker.assert_overflow_fill_free``
+     - did not fire (twin first)
    * - ``counter_scrub_under_hit``
      - counter scrub issued in a cycle with a hit
      - ``random_mix_min_birch``
-     - ``u_hit_counters.g_bank[0].u_bank.u_hit_counter_bank_checker.assert_issue_free_cycle``
+     - ``u_hit_counters.g_bank[1].u_bank.u_hit_counter_bank_checker.assert_issue_free_cycle``
      - fired
    * - ``counter_ready_while_busy``
      - counter request accepted while one is in progress
@@ -682,7 +648,7 @@ builds).
    * - ``tree_index_extra_cut_bit_default``
      - the same fault
      - ``first_cycle_default_willow``
-     - ``g_front[1].u_tree_index.u_tree_index_checker.assert_leaf``
+     - ``g_front[0].u_tree_index.u_tree_index_checker.assert_leaf``
      - fired
    * - ``interlock_skips_write_stage``
      - the leaf interlock leaves out the write stage
@@ -694,14 +660,77 @@ builds).
      - ``random_mix_min_birch``
      - ``u_update_engine.u_update_checker.assert_overflow_fill_free``
      - fired
+   * - ``inject_taken_on_load``
+     - ``inject_taken`` also reported after every descriptor load
+     - ``random_mix_min_birch``
+     - ``u_ring_fetch.u_reader.u_descriptor_reader_checker.assert_inject_after_write``
+     - fired
+   * - ``free_list_return_uncounted``
+     - a returned action entry is written to the list but not counted
+     - ``random_mix_min_birch``
+     - ``u_epoch_ctrl.u_free_list.u_free_list_checker.assert_listed_count``
+     - fired
+   * - ``free_list_head_kept``
+     - the prefetch head does not advance, so one entry is handed out twice
+     - ``random_mix_min_birch``
+     - ``u_epoch_ctrl.u_free_list.u_free_list_checker.assert_handed_out_listed``
+     - fired
+   * - ``free_return_repeated``
+     - the free part of a cleanup record is never marked done, so its entry is
+       returned again
+     - ``random_mix_min_birch``
+     - ``u_epoch_ctrl.u_free_list.u_free_list_checker.assert_returned_not_listed``
+     - fired
+   * - ``leaf_count_release_ignored``
+     - a cleanup release leaves the leaf counter unchanged
+     - ``random_mix_min_birch``
+     - ``u_update_engine.u_update_checker.unnamedblk5.assert_release_mirror``
+     - did not fire (another checker first)
+   * - ``directory_modify_not_present``
+     - a modify writes an empty directory entry
+     - ``random_mix_min_birch``
+     - none, the test stopped at its error limit
+     - did not fire (error limit)
+   * - ``cleanup_live_plane_loses_fill``
+     - the cleanup clears the live plane's bits set by the last batch
+     - ``random_mix_min_birch``
+     - ``u_lookup_result_checker.g_lane[0].assert_best_rule``
+     - did not fire (another checker first)
+   * - ``lookup_reads_other_parity``
+     - bucket compare reads the other epoch's visibility bits
+     - ``random_mix_min_birch``
+     - ``u_lookup_result_checker.g_lane[1].assert_best_rule``
+     - fired
+   * - ``lookup_port_high_exclusive``
+     - a lookup at a rule's high destination port misses it
+     - ``random_mix_min_birch``
+     - ``u_lookup_result_checker.g_lane[0].assert_best_rule``
+     - fired
+   * - ``directory_modify_not_present_quiet``
+     - the same fault
+     - ``free_list_scrub_min_marten``
+     - ``u_leaf_count_checker.assert_directory_equals_plane``
+     - fired
+   * - ``leaf_count_release_dropped``
+     - the cleanup never reports freed slots
+     - ``free_list_scrub_min_marten``
+     - ``u_leaf_count_checker.assert_counter_equals_slots``
+     - fired
+   * - ``cleanup_shadow_loses_fill``
+     - the same, in the shadow word only, not in the lane writes
+     - ``free_list_scrub_min_marten``
+     - ``u_leaf_count_checker.assert_planes_equal``
+     - fired
 
 Results per checker
 ~~~~~~~~~~~~~~~~~~~
 
 Every bound checker has at least one probe. The table gives the result per
-checker. ``cz_check_start`` and ``cz_checker_stats_pkg`` hold no
-assertion. A shared module counts under its own name, with the instances
-that fired.
+checker. ``cz_overflow_checker``, ``cz_ring_read_checker`` and
+``cz_update_lanes_checker`` stopped no run, because on each of their
+faults another checker fails first (Twins and write-side limits).
+``cz_check_start`` and ``cz_checker_stats_pkg`` hold no assertion. A
+shared module counts under its own name, with the instances that fired.
 
 .. list-table::
    :header-rows: 1
@@ -711,99 +740,146 @@ that fired.
      - result
    * - ``cz_axi_checker``
      - ``ar_burst_five_descriptors``, ``ar_length_one_beat_long``,
-       ``wlast_early``, ``w_partial_strobe``, ``write_bursts_queue_of_sixteen``,
-       ``aw_burst_nine_records``
-     - fired, including ``assert_aw_form`` and ``assert_writes_limit``
+       ``read_claim_ignores_requested``, ``write_bursts_queue_of_sixteen``,
+       ``aw_burst_nine_records``, ``wlast_early``, ``w_partial_strobe``
+     - fired (``assert_ar_length``, ``assert_aw_form``, ``assert_w_count``,
+       ``assert_w_full_strobe``, ``assert_writes_limit``),
+       ``read_claim_ignores_requested`` stopped on ``assert_buffer_push`` of
+       ``cz_descriptor_reader_checker``
    * - ``cz_axil_checker``
      - ``axil_read_exokay``, ``axil_write_response_lost``,
        ``axil_read_unrequested``
-     - fired
+     - fired (``assert_b_follows``, ``assert_r_code``, ``assert_r_requested``)
    * - ``cz_bucket_drain_checker``
      - ``bucket_lane_queue_waits_for_scrub``
-     - fired
+     - fired (``assert_full_bound``)
    * - ``cz_bucket_match_checker``
-     - ``bucket_write_under_lookup``
-     - fired
+     - ``lanes_push_into_full_match_queue``, ``bucket_write_under_lookup``
+     - fired (``assert_write_idle``), ``lanes_push_into_full_match_queue``
+       stopped on ``assert_push_not_full`` of ``cz_write_queue_checker``
    * - ``cz_completion_writer_checker``
      - ``records_push_when_full``, ``records_drain_when_empty``,
        ``write_issue_when_full``, ``write_bursts_pop_on_last_beat``
-     - fired (``assert_write_bursts_pop``), the other three behind their
-       twins
+     - fired (``assert_write_bursts_pop``), ``records_push_when_full`` stopped
+       on ``assert_push_not_full`` of ``cz_update_fifo_checker``,
+       ``records_drain_when_empty`` stopped on ``assert_pop_not_empty`` of
+       ``cz_update_fifo_checker``, ``write_issue_when_full`` stopped on
+       ``assert_push_not_full`` of ``cz_update_fifo_checker``
    * - ``cz_descriptor_reader_checker``
-     - ``read_claim_ignores_buffer``, ``buffer_pop_when_empty``,
-       ``read_bursts_queue_of_two``, ``read_bursts_pop_every_beat``
-     - fired, ``assert_read_bursts_push`` and ``assert_read_bursts_pop``
-       behind their twins
+     - ``read_claim_ignores_requested``, ``read_buffer_one_over``,
+       ``read_claim_ignores_buffer``, ``read_bursts_queue_of_two``,
+       ``read_bursts_pop_every_beat``, ``buffer_pop_when_empty``,
+       ``inject_taken_on_load``
+     - fired (``assert_buffer_pop``, ``assert_buffer_push``,
+       ``assert_inject_after_write``), ``read_bursts_queue_of_two`` stopped on
+       ``assert_push_not_full`` of ``cz_update_fifo_checker``,
+       ``read_bursts_pop_every_beat`` stopped on ``assert_pop_not_empty`` of
+       ``cz_update_fifo_checker``
    * - ``cz_epoch_checker``
      - ``epoch_steps_by_two``, ``epoch_free_return_in_drain``
-     - fired
+     - fired (``assert_drain_quiet``, ``assert_epoch_step``)
    * - ``cz_epoch_commit_checker``
-     - ``epoch_commit_waits_for_empty_log``, ``epoch_commit_waits_for_log``
-     - fired (``epoch_commit_waits_for_empty_log``), the other fault
-       changes nothing
+     - ``epoch_commit_waits_for_empty_log``
+     - fired (``assert_commit_bound``)
+   * - ``cz_free_list_checker``
+     - ``free_list_return_uncounted``, ``free_list_head_kept``,
+       ``free_return_repeated``
+     - fired (``assert_handed_out_listed``, ``assert_listed_count``,
+       ``assert_returned_not_listed``)
    * - ``cz_handshake_checker``
      - ``axil_read_response_dropped``, ``axil_write_response_dropped``,
        ``ar_dropped_before_ready``, ``aw_dropped_before_ready``,
        ``command_dropped_before_ready``
-     - fired in ``u_r_held``, ``u_b_held``, ``u_ar_held``, ``u_aw_held`` and
-       ``u_command_held``
+     - fired (``u_ar_held``, ``u_aw_held``, ``u_b_held``, ``u_command_held``,
+       ``u_r_held``)
    * - ``cz_hit_counter_bank_checker``
      - ``counter_scrub_under_hit``
-     - fired
+     - fired (``assert_issue_free_cycle``)
    * - ``cz_hit_counters_checker``
      - ``counter_ready_while_busy``
-     - fired
+     - fired (``assert_ready_idle``)
    * - ``cz_key_intake_checker``
      - ``key_intake_drops_bypass``
-     - fired
+     - fired (``assert_latency``)
+   * - ``cz_leaf_count_checker``
+     - ``leaf_count_release_ignored``, ``directory_modify_not_present``,
+       ``cleanup_live_plane_loses_fill``,
+       ``directory_modify_not_present_quiet``, ``leaf_count_release_dropped``,
+       ``cleanup_shadow_loses_fill``
+     - fired (``assert_counter_equals_slots``,
+       ``assert_directory_equals_plane``, ``assert_planes_equal``),
+       ``leaf_count_release_ignored`` stopped on ``assert_release_mirror`` of
+       ``cz_update_checker``, ``directory_modify_not_present`` ended at the
+       error limit, ``cleanup_live_plane_loses_fill`` stopped on
+       ``assert_best_rule`` of ``cz_lookup_result_checker``
    * - ``cz_lookup_checker``
      - ``resolver_drops_back_to_back``
-     - fired
+     - fired (``assert_result_due``)
+   * - ``cz_lookup_result_checker``
+     - ``cleanup_live_plane_loses_fill``, ``lookup_reads_other_parity``,
+       ``lookup_port_high_exclusive``
+     - fired (``assert_best_rule``)
    * - ``cz_overflow_checker``
-     - ``overflow_free_ignores_odd_plane``
-     - fired
+     - ``overflow_pair_high_wrong_entry``, ``overflow_free_ignores_odd_plane``
+     - did not fire, ``overflow_pair_high_wrong_entry`` stopped on
+       ``assert_visibility`` of ``cz_overflow_visibility_checker``,
+       ``overflow_free_ignores_odd_plane`` stopped on
+       ``assert_overflow_fill_free`` of ``cz_update_checker``
    * - ``cz_overflow_visibility_checker``
      - ``overflow_pair_high_wrong_entry``
-     - fired
+     - fired (``assert_visibility``)
    * - ``cz_priority_tree_checker``
      - ``priority_tree_loser_wins``
-     - fired
+     - fired (``assert_best``)
    * - ``cz_resolver_order_checker``
      - ``resolver_ignores_overflow``
-     - fired
+     - fired (``assert_best``)
    * - ``cz_response_checker``
      - ``counter_response_held``
-     - fired in ``u_response`` of ``cz_hit_counters_checker``
+     - fired (``assert_response_expected``)
    * - ``cz_result_resolver_checker``
-     - ``action_event_both_classes``, ``resolver_drops_back_to_back``
-     - fired (``action_event_both_classes``)
+     - ``resolver_drops_back_to_back``, ``action_event_both_classes``
+     - fired (``assert_event_one_class``), ``resolver_drops_back_to_back``
+       stopped on ``assert_result_due`` of ``cz_lookup_checker``
    * - ``cz_ring_order_checker``
      - ``completion_tail_one_ahead``
-     - fired
+     - fired (``assert_completion_tail``)
    * - ``cz_ring_read_checker``
      - ``read_claim_ignores_requested``, ``read_buffer_one_over``
-     - fired, before the descriptor buffer grew
+     - did not fire, ``read_claim_ignores_requested`` stopped on
+       ``assert_buffer_push`` of ``cz_descriptor_reader_checker``,
+       ``read_buffer_one_over`` stopped on ``assert_buffer_push`` of
+       ``cz_descriptor_reader_checker``
    * - ``cz_tree_index_checker``
      - ``tree_index_extra_cut_bit``, ``tree_index_extra_cut_bit_default``
-     - fired on both
+     - fired (``assert_leaf``)
    * - ``cz_update_checker``
-     - ``command_dropped_before_ready``, ``lanes_fixed_priority_min``,
-       ``lanes_fixed_priority_default``, ``interlock_skips_write_stage``,
-       ``overflow_view_skips_last_fill``
-     - fired in ``u_command_held``, ``assert_interlock_write_stage`` and
-       ``assert_overflow_fill_free``, the lane grant bound did not fire
+     - ``lanes_fixed_priority_min``, ``lanes_fixed_priority_default``,
+       ``lanes_push_into_full_match_queue``,
+       ``overflow_free_ignores_odd_plane``, ``interlock_skips_write_stage``,
+       ``overflow_view_skips_last_fill``, ``leaf_count_release_ignored``
+     - fired (``assert_interlock_write_stage``, ``assert_overflow_fill_free``,
+       ``assert_release_mirror``), ``lanes_fixed_priority_min`` passed its
+       test, ``lanes_fixed_priority_default`` passed its test,
+       ``lanes_push_into_full_match_queue`` stopped on ``assert_push_not_full``
+       of ``cz_write_queue_checker``
    * - ``cz_update_fifo_checker``
-     - ``update_fifo_head_from_tail``
-     - fired
+     - ``read_bursts_queue_of_two``, ``read_bursts_pop_every_beat``,
+       ``records_push_when_full``, ``records_drain_when_empty``,
+       ``write_issue_when_full``, ``update_fifo_head_from_tail``
+     - fired (``assert_head_order``, ``assert_pop_not_empty``,
+       ``assert_push_not_full``)
    * - ``cz_update_lanes_checker``
-     - ``lanes_push_into_full_match_queue``, ``lanes_fixed_priority_min``,
-       ``lanes_fixed_priority_default``
-     - fired (``lanes_push_into_full_match_queue``), the lane grant bound
-       did not fire
+     - ``lanes_fixed_priority_min``, ``lanes_fixed_priority_default``,
+       ``lanes_push_into_full_match_queue``
+     - did not fire, ``lanes_fixed_priority_min`` passed its test,
+       ``lanes_fixed_priority_default`` passed its test,
+       ``lanes_push_into_full_match_queue`` stopped on ``assert_push_not_full``
+       of ``cz_write_queue_checker``
    * - ``cz_write_queue_checker``
-     - ``write_queue_head_from_other_entry``
-     - fired
-
+     - ``lanes_push_into_full_match_queue``,
+       ``write_queue_head_from_other_entry``
+     - fired (``assert_head_order``, ``assert_push_not_full``)
 
 Twins and write-side limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -814,9 +890,11 @@ and the record buffer of the completion writer are ``cz_update_fifo``
 instances, whose own checker asserts the same push and pop rules as
 ``assert_read_bursts_push``, ``assert_read_bursts_pop`` and
 ``assert_records_pop`` and fires first. ``assert_descriptors_limit`` of
-``cz_axi_checker`` counts the same descriptors as
-``assert_descriptors_open`` of ``cz_ring_read_checker``, which fires first,
-so it has not been seen to fail. The early WLAST stops on
+``cz_axi_checker`` and ``assert_descriptors_open`` of
+``cz_ring_read_checker`` count the descriptors in flight. Both faults aimed
+at them now overfill the 128-entry descriptor buffer first and stop on
+``assert_buffer_push`` of ``cz_descriptor_reader_checker``, so neither has
+been seen to fail on the current RTL. The early WLAST stops on
 ``assert_w_count``, the burst length check, before ``assert_w_last``. The
 dropped result of ``resolver_drops_back_to_back`` stops on the port check of
 ``cz_lookup_checker`` before the latency check of
@@ -834,8 +912,59 @@ own ``cz_update_fifo_checker``, so ``assert_records_push`` and
 ``assert_write_bursts_push`` of ``cz_completion_writer_checker`` have not
 been seen to fail, although both queues now fill.
 
+A lane push into a full bucket match queue
+(``lanes_push_into_full_match_queue``) stops on ``assert_push_not_full`` of
+the queue's own ``cz_write_queue_checker`` before ``assert_match_credit`` of
+``cz_update_lanes_checker``. An overflow fill into an entry that is still
+visible in the odd epoch (``overflow_free_ignores_odd_plane``) stops on
+``assert_overflow_fill_free`` of ``cz_update_checker``, which checks the fill
+at the engine's write, before ``assert_word_into_free`` of
+``cz_overflow_checker`` sees it in the array.
+
 The fixed-priority lane arbiter passes both ``lane_fairness`` runs, as
 listed in Known issues.
+
+Free list, leaf count and lookup result checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the three properties of ``cz_free_list_checker`` fired on a fault
+of its own in ``random_mix_min_birch``, whose unchanged run hands out 1,218
+action entries and returns 419. ``cz_lookup_result_checker`` fired on a
+compare that reads the other epoch's visibility bits and on a destination
+port range whose high bound is left out. The checkers of the bucket match
+unit, the priority tree and the resolver compare against the candidates
+that the faulty compare formed, so ``assert_best_rule`` was the first
+failure in both runs.
+
+``cz_leaf_count_checker`` checks its three properties only in quiet
+cycles, once the engine and the epoch controller have been idle for six
+cycles. ``random_mix_min_birch`` keeps the engine busy and reaches 799
+checked quiet cycles in its run of 66,942 cycles. With
+``directory_modify_not_present`` its scoreboard reported the first error at
+cycle 53,574, and the test stopped at its limit of 20 errors at cycle
+59,421 with no failure of the checker. The mismatch stays once the fault
+has acted, so the checker reached no quiet cycle in that time.
+``free_list_scrub_min_marten`` commits small batches of modifies with idle
+gaps of up to 96 cycles and reaches 616,182 checked quiet cycles, so
+``directory_modify_not_present_quiet`` runs the same fault on it. There it
+fired ``assert_directory_equals_plane``.
+
+``leaf_count_release_ignored`` stops on ``assert_release_mirror`` of
+``cz_update_checker``, which compares every release write of a leaf counter
+with a mirror of its own in the cycle of the write.
+``leaf_count_release_dropped`` drops the cleanup's release report instead,
+so the counter and that mirror both keep the freed slots and only the
+shadow words show them free. It fired ``assert_counter_equals_slots`` in
+``free_list_scrub_min_marten``.
+
+``cleanup_live_plane_loses_fill`` changes the live plane during the
+cleanup, in the shadow word and in the lane writes, so a rule that the
+live epoch shows disappears from the lanes. ``assert_best_rule`` of
+``cz_lookup_result_checker`` fails first. That checker takes a lane write
+as done when it is pushed, which holds only because a cleanup never changes
+a live result, and the fault breaks that rule. ``cleanup_shadow_loses_fill``
+puts the same fault into the shadow word alone, and fired
+``assert_planes_equal`` in ``free_list_scrub_min_marten``.
 
 Tree index: the extra cut bit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
