@@ -1002,8 +1002,9 @@ changes.
 Three runs now fail on the fault, each on ``assert_leaf`` of
 ``cz_tree_index_checker``. ``cut_positions_unused_min_saffron`` programs
 counts below log2(LEAVES) with key bits that vary past the count, and
-stopped at cycle 328,765. ``first_cycle_default_willow`` sends lookups from
-the first ready cycle, before any tree-cut, and stopped at cycle 115 on a
+stopped at cycle 32,866 in the probe run above (simulation time 328,665 ps,
+at 10 ps a cycle). ``first_cycle_default_willow`` sends lookups from the
+first ready cycle, before any tree-cut, and stopped at cycle 11 (115 ps) on a
 reset cut set (count 0 and position 0, so the extra bit is source address
 bit 0). ``cut_positions_unused_default_thistle`` stopped too, in a run that
 the verification of the new test made with a one-row copy of the probe
