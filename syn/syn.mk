@@ -143,12 +143,16 @@ gate-synth: $(GATE_NETLIST)
 
 # Synthesize hierarchically so that ABC maps one module at a time. A flat run
 # hands ABC the whole top as one module and does not finish in an hour.
-$(GATE_NETLIST): $(RTL_FILES) syn/config.mk
+# Instances of equal RTL are merged into one module first
+# (syn/gate_dedup.tcl), so that each unit is mapped once and the simulators
+# read it once.
+$(GATE_NETLIST): $(RTL_FILES) syn/config.mk syn/gate_dedup.tcl
 	@$(MAKE) --no-print-directory flow-home
 	@mkdir -p $(GATE_DIR)
 	@echo "gate: hierarchical synthesis of cz_acl_top, build min"
 	TMPDIR=/tmp TERM=$${TERM:-dumb} /usr/bin/time -f "gate: synthesis wall %e s, peak %M KiB" \
-	  $(call orfs,$(GATE_DIR),cz_acl_top,min) SYNTH_HIERARCHICAL=1 synth
+	  $(call orfs,$(GATE_DIR),cz_acl_top,min) SYNTH_HIERARCHICAL=1 \
+	  SYNTH_CANONICALIZE_TCL=$(SYN_ROOT)/syn/gate_dedup.tcl synth
 	@grep -E "[0-9] +[0-9.E+]+ +cells$$|Chip area" \
 	  $(GATE_DIR)/reports/asap7/cz_acl_top/min/synth_stat.txt
 
