@@ -134,7 +134,7 @@ GATE_UDPS = $(wildcard syn/models/udp/*.v)
 GATE_FLOPS = $(wildcard syn/models/cz_gate_*.sv)
 GATE_COMMANDS ?= 200
 GATE_CYCLES ?= 200
-GATE_MEMORY ?= 12
+GATE_MEMORY ?= 4
 orfs_variable = $$($(call orfs,$(GATE_DIR),cz_acl_top,min) --no-print-directory print-$(1) | sed -n 's/^$(1): //p')
 
 .PHONY: gate-synth gate-reset gate-test
@@ -182,30 +182,70 @@ gate-reset: $(GATE_FLAT)
 	  vvp -n $(GATE_DIR)/reset.vvp +CZ_GATE_CYCLES=$(GATE_CYCLES) | tee $(GATE_DIR)/reset.log
 	@grep -q "gate reset: PASS" $(GATE_DIR)/reset.log || { echo "gate: FAIL, see $(GATE_DIR)/reset.log"; exit 1; }
 
-# Run a short random mix on the netlist. Verilator stays at -O1, but gcc
-# compiles the generated code at -O0, because at -O1 it took about eight
-# times as long on the ring fetch alone. The C++ is built in a step of its
-# own, so that Verilator has returned its memory before gcc starts. Every
-# process is held under GATE_MEMORY GiB of address space, so that a shared
-# machine's layout runs keep their memory and the build fails instead.
+# Run a short random mix on the netlist. Verilator keeps the whole netlist in
+# memory at about 14 KiB a cell, so the largest units (GATE_BLOCKS) are each
+# verilated alone into a library with --lib-create, and the testbench run
+# takes their wrappers instead of their netlists. Each run then reads only
+# its own module files, found by -y in one file per module. -fno-dfg cut the
+# memory of the overflow array by a third at no cost in time. gcc compiles at -O0,
+# because at -O1 it took about eight times as long on the ring fetch alone.
+# Every process is held under GATE_MEMORY GiB of address space, so that a
+# build that outgrows a shared machine fails instead of taking memory from
+# the layout runs beside it.
+GATE_BLOCKS ?= cz_bucket_bank_group cz_overflow_group cz_bucket_control cz_completion_writer \
+  cz_descriptor_reader cz_epoch_ctrl cz_update_front cz_placement cz_update_back cz_hit_counter_bank
+GATE_MODULES = $(GATE_DIR)/modules
+GATE_LIBRARIES = $(GATE_DIR)/libraries
 GATE_LIMIT = prlimit --as=$$(($(GATE_MEMORY) << 30))
+GATE_VERILATOR = $(GATE_LIMIT) verilator -Wno-fatal -Wno-lint -Wno-style -O1 -fno-dfg \
+  --x-assign unique --x-initial unique -CFLAGS -O0 --output-split 20000 --output-split-cfuncs 2000 \
+  -y $(GATE_MODULES) -y syn/models +libext+.v+.sv
+space := $(subst ,, )
 
-gate-test: $(GATE_FLAT)
-	@echo "gate: verilating the top-level testbench on the netlist, at most $(GATE_MEMORY) GiB a process"
-	/usr/bin/time -f "gate: verilation wall %e s, peak %M KiB" \
-	  $(GATE_LIMIT) verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -O1 --x-assign unique --x-initial unique -CFLAGS -O0 -j $(or $(JOBS),2) \
-	  --output-split 20000 --output-split-cfuncs 2000 \
-	  +define+CZ_GATE --top-module cz_tb_top -f dv/gate/files.f $(GATE_FLAT) \
-	  $(GATE_RAM_MODELS) $(GATE_FLOPS) \
+# Verilate and compile each block once per netlist
+$(GATE_LIBRARIES)/blocks.txt: $(GATE_FLAT)
+	@echo "gate: one file per module of $(GATE_FLAT)"
+	rm -rf $(GATE_MODULES) $(GATE_LIBRARIES)
+	mkdir -p $(GATE_MODULES) $(GATE_LIBRARIES)
+	awk '/^module / { name = $$2; sub(/^\\/, "", name); sub(/\(.*/, "", name); \
+	  file = "$(GATE_MODULES)/" name ".v" } file { print > file } \
+	  /^endmodule/ { close(file); file = "" }' $(GATE_FLAT)
+	ls $(GATE_MODULES) | sed -n 's/\.v$$//p' | grep -E '^($(subst $(space),|,$(strip $(GATE_BLOCKS))))_[0-9]+$$' \
+	  > $(GATE_LIBRARIES)/blocks.list || { echo "gate: FAIL, no module of $(GATE_BLOCKS) in the netlist"; exit 1; }
+	@echo "gate: $$(wc -l < $(GATE_LIBRARIES)/blocks.list) libraries, at most $(GATE_MEMORY) GiB a process"
+	@set -e; for block in $$(cat $(GATE_LIBRARIES)/blocks.list); do \
+	  echo "gate: verilating $$block"; \
+	  /usr/bin/time -o $(GATE_LIBRARIES)/$$block.time -f "gate: $$block verilation wall %e s, peak %M KiB" \
+	    $(GATE_VERILATOR) --cc --lib-create $$block --top-module $$block $(GATE_MODULES)/$$block.v \
+	    --Mdir $(GATE_LIBRARIES)/$$block > $(GATE_LIBRARIES)/$$block.log 2>&1 || \
+	    { tail -5 $(GATE_LIBRARIES)/$$block.log; echo "gate: FAIL, verilation of $$block"; exit 1; }; \
+	  cat $(GATE_LIBRARIES)/$$block.time; \
+	  /usr/bin/time -o $(GATE_LIBRARIES)/$$block.time -f "gate: $$block C++ build wall %e s, peak %M KiB" \
+	    $(GATE_LIMIT) make -C $(GATE_LIBRARIES)/$$block -f V$$block.mk -j $(or $(JOBS),2) lib$$block.a \
+	    >> $(GATE_LIBRARIES)/$$block.log 2>&1 || \
+	    { tail -5 $(GATE_LIBRARIES)/$$block.log; echo "gate: FAIL, C++ build of $$block"; exit 1; }; \
+	  cat $(GATE_LIBRARIES)/$$block.time; \
+	done
+	mv $(GATE_LIBRARIES)/blocks.list $@
+
+gate-test: $(GATE_LIBRARIES)/blocks.txt
+	rm -rf $(GATE_DIR)/verilator
+	@echo "gate: verilating the top-level testbench on the netlist"
+	/usr/bin/time -o $(GATE_DIR)/verilator.time -f "gate: testbench verilation wall %e s, peak %M KiB" \
+	  $(GATE_VERILATOR) --main --exe --timing --assert -j $(or $(JOBS),2) \
+	  +define+CZ_GATE --top-module cz_tb_top -f dv/gate/files.f $(GATE_MODULES)/cz_acl_top.v \
+	  $$(for block in $$(cat $(GATE_LIBRARIES)/blocks.txt); do \
+	    echo $(GATE_LIBRARIES)/$$block/$$block.sv $(GATE_LIBRARIES)/$$block/lib$$block.a; done) \
 	  $(call build_params,min) --Mdir $(GATE_DIR)/verilator > $(GATE_DIR)/verilator.log 2>&1 || \
 	  { tail -5 $(GATE_DIR)/verilator.log; echo "gate: FAIL, verilation, see $(GATE_DIR)/verilator.log"; exit 1; }
+	@cat $(GATE_DIR)/verilator.time
 	@grep "Verilator: Walltime" $(GATE_DIR)/verilator.log
 	@echo "gate: compiling the generated C++, $(or $(JOBS),2) jobs"
-	/usr/bin/time -f "gate: C++ build wall %e s, peak %M KiB" \
+	/usr/bin/time -o $(GATE_DIR)/compile.time -f "gate: C++ build wall %e s, peak %M KiB" \
 	  $(GATE_LIMIT) make -C $(GATE_DIR)/verilator -f Vcz_tb_top.mk -j $(or $(JOBS),2) \
 	  > $(GATE_DIR)/compile.log 2>&1 || \
 	  { tail -5 $(GATE_DIR)/compile.log; echo "gate: FAIL, C++ build, see $(GATE_DIR)/compile.log"; exit 1; }
+	@cat $(GATE_DIR)/compile.time
 	@echo "gate: random mix, $(GATE_COMMANDS) commands"
 	set -o pipefail; /usr/bin/time -f "gate: random mix wall %e s, peak %M KiB" \
 	  $(GATE_DIR)/verilator/Vcz_tb_top +CZ_TEST=random_mix +CZ_SEED=2202 \
