@@ -327,6 +327,16 @@ test                           builds            what it drives and checks
                                                  ring with its commit, and small batches right
                                                  behind full ones. Every flip must come within 64
                                                  cycles of the batch's last lane push.
+``overflow_churn``             min, default      Eight batches of 160 inserts, moves and deletes
+                                                 of rules that no tree takes, over an ID pool of
+                                                 three quarters of ``OVERFLOW``, a third of them
+                                                 IPv6 pairs. The completion ring (64 records) is
+                                                 held full while each batch is fetched, so the
+                                                 engine then runs the buffered commands back to
+                                                 back. The run fails unless a quarter of the
+                                                 commands were placed in the overflow and one
+                                                 engine overflow write in 16 commands came two
+                                                 cycles after another.
 =============================  ================  ==================================================
 
 The ports do not show when a table write lands, so ``commit_latency`` takes

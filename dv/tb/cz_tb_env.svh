@@ -42,6 +42,11 @@ class cz_tb_env;
   int unsigned         visibility_over;
   longint unsigned     flip_cycle[$];
 
+  // Engine overflow writes two cycles after another one, which only
+  // commands that issue back to back make
+  logic [1:0]          overflow_write_history;
+  int unsigned         overflow_writes_back_to_back;
+
   function new(virtual cz_tb_if tb_vif, virtual cz_lookup_if lookup_vif, virtual cz_axil_if axil_vif,
                virtual cz_axi_if axi_vif, int unsigned trees, int unsigned leaves,
                int unsigned slots, int unsigned overflow);
@@ -110,8 +115,11 @@ class cz_tb_env;
     if (!tb_vif.rst_n) begin
       push_since_flip = 0;
       epoch_seen = '0;
+      overflow_write_history = '0;
       return;
     end
+    if (tb_vif.engine_overflow_write && overflow_write_history[1]) overflow_writes_back_to_back++;
+    overflow_write_history = {overflow_write_history[0], tb_vif.engine_overflow_write};
     if (lookup_vif.epoch != epoch_seen) begin
       flip_cycle.push_back(now);
       host.epoch_shown[lookup_vif.epoch] = now;

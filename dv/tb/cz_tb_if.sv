@@ -10,6 +10,7 @@ interface cz_tb_if (
 
   // Engine lane pushes, probed at the top level for the visibility figure
   logic            engine_push;
+  logic            engine_overflow_write;
   logic [EPOCH_W-1:0] epoch;
   logic            irq;
 endinterface

@@ -100,9 +100,11 @@ module cz_tb_top;
   // renames those nets, so the gate-level run leaves the visibility figures out.
 `ifdef CZ_GATE
   assign tb_if.engine_push = 1'b0;
+  assign tb_if.engine_overflow_write = 1'b0;
 `else
   assign tb_if.engine_push = (|u_dut.engine_match_push) || u_dut.engine_resolver_push ||
                              u_dut.engine_overflow_write_valid;
+  assign tb_if.engine_overflow_write = u_dut.engine_overflow_write_valid;
 `endif
   assign tb_if.epoch = lookup_if.epoch;
 

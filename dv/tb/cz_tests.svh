@@ -695,6 +695,88 @@ class cz_test_overflow_spill extends cz_test;
   endtask
 endclass
 
+// Overflow fills, moves and deletes run two cycles apart. The completion
+// ring is held full while a batch is fetched, so the engine then takes the
+// buffered commands back to back, and each decision meets the overflow writes
+// of the two commands ahead of it. Rules inserted in the batch free their
+// entries as soon as they are moved or deleted.
+class cz_test_overflow_churn extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Rule that no tree takes. Its profile and VRF follow the rule ID, so a
+  // key aimed at the rule matches every version of it, and two IDs share
+  // each VRF. Every third ID is IPv6 and takes an aligned pair.
+  function rule_t churn_rule(int unsigned rule_id);
+    rule_t rule;
+    rule = env.stimulus.overflow_rule(rule_id, 16'($urandom));
+    rule.value[V4_VRF_LSB+:V4_VRF_W] = V4_VRF_W'(rule_id / 2);
+    if (rule_id % 3 == 0) begin
+      rule.profile = PROFILE_IPV6;
+      rule.value = '0;
+      rule.mask = '0;
+      cz_tb_stimulus::set_prefix(rule, V6_VRF_LSB, V6_VRF_W, V6_VRF_W);
+      rule.value[V6_VRF_LSB+:V6_VRF_W] = V6_VRF_W'(rule_id / 2);
+      cz_tb_stimulus::set_port(rule, V6_SRC_PORT_LSB, 16'h0000, 16'hFFFF);
+      cz_tb_stimulus::set_port(rule, V6_DST_PORT_LSB, 16'h0000, 16'hFFFF);
+    end
+    return rule;
+  endfunction
+
+  // Insert an absent rule, else move or delete a present one
+  function command_t churn_command(int unsigned pool);
+    int unsigned rule_id;
+    rule_id = $urandom % pool;
+    if (!env.stimulus.knows(rule_id)) return env.insert(churn_rule(rule_id));
+    if (cz_tb_log::chance(55)) return env.modify(churn_rule(rule_id));
+    env.stimulus.forget(rule_id);
+    return cz_tb_stimulus::delete_command(rule_id);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    int unsigned pool;
+    int unsigned rounds;
+    int unsigned batch;
+    pool = env.overflow * 3 / 4;
+    rounds = plusarg("CZ_ROUNDS", 8);
+    batch = plusarg("CZ_BATCH", 160);
+    env.host.completion_size = 6;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    env.stimulus.hit_percent = 90;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      commands.delete();
+      repeat (batch) commands.push_back(churn_command(pool));
+      commands.push_back(cz_tb_stimulus::commit_command());
+
+      // Hold the completions until the rest of the batch is buffered
+      env.host.consume_enable = 0;
+      fork
+        env.host.submit(commands);
+      join_none
+      env.wait_cycles(16 * batch);
+      env.host.consume_enable = 1;
+      env.host.wait_complete(400000, "overflow churn");
+      cz_tb_log::info($sformatf("round %0d of %0d: %0d live rules, %0d overflow entries in use, %0d overflow placements",
+                                round + 1, rounds, env.model.live_rules(), env.model.overflow_used(),
+                                env.model.overflow_placement_count()));
+    end
+    cz_tb_log::info($sformatf("%0d engine overflow writes came two cycles after another", env.overflow_writes_back_to_back));
+    if (env.model.overflow_placement_count() < rounds * batch / 4) begin
+      cz_tb_log::error($sformatf("only %0d overflow placements in %0d commands", env.model.overflow_placement_count(),
+                                 rounds * batch));
+    end
+    if (env.overflow_writes_back_to_back < rounds * batch / 16) begin
+      cz_tb_log::error($sformatf("only %0d back-to-back overflow writes in %0d commands, the test needs %0d",
+                                 env.overflow_writes_back_to_back, rounds * batch, rounds * batch / 16));
+    end
+    finish_checks();
+  endtask
+endclass
+
 // Keys at the edges of each rule's port ranges
 class cz_edge_key_source extends cz_key_source;
   rule_t rules[$];
@@ -3625,6 +3707,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "r11_lane_scrub_ecc": begin cz_test_ecc_scrub test = new(env, name, 1'b0); return test; end
     "delete_reinsert": begin cz_test_delete_reinsert test = new(env, name); return test; end
     "overflow_spill": begin cz_test_overflow_spill test = new(env, name); return test; end
+    "overflow_churn": begin cz_test_overflow_churn test = new(env, name); return test; end
     "range_straddle": begin cz_test_range_straddle test = new(env, name); return test; end
     "cut_positions_unused": begin cz_test_cut_positions_unused test = new(env, name); return test; end
     "counter_clear": begin cz_test_counter_clear test = new(env, name, 1'b0); return test; end
