@@ -19,6 +19,9 @@ class cz_host_driver;
   int unsigned     executed;
   int unsigned     completion_head;
   command_t        sent[int unsigned];
+  // Descriptor bit that a reserved_nonzero command sets, by command index,
+  // where a test places it away from the last bit of word 31
+  int unsigned     reserved_position[int unsigned];
   completion_t     received[int unsigned];
   longint unsigned completion_cycle[int unsigned];
 
@@ -68,6 +71,7 @@ class cz_host_driver;
     executed = 0;
     completion_head = 0;
     sent.delete();
+    reserved_position.delete();
     received.delete();
     completion_cycle.delete();
     memory.written.delete();
@@ -125,7 +129,8 @@ class cz_host_driver;
       if (stop_submit) return;
       command = commands[index];
       command.ring_index = tail[15:0];
-      descriptor = cz_tb_stimulus::encode(command);
+      if (reserved_position.exists(tail)) descriptor = cz_tb_stimulus::encode(command, reserved_position[tail]);
+      else descriptor = cz_tb_stimulus::encode(command);
       address = command_base + DESCRIPTOR_BYTES * (tail % command_entries());
       for (int beat = 0; beat < DESCRIPTOR_BEATS; beat++) begin
         memory.write_beat(address + 16 * beat, descriptor[128*beat+:128]);

@@ -299,8 +299,11 @@ class cz_tb_stimulus extends cz_key_source;
     return cut_command(tree, profile, count, positions);
   endfunction
 
-  // Descriptor bytes of a command in the package layout
-  static function logic [DESCRIPTOR_W-1:0] encode(command_t command);
+  // Descriptor bytes of a command in the package layout. A command marked
+  // reserved_nonzero sets the descriptor bit at reserved_position, the last
+  // bit of word 31 unless a test names another one.
+  static function logic [DESCRIPTOR_W-1:0] encode(command_t command,
+                                                  int unsigned reserved_position = DESCRIPTOR_W - 1);
     logic [DESCRIPTOR_W-1:0] descriptor;
     descriptor = '0;
     descriptor[7:0] = command.opcode;
@@ -328,7 +331,7 @@ class cz_tb_stimulus extends cz_key_source;
       default: begin
       end
     endcase
-    if (command.reserved_nonzero) descriptor[DESCRIPTOR_W-1] = 1'b1;
+    if (command.reserved_nonzero) descriptor[reserved_position] = 1'b1;
     return descriptor;
   endfunction
 

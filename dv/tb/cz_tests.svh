@@ -2014,6 +2014,76 @@ class cz_test_bad_commands extends cz_test;
   endtask
 endclass
 
+// One reserved bit inside each command type's own words, away from words 24
+// to 31: the profile, priority, counter and rule words of a delete and a
+// commit, the reserved bits of an insert and a modify, and the unused fields
+// of a tree-cut. Each must complete with BAD_COMMAND and no effect.
+class cz_test_reserved_fields extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    command_t    command;
+    int unsigned positions[$];
+    int unsigned first;
+    int unsigned delete_bits[] = '{8, 16, 31, 47, 48, 61, 62, 64, 127, 128, 300, 448, 767};
+    int unsigned commit_bits[] = '{8, 20, 32, 46, 48, 64, 200, 767};
+    int unsigned rule_bits[] = '{9, 15, 47, 62, 63};
+    int unsigned cut_bits[] = '{8, 35, 44, 60, 64, 137, 320, 767};
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    for (int unsigned id = 0; id < 32; id++) commands.push_back(env.insert(env.stimulus.random_rule(id)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts");
+
+    cz_tb_log::info($sformatf("%0d deletes, %0d commits, %0d inserts and modifies and %0d tree-cuts with one reserved bit",
+                              delete_bits.size(), commit_bits.size(), 2 * rule_bits.size(), cut_bits.size()));
+    commands.delete();
+    first = env.host.tail;
+    foreach (delete_bits[index]) begin
+      command = cz_tb_stimulus::delete_command(index);
+      command.reserved_nonzero = 1'b1;
+      env.host.reserved_position[first + commands.size()] = delete_bits[index];
+      commands.push_back(command);
+    end
+    foreach (commit_bits[index]) begin
+      command = cz_tb_stimulus::commit_command();
+      command.reserved_nonzero = 1'b1;
+      env.host.reserved_position[first + commands.size()] = commit_bits[index];
+      commands.push_back(command);
+    end
+    foreach (rule_bits[index]) begin
+      command = cz_tb_stimulus::insert_command(env.stimulus.random_rule(100 + index));
+      command.reserved_nonzero = 1'b1;
+      env.host.reserved_position[first + commands.size()] = rule_bits[index];
+      commands.push_back(command);
+      command = cz_tb_stimulus::modify_command(env.stimulus.random_rule(16 + index));
+      command.reserved_nonzero = 1'b1;
+      env.host.reserved_position[first + commands.size()] = rule_bits[index];
+      commands.push_back(command);
+    end
+    foreach (cut_bits[index]) begin
+      command = env.stimulus.default_cut(index % env.trees, index % 2);
+      command.reserved_nonzero = 1'b1;
+      env.host.reserved_position[first + commands.size()] = cut_bits[index];
+      commands.push_back(command);
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "reserved bits");
+    for (int unsigned index = first; index < first + commands.size() - 1; index++) begin
+      if (env.host.received[index].status != STATUS_BAD_COMMAND) begin
+        cz_tb_log::error($sformatf("opcode %0d with descriptor bit %0d set completed with status %0d, not BAD_COMMAND",
+                                   env.host.sent[index].opcode, env.host.reserved_position[index],
+                                   env.host.received[index].status));
+      end
+    end
+    finish_checks();
+  endtask
+endclass
+
 // Uncorrectable error in a control RAM: FATAL from the command that reads it
 class cz_test_control_fatal extends cz_test;
   memory_class_e          memory_class;
@@ -3728,6 +3798,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "scrub_interval": begin cz_test_scrub_interval test = new(env, name); return test; end
     "batch_limit": begin cz_test_batch_limit test = new(env, name); return test; end
     "bad_commands": begin cz_test_bad_commands test = new(env, name); return test; end
+    "reserved_fields": begin cz_test_reserved_fields test = new(env, name); return test; end
     "fatal_directory": begin cz_test_fatal_directory test = new(env, name); return test; end
     "fatal_shadow": begin cz_test_fatal_shadow test = new(env, name); return test; end
     "fatal_free_list": begin cz_test_fatal_free_list test = new(env, name); return test; end
