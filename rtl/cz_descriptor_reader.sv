@@ -92,6 +92,8 @@ module cz_descriptor_reader
                                                 input logic uncorrectable, input logic [15:0] ring_index);
     command_t parsed;
     logic     tree_cut;
+    logic     remove;
+    logic     commit;
     logic     reserved;
 
     parsed.opcode = words[WORD_HEADER][7:0];
@@ -111,6 +113,8 @@ module cz_descriptor_reader
     end
 
     tree_cut = words[WORD_HEADER][7:0] == OPCODE_TREE_CUT;
+    remove = words[WORD_HEADER][7:0] == OPCODE_DELETE;
+    commit = words[WORD_HEADER][7:0] == OPCODE_COMMIT;
     reserved = tail_reserved;
     if (tree_cut) begin
       reserved |= |words[WORD_HEADER][31:8];
@@ -122,6 +126,14 @@ module cz_descriptor_reader
         reserved |= |words[WORD_CUT_POSITION+position/2][16*(position%2)+CUT_POSITION_W+:16-CUT_POSITION_W];
       end
       for (int unsigned word = WORD_CUT_END; word < KEPT_WORDS; word++) begin
+        reserved |= |words[word];
+      end
+    end else if (remove || commit) begin
+      // Check the rule fields too, which a delete and a commit never read
+      reserved |= |words[WORD_HEADER][31:8];
+      reserved |= |words[WORD_RULE][31:RULE_ID_W];
+      reserved |= commit && |words[WORD_RULE][RULE_ID_W-1:0];
+      for (int unsigned word = WORD_ACTION; word < KEPT_WORDS; word++) begin
         reserved |= |words[word];
       end
     end else begin
