@@ -337,6 +337,12 @@ test                           builds            what it drives and checks
                                                  commands were placed in the overflow and one
                                                  engine overflow write in 16 commands came two
                                                  cycles after another.
+``reserved_fields``            min               Deletes, commits, inserts, modifies and tree-cuts,
+                                                 each with one reserved bit set inside words 0 to
+                                                 23 (for a delete, among others, the profile,
+                                                 priority, counter index, action, value and mask
+                                                 bits, and for a commit also the rule ID). Each
+                                                 must complete with BAD_COMMAND and no effect.
 =============================  ================  ==================================================
 
 The ports do not show when a table write lands, so ``commit_latency`` takes
