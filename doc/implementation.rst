@@ -385,16 +385,22 @@ The gate-level checks run on the netlist of the whole design at the ``min``
 build, outside the per-landing CI. ``make gate-synth`` synthesizes it
 through ORFS with ``SYNTH_HIERARCHICAL=1``, so that ABC maps one module at a
 time with the same ASAP7 cells, macros and ABC script as the layout flow.
-``syn/gate_flatten.tcl`` then expands the netlist module by module into the
-Liberty functions of its cells, as Yosys reads them from the PDK's WC
-libraries. The hierarchy is kept, and the macros are left as black boxes
+The slang frontend gives every instance a module of its own, so before
+synthesis ``syn/gate_dedup.tcl`` (the ORFS ``SYNTH_CANONICALIZE_TCL`` hook)
+merges the modules whose RTLIL is equal up to the generated names. At
+``min`` it merges 501 instance modules into 109, and each unit is then
+mapped once and shared by its instances, as the units of ``make synth-top``
+are. A module that differs in any constant, width or connection is kept on
+its own. ``syn/gate_flatten.tcl`` then expands the netlist module by module
+into the Liberty functions of its cells, as Yosys reads them from the PDK's
+WC libraries. The hierarchy is kept, and the macros are left as black boxes
 for the models in ``syn/models``.
 
 Every flip-flop of the expanded netlist is mapped onto one of two
 primitives (``syn/gate_flops.v``), a rising-edge flip-flop and one with
 asynchronous set and reset. Icarus spends time quadratic in the number of
 event controls in a design, so one always block per flip-flop (about
-122,000 of them) is out of its reach. Icarus takes the primitives as UDPs
+123,000 of them) is out of its reach. Icarus takes the primitives as UDPs
 (``syn/models/udp``), which start at X and turn X on a
 clock edge with an unknown data input. Verilator takes always blocks of the
 same behaviour (``syn/models/cz_gate_dff.sv`` and ``cz_gate_dffsr.sv``). Before the netlist is
@@ -414,54 +420,90 @@ simulation models of the same cells over 200,000 random input steps.
   out, because their targets are gone, and so is the batch visibility
   figure, which reads nets between units.
 
-Verilator runs at ``-O1`` for ``make gate-test``, but gcc compiles the
+Verilator needs about 14 KiB a cell to read and link a netlist, and about
+3 KiB a cell for each instance once it has built its scopes (measured below).
+By these rates one run over the whole merged netlist (276,245 cells in its
+58 modules, 832,249 in its instances) would need about 6 GiB. ``make gate-test`` therefore verilates each of the largest units (``GATE_BLOCKS``: the bucket
+bank group, overflow group, bucket control, both ring fetch parts, epoch
+controller, update front end, placement, update back end and hit counter
+bank) on its own into a library with ``--lib-create``. The testbench run
+takes the Verilog wrappers of these libraries in place of their netlists
+and links the libraries. The expanded netlist is split into one file per
+module, and every Verilator run finds its modules with ``-y``, so that each
+run reads only its own part of the hierarchy. The libraries are built once
+per netlist. Verilator runs at ``-O1 -fno-dfg``, and gcc compiles the
 generated C++ at ``-O0``, with files split at 20,000 statements and
-functions at 2,000. The C++ is built in a step after verilation, so that
-Verilator has released its memory before gcc starts. Every process of the
-build runs under an address-space limit of ``GATE_MEMORY`` GiB (12 by
-default, set with ``prlimit``), so that a build that outgrows the machine
-fails instead of taking memory from the layout runs beside it.
+functions at 2,000. Every process of the build runs under an address-space
+limit of ``GATE_MEMORY`` GiB (4 by default, set with ``prlimit``, against a
+largest process of 1.1 GiB in the table below), so that a build that
+outgrows the machine fails instead of taking memory from the layout runs
+beside it.
 
-These flags were chosen on a hierarchical synthesis of ``cz_ring_fetch``
-alone (61,121 cells, 10,458 flip-flops), expanded by the same script and
-built by hand with the ``make gate-test`` flags. Verilation took 138 s and
-allocated 748 MB, about 12 KiB a cell, so the whole netlist needs about
-10 GiB in Verilator. gcc built the C++ in 60 s on two jobs at ``-O0``. At
-``-O1`` it had compiled only 6 of the 44 files after 9 minutes.
-Hierarchical verilation (``--hierarchical`` with the five largest modules
-marked as blocks) saves little memory at a large cost in time, because each
-block parses every source file again (46 to 59 s and 465 to 635 MB a
-block). It had not reached its C++ step after 16 minutes.
+These choices were measured by hand with the ``make gate-test`` flags on
+hierarchical syntheses of two units at ``min``, expanded by the same
+script. Memory is the peak resident size, as ``/usr/bin/time`` reports it.
 
-The table gives each step on the netlist of commit ``751a87e``. The cell
-expansion is the first step of both checks. Memory is the peak resident
-size of the largest process, as ``/usr/bin/time`` reports it.
+==============================================  =========  ========
+Verilator run                                   memory     CPU time
+==============================================  =========  ========
+``cz_update_back`` (36,740 cells), ``-O1``        516 MiB      38 s
+same with ``-fno-dfg``                            491 MiB      33 s
+same with ``-fno-gate``                           517 MiB      44 s
+same with ``-fno-dfg -fno-gate -fno-table``       584 MiB      50 s
+same with ``-fno-inline``                         565 MiB      36 s
+same with ``-O0``                               1,108 MiB      51 s
+``cz_overflow_array`` (113,520 cells), ``-O1``  1,544 MiB     166 s
+merged instances (108,544 cells), ``-O1``       1,082 MiB      55 s
+merged instances, ``-O1 -fno-dfg``                707 MiB      46 s
+overflow group library alone                      313 MiB      19 s
+``cz_overflow_array`` with the library wrapper     49 MiB       2 s
+==============================================  =========  ========
 
-==============================  ========  ==========  ===========================================
-step                            wall      memory      result
-==============================  ========  ==========  ===========================================
-``make gate-synth``             4,604 s   2.7 GiB     845,997 cells, 122,229 of them flip-flops
-                                                      and 687 macros
-cell expansion                  585 s     0.5 GiB     286 modules, 141 MB of Verilog
-``make gate-reset`` primitives                        pass: UDPs equal the Yosys cell models
-                                                      over 200,000 steps
-``make gate-reset`` build       152 s     6.2 GiB     Icarus build of the expanded netlist
-``make gate-reset`` run         67 s      1.7 GiB     pass: every control output known on each
-                                                      of the 200 cycles after reset
-``make gate-test`` build        over      over        not finished: verilation alone needs more
-                                50 min    9.0 GiB     than the build machine had free
-==============================  ========  ==========  ===========================================
+The overflow array holds four overflow groups, which the merge makes one
+module. Verilator's own statistics (``--stats``) put 360 MB of the merged
+run with ``-fno-dfg`` in reading and linking the netlist and 340 MB in
+building the scopes, so a shared module saves the parse of each copy but not
+its scope. Turning off other optimizations gave no saving
+and ``-O0`` doubled the memory. ``--hierarchical`` with the overflow group
+as a block used 361 MiB, but its first pass reads the whole netlist (360 MB
+on this unit), so on the whole design it would need the memory that the
+libraries avoid.
 
-``make gate-reset`` passed on this netlist, started from X. The RTL has
-changed since ``751a87e`` (among others the update front end's registered
-directory writes and the 128-entry descriptor buffer), so the pass covers
-that commit. The Icarus build needs about 8 GiB free. ``make gate-test``
-has not produced a result. Verilator held 9.0 GiB, within its 12 GiB limit,
-for more than 50 minutes of verilation without reaching the C++ step, so
-you need about 10 GiB and an hour free on the build machine before you
-start it. The same random mix on the RTL (seed 2202, 200 commands, ``min``
-build, run through ``dv/run_list.sh``) passes and ends at cycle 37,976,
-which is the length that a gate-level run has to reach.
+The table gives each step on commit ``c6e18ae``, on an 8-core build
+machine shared with other builds, so the wall times vary with its load. The
+cell expansion is the first step of both checks, and the libraries are the
+first step of ``make gate-test``. Memory is the peak resident size of the
+largest process.
+
+==================================  ========  =========  ========================================
+step                                wall      memory     result
+==================================  ========  =========  ========================================
+``make gate-synth``                 552 s     2.6 GiB    832,249 cells, 122,961 of them
+                                                         flip-flops and 687 macros, in 58 modules
+cell expansion                      86 s      0.5 GiB    58 modules, 45 MB of Verilog
+``make gate-reset`` primitives                           pass: UDPs equal the Yosys cell models
+                                                         over 200,000 steps
+``make gate-reset`` build           65 s      4.6 GiB    Icarus build of the expanded netlist
+``make gate-reset`` run             36 s      1.6 GiB    pass: every control output known on each
+                                                         of the 200 cycles after reset
+``make gate-test`` libraries        541 s     0.5 GiB    ten libraries, verilated and compiled
+                                                         one after another
+``make gate-test`` verilation       60 s      0.7 GiB    testbench, top-level glue and the
+                                                         library wrappers
+``make gate-test`` C++ build        95 s      1.1 GiB    testbench and glue, one job
+``make gate-test`` run              279 s     39 MiB     pass: 8,078 lookups and 211 completions
+                                                         checked, ends at cycle 37,950
+==================================  ========  =========  ========================================
+
+Both checks pass on this netlist. The steps of ``make gate-test`` add up to
+975 s, and none of its processes passed 1.2 GiB. The random mix (seed 2202,
+200 commands) checks every lookup and completion against the reference
+model and ends at cycle 37,950 with the same counts as the same run on the
+RTL at ``min`` (through ``dv/run_list.sh``).
+
+Without the merge, ``make gate-synth`` took 4,324 s on commit ``5765bf6``
+and wrote 286 modules in 137 MB of Verilog, against 1,372 s for the merged
+flow run beside it on the same commit.
 
 Layout results
 --------------
