@@ -131,7 +131,6 @@ GATE_NETLIST = $(GATE_DIR)/results/asap7/cz_acl_top/min/1_2_yosys.v
 GATE_FLAT = $(GATE_DIR)/cz_acl_top_flat.v
 GATE_RAM_MODELS = $(filter-out syn/models/cz_gate_%,$(wildcard syn/models/*.sv))
 GATE_UDPS = $(wildcard syn/models/udp/*.v)
-GATE_FLOPS = $(wildcard syn/models/cz_gate_*.sv)
 GATE_COMMANDS ?= 200
 GATE_CYCLES ?= 200
 GATE_MEMORY ?= 4
