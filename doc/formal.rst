@@ -20,7 +20,8 @@ task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``make formal-cz_lookup_latency``. The proofs need ``sby``, Yosys with
 ``read_slang`` and the ``yices`` solver, and the free list proof also needs
 ``bitwuzla``. Each proof stops after 600 seconds and then counts as failed,
-except the lookup result proofs and the reach run, which stop after 1,800
+except the lookup result proofs and their reach run, which stop after 1,800
+seconds, and the leaf counter proof and its reach run, which stop after 900
 seconds.
 
 Run it as ``make -j2 formal`` to use two proofs at a time. On a machine
@@ -94,16 +95,16 @@ values and which only these proofs lower:
 =================  ====================================  =======  =========
 parameter          size                                  shipped  proof
 =================  ====================================  =======  =========
-``RULE_COUNT``     live rules before an insert is FULL   16,384   4
-``RULE_ID_COUNT``  rule directory words                  32,768   4
-``BATCH_LIMIT``    counted commands in a batch, batch    256      4
+``RULE_COUNT``     live rules before an insert is FULL   16,384   2
+``RULE_ID_COUNT``  rule directory words                  32,768   2
+``BATCH_LIMIT``    counted commands in a batch, batch    256      2
                    log words
-``ACTION_DEPTH``   action entries on the free list       16,640   8 and 6
+``ACTION_DEPTH``   action entries on the free list       16,640   4 and 6
 =================  ====================================  =======  =========
 
 The leaf counter proof drives only the command fields that reach placement:
 the opcode (any value from 0 to 7, so unknown opcodes too), the profile, a
-rule ID below 4, key bits 1 and 0 of value and mask, and for a tree-cut the
+rule ID of 0 or 1, key bits 1 and 0 of value and mask, and for a tree-cut the
 tree, a count from 0 to 3 and a first position of 0 or 1, with the reserved
 flag free. Priority, action, counter index and the other key bits are zero,
 and no descriptor arrives uncorrectable. Priority, action and counter index
@@ -111,9 +112,19 @@ do not reach the shadow words, the leaf counters or the directory, and the
 key bits reach them only through eligibility and the leaf address. A cut at bit 0 or 1 makes a tree eligible
 at either leaf or not eligible, but cuts on port bits (ranges that cross a
 cut bit) are not covered. The lane queue flags (``match_push_full``,
-``resolver_push_full`` and ``queues_empty``), ``completion_ready`` and the
-scrub controls are free in every cycle, and no error is injected. The
-harness keeps the overflow visibility bits as ``cz_overflow_array`` does.
+``resolver_push_full`` and ``queues_empty``) and ``completion_ready`` are
+free in every cycle, and no error is injected. The harness keeps the
+overflow visibility bits as ``cz_overflow_array`` does.
+
+Scrubbing is off in the leaf counter proof (``scrub_enable`` is tied low).
+With no error injected, a scrub read finds nothing to correct and writes
+nothing back, so scrubbing changes only the cycles in which the RAM ports
+are free. The directory and the epoch controller scrub only while the
+engine is idle, and the counter scrub only in cycles without a command or
+release read of the counters. With scrubbing free, ``abc bmc3`` had not
+finished cycle 23 after 9 minutes, because every scrub read of a word
+written by a command must be shown to find no error. Scrubbing with traffic
+is checked in simulation only.
 
 The free list proof takes ``cz_epoch_free_list`` with its SECDED list RAM.
 The harness writes each list position's own index before ``fill`` rises, as
@@ -291,6 +302,56 @@ results compared), ``random_mix_default_amber`` (51,129),
 ``completion_backpressure_min_puffin`` and ``cut_positions_unused_min_saffron``
 passed with it bound. The maximum build was not run with it.
 
+Leaf counter proof
+~~~~~~~~~~~~~~~~~~
+
+The leaf counter proof (``cz_leaf_count``) checks the third invariant of the
+requirements. Its harness (``cz_leaf_count_formal``) connects
+``cz_update_engine`` and ``cz_epoch_ctrl`` with every RAM kept: the rule
+directory, the leaf counters, the shadow words, the batch log and the free
+list. The build has 2 trees of 2 leaves with 2 slots, 2 overflow entries, 2
+rule IDs, ``RULE_COUNT`` 2, ``BATCH_LIMIT`` 2 and ``ACTION_DEPTH`` 4, so one
+IPv6 rule fills a leaf. The harness reads the RAM words by hierarchical
+reference and asserts the following in every cycle in which the engine is
+idle (``engine_idle``), the epoch controller is idle and not busy, and no
+leaf counter read or write, release or directory write is still in flight:
+
+* each leaf counter equals the slots set in either plane of its shadow
+  word;
+* the present directory entries cover exactly the slots, and the overflow
+  entries, whose bit is set in the plane being built (parity of the active
+  epoch plus one), each once;
+* outside a batch (``batch_open`` clear) the two planes of every shadow
+  word and of every overflow entry are equal.
+
+Commands arrive in any order: inserts, deletes, modifies, tree-cuts,
+commits, unknown opcodes and commands with the reserved flag. Spills to the
+overflow and every reject (FULL, DUPLICATE_ID, NOT_FOUND, BATCH_FULL,
+TREE_NOT_EMPTY, BAD_COMMAND) are therefore included.
+
+The proof is bounded. ``abc bmc3`` checks every cycle from reset through
+cycle 35 (depth 36). The reach run ``cz_leaf_count_reach`` (mode ``cover``,
+``smtbmc yices``, same harness and depth) shows what that depth reaches:
+
+===========================================================  ====
+case                                                         step
+===========================================================  ====
+a full leaf, with the properties checked                     19
+a rule in the overflow, with the properties checked          33
+``commit_done`` for a batch that holds a full leaf and a     35
+rule in the overflow
+===========================================================  ====
+
+Like the lookup result proof, both runs map the memories to registers and
+start every register without a reset at zero (``setundef -zero -init``),
+which lets the constant fields of the command payloads fold away. The proof
+relies on the design writing each such register before reading it, and the
+initialization sweeps write every RAM word before the first command. The
+proof does not check this. With every such register free at the start
+instead, ``abc bmc3`` found no counterexample in cycles 0 to 34 but did not
+finish cycle 35 within the 900-second limit (590 s of CPU time, load
+average about 25 on 8 cores).
+
 Proofs
 ------
 
@@ -370,6 +431,17 @@ bound checker that carries the concurrent form.
      - bounded, depth 32
      - pass
      - ``cz_lookup_result_checker``
+   * - each leaf counter equals the slots set in either plane, the
+       directory covers exactly the slots and overflow entries of the plane
+       being built, and outside a batch both planes are equal, in every
+       cycle with nothing in flight
+     - ``cz_update_engine`` and ``cz_epoch_ctrl`` (``cz_leaf_count``), RAMs
+       kept, scrubbing off
+     - TREES 2, LEAVES 2, SLOTS 2, OVERFLOW 2, 2 rule IDs, ``BATCH_LIMIT`` 2
+     - ``abc bmc3``
+     - bounded, depth 36
+     - pass
+     - ``cz_leaf_count_checker``
    * - lane writes all land within 64 cycles of the last push, and
        ``push_full`` never stays set for 32 cycles
      - ``cz_bucket_match``
@@ -500,15 +572,14 @@ Planted faults
 
 Each proof was shown to fail. The faults below are deliberate test bugs.
 ``make formal-faults`` applies each one to a copy of the RTL under the build
-folder, runs the proof on the copy with a 600-second limit (1,800 seconds
-for the lookup result proof, its own limit), and prints the assertion that
+folder, runs the proof on the copy with a 600-second limit (its own limit
+where that is longer), and prints the assertion that
 failed. The fault in the lookup latency proof is searched
 with a bounded run of 30 cycles from reset (``smtbmc``) instead, because
 ``abc pdr`` took close to the limit to find it, and the drain fault with a
 bounded run of 32 cycles and the two ring read faults with runs of 16 and
 20 cycles, so that they fail with a trace from reset. The free list fault is
-searched with a bounded run of 16 cycles, and the leaf counter fault on the
-open leaf counter proof with ``abc bmc3`` over 30 cycles. These bounded runs
+searched with a bounded run of 16 cycles. These bounded runs
 leave out the induction helpers, so the property itself must fail. A fault counts as caught
 when the proof ends in FAIL with a counterexample, or in UNKNOWN when its
 induction step fails. The epoch faults are of the second kind, because no
@@ -695,53 +766,30 @@ These properties have no proof yet and rest on simulation.
 * The update engine's lane credits (no push into a full lane or action
   queue) are an assumption of the lane queue proof. ``cz_update_lanes_checker``
   asserts them in simulation.
-* The leaf counter invariant, in ``dv/formal/open/cz_leaf_count.sby``
-  (run by ``make formal-open``). Its harness (``cz_leaf_count_formal``)
-  connects ``cz_update_engine`` and ``cz_epoch_ctrl`` with every RAM kept:
-  the rule directory, the leaf counters, the shadow words, the batch log and
-  the free list. At TREES 2, LEAVES 2, SLOTS 4, OVERFLOW 2, four rule IDs,
-  ``RULE_COUNT`` 4, ``BATCH_LIMIT`` 4 and ``ACTION_DEPTH`` 8, it asserts
-  that whenever no command is in flight and the cleanup is done (six cycles
-  with ``engine_idle``, the controller idle and not busy):
+* The leaf counter invariant beyond cycle 35 from reset (see Leaf counter
+  proof). The first state after a commit in which the properties are
+  checked comes after the drain of ``DRAIN_CYCLES`` and the cleanup walk,
+  later than cycle 35, so the proof never checks the plane copy of a
+  cleanup. A release of freed slots to the counters needs a rule committed
+  in one batch and deleted in the next, and the delete can issue only after
+  the first cleanup has ended, so the proof does not reach releases either.
+  It also leaves out scrubbing, error injection, cuts on port bits and the
+  key bits above bit 1.
 
-  * each leaf counter equals the slots set in either plane of its shadow
-    word;
-  * the present directory entries cover exactly the slots, and the overflow
-    entries, whose bit is set in the plane being built (parity of the active
-    epoch plus one), each once;
-  * outside a batch (``batch_open`` clear) the two planes of every shadow
-    word and of every overflow entry are equal.
-
-  Commands arrive in any order, inserts, deletes, modifies, tree-cuts,
-  commits, unknown opcodes and commands with the reserved flag, so spills
-  to the overflow and every reject (FULL, DUPLICATE_ID, NOT_FOUND,
-  BATCH_FULL, TREE_NOT_EMPTY, BAD_COMMAND) are included. The proof is a
-  bounded search from reset (``abc bmc3``, depth 48) and has no induction
-  helpers. ``dv/formal/open/cz_leaf_count_reach.sby`` covers a quiet state
-  with a full leaf, an insert placed in the overflow and a commit (``btor
-  btormc``, depth 48).
-
-  The search is not deep enough yet. A simulation of the harness by hand,
-  with four IPv6 inserts, a modify (rejected with BATCH_FULL, because
-  ``BATCH_LIMIT`` is 4) and a commit given as early as the engine took
-  them, ended initialization in cycle 10, completed the first insert in
-  cycle 22, filled leaf 0 of tree 0 in cycle 34 and flipped the epoch in
-  cycle 44, and no assertion of the harness failed in it. A spill needs one
-  more insert after two leaves are full, so the proof must reach about 45
-  cycles. On the shared machine (load average 25 to 45 on 8 cores) the
-  bounded search found no counterexample in cycles 0 to 29 within a
-  1,200-second limit and in cycles 0 to 36 within a 3,600-second
-  limit, and each cycle took one to five minutes at those depths. The cover
-  run reached bound 20 in 600 seconds without covering any of the three
-  states. With its 600-second limit the proof ends in TIMEOUT, so ``make
-  formal-open`` fails. At a load average of about 20 the 600-second run
-  (``dv/formal/run_proof.sh`` on the open proof) checked cycles 0 to 34. The planted fault ``leaf_count_pair_counted_once``
-  fails the counter assertion at cycle 28 (in 447, 505 and 155 seconds in
-  three runs, the first two close to the 600-second limit), so the property
-  catches a wrong count
-  once a command has completed. Closing the proof needs either far more
-  time per run or k-induction with helper assertions over the back pipeline
-  and the cleanup walk, which were not written.
+  The proof is not closed by k-induction. The properties hold only in a
+  quiet state, and an induction step from an arbitrary state needs helper
+  invariants that tie every in-flight command to the RAMs: the shadow word,
+  the leaf counter count and the decision carried by each of the six back
+  pipeline stages and the stage-7 shadow write, the counts held by the
+  placement's counter pipeline, the directory entries in the front end's
+  read and the queue ahead of issue, the batch log and the cleanup's record
+  buffer, shadow stages, push buffers and release, the overflow writes of
+  stages 6 and 7, and the SECDED check bits of every RAM word. These were
+  not written. ``abc pdr`` was tried at the sizes above on an earlier form of
+  the harness, which checked the properties only after six idle cycles,
+  once with scrubbing free and once with it off. Both were stopped after
+  about 3 minutes of solver time, at frame 24 and still adding clauses,
+  so neither result says whether pdr would converge.
 
   In simulation ``cz_leaf_count_checker`` asserts the same three
   properties in every top-level test, against mirrors of the shadow, counter

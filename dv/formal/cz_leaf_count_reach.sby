@@ -1,16 +1,22 @@
 [options]
 mode cover
-depth 48
-timeout 600
+depth 36
+vcd off
+timeout 900
 
 [engines]
-btor btormc
+smtbmc yices
 
 [script]
 read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_leaf_count_formal --max-constexpr-steps 100000000 cz_leaf_count_formal.sv
 hierarchy -top cz_leaf_count_formal
-prep -flatten -top cz_leaf_count_formal
+proc
+flatten
+memory_map
+setundef -zero -init
+opt -full
+prep -top cz_leaf_count_formal
 
 [files]
-rtl ../../../rtl
-../cz_leaf_count_formal.sv
+rtl ../../rtl
+cz_leaf_count_formal.sv

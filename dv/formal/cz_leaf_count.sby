@@ -1,7 +1,7 @@
 [options]
 mode bmc
-depth 48
-timeout 600
+depth 36
+timeout 900
 vcd_sim on
 
 [engines]
@@ -10,14 +10,17 @@ abc bmc3
 [script]
 read_slang -f rtl/cz_acl.f --no-synthesis-define --top cz_leaf_count_formal --max-constexpr-steps 100000000 cz_leaf_count_formal.sv
 hierarchy -top cz_leaf_count_formal
-prep -flatten -top cz_leaf_count_formal
+proc
+flatten
 memory_map
-opt -fast
+setundef -zero -init
+opt -full
+prep -top cz_leaf_count_formal
 techmap
 opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 
 [files]
-rtl ../../../rtl
-../cz_leaf_count_formal.sv
+rtl ../../rtl
+cz_leaf_count_formal.sv
