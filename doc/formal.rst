@@ -65,6 +65,12 @@ in 46 seconds of wall time and 33 seconds of CPU time. With ``yices`` the
 same induction step took from 4 minutes to more than the 600-second limit,
 so the proof uses ``bitwuzla``.
 
+``cz_leaf_count`` and its reach run were added after that run too. Timed
+side by side at a load average of about 25 on 8 cores, ``make
+formal-cz_leaf_count`` passed in 245 seconds of wall time and 142 seconds
+of CPU time, and ``make formal-cz_leaf_count_reach`` in 307 seconds of wall
+time and 192 seconds of CPU time.
+
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
 never touches ``rtl/``. ``make formal-open`` runs the proofs in
@@ -121,10 +127,13 @@ With no error injected, a scrub read finds nothing to correct and writes
 nothing back, so scrubbing changes only the cycles in which the RAM ports
 are free. The directory and the epoch controller scrub only while the
 engine is idle, and the counter scrub only in cycles without a command or
-release read of the counters. With scrubbing free, ``abc bmc3`` had not
-finished cycle 23 after 9 minutes, because every scrub read of a word
-written by a command must be shown to find no error. Scrubbing with traffic
-is checked in simulation only.
+release read of the counters. With scrubbing free and the same script,
+``abc bmc3`` checked cycles 0 to 32 in 309 seconds of solver time, about
+100 of them for cycle 32 alone, because every scrub read of a word written
+by a command must be shown to find no error. The whole proof with
+scrubbing off takes 142 seconds of CPU time, so scrubbing stays off to keep
+``make formal`` short, and scrubbing with traffic is checked in simulation
+only.
 
 The free list proof takes ``cz_epoch_free_list`` with its SECDED list RAM.
 The harness writes each list position's own index before ``fill`` rises, as
@@ -682,8 +691,7 @@ commit can happen within the base case's depth after reset.
      - ``cz_update_write``
      - an IPv6 rule placed in a leaf adds one to the leaf counter instead of
        two
-     - the leaf counter equals the slots set in either plane (open proof,
-       30 cycles from reset)
+     - the leaf counter equals the slots set in either plane (cycle 19)
 
 Five of the bound checkers were also shown to fire in simulation with the
 minimum-build random test (``random_mix_min_birch``) on a copy of the RTL. A

@@ -40,8 +40,8 @@ module cz_leaf_count_formal
 );
 
   // Keep scrubbing off. With no error injected a scrub read never corrects a
-  // word, and proving that for every scrub read made the bounded search too
-  // slow to reach a commit.
+  // word, and proving that for every scrub read more than doubles the time
+  // of the bounded search.
   logic scrub_enable;
   logic scrub_tick;
 
