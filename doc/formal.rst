@@ -73,7 +73,9 @@ cores.
 side by side at a load average of about 25 on 8 cores, ``make
 formal-cz_leaf_count`` passed in 245 seconds of wall time and 142 seconds
 of CPU time, and ``make formal-cz_leaf_count_reach`` in 307 seconds of wall
-time and 192 seconds of CPU time.
+time and 192 seconds of CPU time. In a second pair of runs, one after the
+other beside a top-level build, they took 471 and 287 seconds of wall time
+and 180 and 193 seconds of CPU time.
 
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
@@ -813,11 +815,11 @@ These properties have no proof yet and rest on simulation.
   read and the queue ahead of issue, the batch log and the cleanup's record
   buffer, shadow stages, push buffers and release, the overflow writes of
   stages 6 and 7, and the SECDED check bits of every RAM word. These were
-  not written. ``abc pdr`` was tried at the sizes above on an earlier form of
-  the harness, which checked the properties only after six idle cycles,
-  once with scrubbing free and once with it off. Both were stopped after
-  about 3 minutes of solver time, at frame 24 and still adding clauses,
-  so neither result says whether pdr would converge.
+  not written. ``abc pdr`` on the same harness and script (mode ``prove``)
+  ended in TIMEOUT at a 1,200-second limit, having reached frame 29 without
+  converging. Two shorter tries on an earlier form of the harness, which
+  checked the properties only after six idle cycles, were stopped after
+  about 3 minutes at frame 24.
 
   In simulation ``cz_leaf_count_checker`` asserts the same three
   properties in every top-level test, against mirrors of the shadow, counter
