@@ -807,7 +807,10 @@ These properties have no proof yet and rest on simulation.
   key bits above bit 1.
 
   The proof is not closed by k-induction. The properties hold only in a
-  quiet state, and an induction step from an arbitrary state needs helper
+  quiet state. With no helpers, the induction step of ``smtbmc yices`` at
+  depth 3 fails on a state that is still initializing, in which one
+  overflow entry has its bit set in one plane only, and which turns quiet
+  two cycles later. An induction step from such a state needs helper
   invariants that tie every in-flight command to the RAMs: the shadow word,
   the leaf counter count and the decision carried by each of the six back
   pipeline stages and the stage-7 shadow write, the counts held by the
