@@ -808,10 +808,13 @@ These properties have no proof yet and rest on simulation.
 
   The proof is not closed by k-induction. The properties hold only in a
   quiet state. With no helpers, the induction step of ``smtbmc yices`` at
-  depth 3 fails on a state that is still initializing, in which one
-  overflow entry has its bit set in one plane only, and which turns quiet
-  two cycles later. An induction step from such a state needs helper
-  invariants that tie every in-flight command to the RAMs: the shadow word,
+  depth 3 fails on a state in which the epoch controller is still in its
+  initialization sweep and one overflow entry has its bit set in one plane
+  only, and which turns quiet when the sweep ends three cycles later. That
+  state cannot be reached from reset, because the overflow bits are reset
+  to zero and only commands write them. Excluding it and every other such
+  state needs helper invariants that tie every in-flight command to the
+  RAMs: the shadow word,
   the leaf counter count and the decision carried by each of the six back
   pipeline stages and the stage-7 shadow write, the counts held by the
   placement's counter pipeline, the directory entries in the front end's
