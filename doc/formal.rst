@@ -812,10 +812,10 @@ These properties have no proof yet and rest on simulation.
   initialization sweep and one overflow entry has its bit set in one plane
   only, and which turns quiet when the sweep ends three cycles later. That
   state cannot be reached from reset, because the overflow bits are reset
-  to zero and only commands write them. Excluding it and every other such
-  state needs helper invariants that tie every in-flight command to the
-  RAMs: the shadow word,
-  the leaf counter count and the decision carried by each of the six back
+  to zero and written only by commands and the cleanup after a commit.
+  Excluding it and every other such state needs helper invariants that tie
+  every in-flight command to the RAMs: the shadow word, the leaf counter
+  count and the decision carried by each of the six back
   pipeline stages and the stage-7 shadow write, the counts held by the
   placement's counter pipeline, the directory entries in the front end's
   read and the queue ahead of issue, the batch log and the cleanup's record
