@@ -75,7 +75,9 @@ formal-cz_leaf_count`` passed in 245 seconds of wall time and 142 seconds
 of CPU time, and ``make formal-cz_leaf_count_reach`` in 307 seconds of wall
 time and 192 seconds of CPU time. In a second pair of runs, one after the
 other beside a top-level build, they took 471 and 287 seconds of wall time
-and 180 and 193 seconds of CPU time.
+and 180 and 193 seconds of CPU time. A third run of the proof beside a
+top-level build, at a load average of about 15, passed in 149 seconds of
+wall time and 119 seconds of CPU time.
 
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
