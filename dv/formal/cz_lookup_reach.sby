@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 33
+depth 32
 vcd off
 timeout 1800
 

@@ -8,7 +8,7 @@ module cz_lookup_result_formal
   parameter int unsigned SLOTS         = 4,
   parameter int unsigned OVERFLOW      = 4,
   parameter int unsigned GROUP_ENTRIES = 2,
-  parameter int unsigned ACTION_DEPTH  = 4,
+  parameter int unsigned ACTION_DEPTH  = 2,
   parameter int unsigned PRIORITY_BITS = 2,
   parameter int unsigned ID_BITS       = 2,
   parameter int unsigned ACTION_BITS   = 2,
@@ -514,6 +514,7 @@ module cz_lookup_result_formal
   logic [LANES-1:0]                  expected_tie;
   logic [LANES-1:0]                  expected_full_leaf;
   logic [LANES-1:0]                  expected_spill;
+  logic [LANES-1:0]                  expected_cross_tie;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -598,6 +599,19 @@ module cz_lookup_result_formal
         end
       end
 
+      // Find a tree rule and an overflow rule tied on the winner's priority
+      expected_cross_tie[lane] = 1'b0;
+      for (int slot = 0; slot < TREES * SLOTS; slot++) begin
+        for (int entry = TREES * SLOTS; entry < TREES * SLOTS + OVERFLOW; entry++) begin
+          if (candidate[slot].valid && candidate[entry].valid &&
+              candidate[slot].priority_level == best.priority_level &&
+              candidate[entry].priority_level == best.priority_level &&
+              candidate[slot].rule_id != candidate[entry].rule_id) begin
+            expected_cross_tie[lane] = 1'b1;
+          end
+        end
+      end
+
       // Two matches that share the winner's priority and rule ID but name
       // different actions leave the action open. Unique rule IDs exclude it.
       expected_tie[lane] = 1'b0;
@@ -641,7 +655,8 @@ module cz_lookup_result_formal
     due_action_q <= {due_action_q[LOOKUP_LATENCY-2:0], expected_action};
     due_tie_q <= {due_tie_q[LOOKUP_LATENCY-2:0], expected_tie};
     due_cover_q <= {due_cover_q[LOOKUP_LATENCY-2:0],
-                    expected_hit & expected_full_leaf & expected_spill & {LANES{commit_seen_q}}};
+                    expected_hit & expected_full_leaf & expected_spill & expected_cross_tie &
+                    {LANES{commit_seen_q}}};
     due_parity_q <= {due_parity_q[LOOKUP_LATENCY-2:0], {LANES{parity_q}}};
   end
 
@@ -671,7 +686,8 @@ module cz_lookup_result_formal
   end
 
   // A checked hit after a commit, with a full leaf and an overflow entry
-  // visible, in each parity
+  // visible, and a tree rule and an overflow rule tied on the winner's
+  // priority, in each parity
   logic [LANES-1:0] due_cover;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_cover
