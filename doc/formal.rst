@@ -46,12 +46,12 @@ cz_update_lanes        47
 cz_write_queue         2
 =====================  ========
 
-The lookup result proof and the reach run were timed on their own on the
-same shared machine (load average 8 to 14 on 8 cores).
-``make formal-cz_lookup_result`` runs its two lane tasks side by side and
-passed in 134 s of wall time and 224 s of CPU time.
-``make formal-cz_lookup_reach`` passed in 105 s of wall time and 96 s of
-CPU time.
+The lookup result proof and the reach run were timed side by side on the
+same shared machine (load average 21 to 25 on 8 cores).
+``make formal-cz_lookup_result`` passed in 528 s of wall time and 307 s of
+CPU time, and ``make formal-cz_lookup_reach`` passed in 126 s of wall time
+and 84 s of CPU time. In the engine comparison under Lookup result proof,
+no process used more than 1.1 GB.
 
 The ring proofs run their tasks side by side. Their longest tasks were
 ``read_order`` (266 s of wall time, 70 s of CPU time) and ``write_order``
@@ -205,12 +205,11 @@ array, one result resolver per lane and ``cz_write_encode`` the way
 action writes through that write path, with SECDED encoding, and it drives
 the epoch parity and free lookups on both lanes. The build has one tree of
 2 leaves with 4 slots, 4 overflow entries in two groups of two, and an
-action table of 4 entries. Each lane's results are checked in a task of its
-own (``lane0`` and ``lane1``), in which the other lane's lookups still run
-but its result path falls out of the model. The units take these sizes through their parameters
-(``GROUP_ENTRIES`` of ``cz_overflow_array`` and ``ACTION_DEPTH`` of
-``cz_result_resolver``). Only ``cz_acl_top`` checks the specification's
-ranges, so the units build below them.
+action table of 2 entries. One task checks the results of both lanes
+(``CHECK_LANES`` of the harness selects them). The units take these sizes
+through their parameters (``GROUP_ENTRIES`` of ``cz_overflow_array`` and
+``ACTION_DEPTH`` of ``cz_result_resolver``). Only ``cz_acl_top`` checks the
+specification's ranges, so the units build below them.
 
 Keys and rule words are free at five bit positions of each key half (bits 0,
 64, 80, 96 and 112 of the half), and every other key, value and mask bit is
@@ -218,7 +217,8 @@ zero. In half 0 these are the lowest bits of the IPv4 source address, both
 ports, the protocol and the TCP flags, and IPv6 source address bits. In half
 1 they are IPv6 destination address bits and the lowest bits of both IPv6
 ports, so a port bound is one bit wide. Priorities, rule IDs and action
-values take 2 bits each, so ties in priority and in rule ID occur.
+values take 2 bits each, so ties in priority and in rule ID occur, and a
+rule names one of the two action entries.
 
 The script maps every memory to registers (``memory_map``) and starts every
 register that has no reset at zero (``setundef -zero -init``), so that the
@@ -261,19 +261,74 @@ The parity out of reset is free, so that both parities are covered at the
 same depth. Scrubbing, its ticks and ``rst_n`` after the first cycle are
 free.
 
-The proof is bounded. It checks every result due in the first 32 cycles
-(``smtbmc yices``, mode ``bmc``, depth 32). The reach run
-``cz_lookup_reach`` (mode ``cover``, same harness, depth 33) shows where a
-full leaf, an overflow spill and a commit first meet in a checked result.
-For each parity, a result checked in step 32 is the hit of a lookup that was
-presented after a commit, while all four slots of its leaf and at least one
-overflow entry are visible in its parity. Step 32 is one step past the
-proof's depth, so the proof in ``make formal`` does not reach that case.
-The same proof at depth 33 is kept in
-``dv/formal/open/cz_lookup_result_deep.sby`` (see Not proved). A first run
-with 2 trees and both lanes checked in one task passed steps 0 to 31 but had
-not decided step 32 after 17 minutes of solver CPU time, which is why the
-proof has one tree and a task per lane.
+The proof is bounded. It checks every result due in the first 32 cycles,
+steps 0 to 31 (``abc bmc3``, mode ``bmc``, depth 32). Before the first
+commit nothing is visible in the active parity, so every result is a miss
+until a lookup presented after a commit comes out. A hit on an overflow
+entry written in step 4 can come out in step 30, and the shortest way to a
+lookup that sees a lane write takes 7 cycles:
+
+========  ===============================================================
+step      event
+========  ===============================================================
+0         reset
+1 and 2   initialization sweep of both leaves and both action entries
+3         the sweeps end
+4         ``init_done`` (the bucket match registers its lanes' flags), the
+          first lane write, overflow write or action write
+5         the lane write and the action write leave their queues
+6         commit, with every queue empty
+7         lookup presented in the new parity
+31        its result
+========  ===============================================================
+
+With 4 action entries the action table sweep ended last, in step 4, and
+moved every later event one step, so the first such result came in step 32.
+The harness therefore runs with 2 action entries, which leaves every case of
+the action path in place (a rule names either entry, and an action can be
+rewritten while the other one is in use).
+
+The reach run ``cz_lookup_reach`` (mode ``cover``, same harness, depth 32,
+``smtbmc yices``) shows that the proof reaches the cases it is meant to
+include. For each parity, a result checked in step 31 is the hit of a
+lookup presented after a commit, while all four slots of its leaf and at
+least one overflow entry are visible in its parity, and a matching tree
+rule and a matching overflow rule with different rule IDs share the
+winner's priority, so the resolver decides between them by rule ID. No
+earlier step reaches it. Note that only one lane write fits ahead of that
+commit, so at most two slots of the full leaf hold written words. The
+others hold the zero word of the initialization sweep, an IPv4 rule of
+priority 0, rule ID 0 and action entry 0 with zero bounds, made visible by
+a visibility write. A leaf of four written words needs a second lane
+write. A cover run to depth 33 on a copy of the harness, whose cover
+condition also required every slot of the full leaf to have been written,
+reached it first in step 32 in both parities. That step is the depth-33
+proof in ``dv/formal/open/cz_lookup_result_deep.sby`` (see Not proved).
+
+The engines were compared on this proof at depth 32 with lane 0 checked
+alone (``CHECK_LANES`` 1), by running copies of the sby file with the
+engine line changed on the shared machine (load average 20 to 35 on 8
+cores). The table gives how far each engine got. Step 31, the first in
+which a lane write can be seen, took most of the time of every engine that
+reached it.
+
+====================  ==================================================
+engine                result
+====================  ==================================================
+``abc bmc3``          pass, step 31 in 176 s, 204 s of CPU time in all
+                      (lane 1 alone 202 s, both lanes in one task 316 s)
+``smtbmc yices``      steps 0 to 30 in 105 s, step 31 undecided after 5
+                      minutes, stopped (the same with only the hit and
+                      rule ID asserted)
+``smtbmc bitwuzla``   step 16 after 5 minutes, stopped
+``smtbmc boolector``  step 8 after 80 s, stopped
+``btor btormc``       bound 13 after 2.5 minutes, stopped
+====================  ==================================================
+
+Both lanes in one task cost less CPU time than a task per lane, so the
+proof runs as one task. An earlier run with yices, 2 trees and the old
+action table size had not decided its first step with a possible hit after
+17 minutes of solver CPU time, which is why the proof has one tree.
 
 ``cz_lookup_result_checker`` states the same property at full size in every
 top-level test. It is bound to ``cz_acl_top``, keeps its own shadow of every
@@ -363,10 +418,9 @@ bound checker that carries the concurrent form.
        parity (lowest rule ID on a tie): hit, rule ID and action, no error
        flag, on both lanes and in both parities, with the tables written
        through the lane write path
-     - key intake to result resolver (``cz_lookup_result``, tasks
-       ``lane0`` and ``lane1``), RAMs kept
-     - TREES 1, LEAVES 2, SLOTS 4, OVERFLOW 4, 4 action entries
-     - smtbmc yices
+     - key intake to result resolver (``cz_lookup_result``), RAMs kept
+     - TREES 1, LEAVES 2, SLOTS 4, OVERFLOW 4, 2 action entries
+     - abc bmc3
      - bounded, depth 32
      - pass
      - ``cz_lookup_result_checker``
@@ -557,7 +611,7 @@ commit can happen within the base case's depth after reset.
      - ``cz_bucket_compare``
      - a slot visible in either parity matches
      - the result's hit flag is that of the best visible rule of the
-       lookup's parity (step 29, in both lane tasks)
+       lookup's parity (step 28, on both lanes)
    * - ``overflow_pair_high_wrong_entry``
      - ``cz_overflow_array``
      - a single-entry write also writes the next entry's bits
@@ -679,18 +733,25 @@ These properties have no proof yet and rest on simulation.
   depth that keeps it within 64 cycles rests on an argument about the
   engine's issue rate (see the microarchitecture, Update path). The 64-cycle
   visibility target is measured only in simulation.
-* The lookup result property beyond 32 cycles from reset. The depth that
-  first reaches a full leaf, an overflow spill and a commit in a checked
-  result is 33, and ``dv/formal/open/cz_lookup_result_deep.sby`` runs the
-  proof to it. In its one run, both lane tasks passed steps 0 to 31 and had
-  not decided step 32 when the 1,800-second limit stopped them, after about
-  10 minutes of solver CPU time each, so that proof is undecided and counts
-  as failed. The property was not closed by induction either, which would
-  need invariants that tie every word of both lane copies and every queued
-  write to the shadow. The bounded proof also leaves out uncorrectable
-  errors (nothing is injected), a second tree, cut changes, key and word
-  bits outside its five free positions per half, and wider priorities, rule
-  IDs, actions and port bounds. ``cz_lookup_result_checker`` checks the
+* The lookup result property beyond 32 cycles from reset. By the step table
+  under Lookup result proof, ``make formal`` can check a hit only in steps
+  30 and 31, for a lookup that follows exactly one commit and sees at most
+  one lane write, one action write and the overflow writes of steps 4 and
+  5. A second commit, a hit in the old parity during the drain and a leaf
+  of four written words are therefore not reached. The depth-33 run in
+  ``dv/formal/open/cz_lookup_result_deep.sby`` (``make formal-open``, same
+  harness and engine) is the next step, in which a leaf can hold four
+  written words. In its one run (``dv/formal/run_proof.sh`` on that file,
+  load average about 23 on 8 cores), steps 0 to 31 passed and step 32 was
+  undecided when the 1,800-second limit stopped it, after 1,181 s of CPU
+  time in all, so that proof counts as failed. A copy with 1-bit priorities
+  and action values took as long on step 31 and had not decided step 32
+  after 20 minutes. The property was not closed by induction either, which would need invariants that tie every word of both lane
+  copies and every queued write to the shadow. The bounded proof also
+  leaves out uncorrectable errors (nothing is injected), a second tree, cut
+  changes, key and word bits outside its five free positions per half,
+  action tables of more than 2 entries, and wider priorities, rule IDs,
+  actions and port bounds. ``cz_lookup_result_checker`` checks the
   property on every result without the error flag in the top-level tests.
 * The update engine's lane credits (no push into a full lane or action
   queue) are an assumption of the lane queue proof. ``cz_update_lanes_checker``
