@@ -47,11 +47,11 @@ cz_write_queue         2
 =====================  ========
 
 The lookup result proof and the reach run were timed side by side on the
-same shared machine (load average 21 to 25 on 8 cores).
-``make formal-cz_lookup_result`` passed in 528 s of wall time and 307 s of
-CPU time, and ``make formal-cz_lookup_reach`` passed in 126 s of wall time
-and 84 s of CPU time. In the engine comparison under Lookup result proof,
-no process used more than 1.1 GB.
+same shared machine (load average 19 to 25 on 8 cores), twice.
+``make formal-cz_lookup_result`` passed in 528 and 338 s of wall time and
+307 and 264 s of CPU time, and ``make formal-cz_lookup_reach`` passed in
+126 and 110 s of wall time and 84 and 79 s of CPU time. In the engine
+comparison under Lookup result proof, no process used more than 1.1 GB.
 
 The ring proofs run their tasks side by side. Their longest tasks were
 ``read_order`` (266 s of wall time, 70 s of CPU time) and ``write_order``
