@@ -378,10 +378,10 @@ Leaf counter proof
 ~~~~~~~~~~~~~~~~~~
 
 The leaf counter proof (``cz_leaf_count``) checks that each leaf counter
-equals its valid slots and agrees with the rule directory. Its harness (``cz_leaf_count_formal``) connects
-``cz_update_engine`` and ``cz_epoch_ctrl`` with every RAM kept: the rule
-directory, the leaf counters, the shadow words, the batch log and the free
-list. The build has 2 trees of 2 leaves with 2 slots, 2 overflow entries, 2
+equals its valid slots and agrees with the rule directory. Its harness
+(``cz_leaf_count_formal``) connects ``cz_update_engine`` and
+``cz_epoch_ctrl`` with every RAM kept: the rule directory, the leaf
+counters, the shadow words, the batch log and the free list. The build has 2 trees of 2 leaves with 2 slots, 2 overflow entries, 2
 rule IDs, ``RULE_COUNT`` 2, ``BATCH_LIMIT`` 2 and ``ACTION_DEPTH`` 4, so one
 IPv6 rule fills a leaf. The harness reads the RAM words by hierarchical
 reference and asserts the following in every cycle in which the engine is
@@ -420,8 +420,8 @@ which lets the constant fields of the command payloads fold away. The
 initialization sweeps write every RAM word before the engine takes its first
 command, so the start value of the RAM words does not matter. For the other
 registers the proof relies on the design loading each one before it reads
-it, which the proof does not check. With every such register free at the start
-instead, ``abc bmc3`` found no counterexample in cycles 0 to 34 but did not
+it, which the proof does not check. With every such register free at the
+start instead, ``abc bmc3`` found no counterexample in cycles 0 to 34 but did not
 finish cycle 35 within the 900-second limit (590 s of CPU time, load
 average about 25 on 8 cores).
 
