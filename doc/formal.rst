@@ -20,7 +20,8 @@ task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``make formal-cz_lookup_latency``. The proofs need ``sby``, Yosys with
 ``read_slang`` and the ``yices`` solver, and the free list proof also needs
 ``bitwuzla``. Each proof stops after 600 seconds and then counts as failed,
-except the lookup result proofs and the reach run, which stop after 1,800
+except the lookup result proofs and their reach run, which stop after 1,800
+seconds, and the leaf counter proof and its reach run, which stop after 900
 seconds.
 
 Run it as ``make -j2 formal`` to use two proofs at a time. On a machine
@@ -46,12 +47,12 @@ cz_update_lanes        47
 cz_write_queue         2
 =====================  ========
 
-The lookup result proof and the reach run were timed on their own on the
-same shared machine (load average 8 to 14 on 8 cores).
-``make formal-cz_lookup_result`` runs its two lane tasks side by side and
-passed in 134 s of wall time and 224 s of CPU time.
-``make formal-cz_lookup_reach`` passed in 105 s of wall time and 96 s of
-CPU time.
+The lookup result proof and the reach run were timed side by side on the
+same shared machine (load average 19 to 25 on 8 cores), twice.
+``make formal-cz_lookup_result`` passed in 528 and 338 s of wall time and
+307 and 264 s of CPU time, and ``make formal-cz_lookup_reach`` passed in
+126 and 110 s of wall time and 84 and 79 s of CPU time. In the engine
+comparison under Lookup result proof, no process used more than 1.1 GB.
 
 The ring proofs run their tasks side by side. Their longest tasks were
 ``read_order`` (266 s of wall time, 70 s of CPU time) and ``write_order``
@@ -67,6 +68,16 @@ so the proof uses ``bitwuzla``.
 ``cz_commit_alone`` was added last. ``make formal-cz_commit_alone`` passed
 in 1 s of wall time and 1 s of CPU time at a load average of about 7 on 8
 cores.
+
+``cz_leaf_count`` and its reach run were added after that run too. Timed
+side by side at a load average of about 25 on 8 cores, ``make
+formal-cz_leaf_count`` passed in 245 seconds of wall time and 142 seconds
+of CPU time, and ``make formal-cz_leaf_count_reach`` in 307 seconds of wall
+time and 192 seconds of CPU time. In a second pair of runs, one after the
+other beside a top-level build, they took 471 and 287 seconds of wall time
+and 180 and 193 seconds of CPU time. A third run of the proof beside a
+top-level build, at a load average of about 15, passed in 149 seconds of
+wall time and 119 seconds of CPU time.
 
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
@@ -98,16 +109,16 @@ values and which only these proofs lower:
 =================  ====================================  =======  =========
 parameter          size                                  shipped  proof
 =================  ====================================  =======  =========
-``RULE_COUNT``     live rules before an insert is FULL   16,384   4
-``RULE_ID_COUNT``  rule directory words                  32,768   4
-``BATCH_LIMIT``    counted commands in a batch, batch    256      4
+``RULE_COUNT``     live rules before an insert is FULL   16,384   2
+``RULE_ID_COUNT``  rule directory words                  32,768   2
+``BATCH_LIMIT``    counted commands in a batch, batch    256      2
                    log words
-``ACTION_DEPTH``   action entries on the free list       16,640   8 and 6
+``ACTION_DEPTH``   action entries on the free list       16,640   4 and 6
 =================  ====================================  =======  =========
 
 The leaf counter proof drives only the command fields that reach placement:
 the opcode (any value from 0 to 7, so unknown opcodes too), the profile, a
-rule ID below 4, key bits 1 and 0 of value and mask, and for a tree-cut the
+rule ID of 0 or 1, key bits 1 and 0 of value and mask, and for a tree-cut the
 tree, a count from 0 to 3 and a first position of 0 or 1, with the reserved
 flag free. Priority, action, counter index and the other key bits are zero,
 and no descriptor arrives uncorrectable. Priority, action and counter index
@@ -115,9 +126,22 @@ do not reach the shadow words, the leaf counters or the directory, and the
 key bits reach them only through eligibility and the leaf address. A cut at bit 0 or 1 makes a tree eligible
 at either leaf or not eligible, but cuts on port bits (ranges that cross a
 cut bit) are not covered. The lane queue flags (``match_push_full``,
-``resolver_push_full`` and ``queues_empty``), ``completion_ready`` and the
-scrub controls are free in every cycle, and no error is injected. The
-harness keeps the overflow visibility bits as ``cz_overflow_array`` does.
+``resolver_push_full`` and ``queues_empty``) and ``completion_ready`` are
+free in every cycle, and no error is injected. The harness keeps the
+overflow visibility bits as ``cz_overflow_array`` does.
+
+Scrubbing is off in the leaf counter proof (``scrub_enable`` is tied low).
+With no error injected, a scrub read finds nothing to correct and writes
+nothing back, so scrubbing changes only the cycles in which the RAM ports
+are free. The directory and the epoch controller scrub only while the
+engine is idle, and the counter scrub only in cycles without a command or
+release read of the counters. With scrubbing free and the same script,
+``abc bmc3`` checked cycles 0 to 32 in 309 seconds of solver time, about
+100 of them for cycle 32 alone, because every scrub read of a word written
+by a command must be shown to find no error. The whole proof with
+scrubbing off takes 142 seconds of CPU time, so scrubbing stays off to keep
+``make formal`` short, and scrubbing with traffic is checked in simulation
+only.
 
 The free list proof takes ``cz_epoch_free_list`` with its SECDED list RAM.
 The harness writes each list position's own index before ``fill`` rises, as
@@ -209,12 +233,11 @@ array, one result resolver per lane and ``cz_write_encode`` the way
 action writes through that write path, with SECDED encoding, and it drives
 the epoch parity and free lookups on both lanes. The build has one tree of
 2 leaves with 4 slots, 4 overflow entries in two groups of two, and an
-action table of 4 entries. Each lane's results are checked in a task of its
-own (``lane0`` and ``lane1``), in which the other lane's lookups still run
-but its result path falls out of the model. The units take these sizes through their parameters
-(``GROUP_ENTRIES`` of ``cz_overflow_array`` and ``ACTION_DEPTH`` of
-``cz_result_resolver``). Only ``cz_acl_top`` checks the specification's
-ranges, so the units build below them.
+action table of 2 entries. One task checks the results of both lanes
+(``CHECK_LANES`` of the harness selects them). The units take these sizes
+through their parameters (``GROUP_ENTRIES`` of ``cz_overflow_array`` and
+``ACTION_DEPTH`` of ``cz_result_resolver``). Only ``cz_acl_top`` checks the
+specification's ranges, so the units build below them.
 
 Keys and rule words are free at five bit positions of each key half (bits 0,
 64, 80, 96 and 112 of the half), and every other key, value and mask bit is
@@ -222,7 +245,8 @@ zero. In half 0 these are the lowest bits of the IPv4 source address, both
 ports, the protocol and the TCP flags, and IPv6 source address bits. In half
 1 they are IPv6 destination address bits and the lowest bits of both IPv6
 ports, so a port bound is one bit wide. Priorities, rule IDs and action
-values take 2 bits each, so ties in priority and in rule ID occur.
+values take 2 bits each, so ties in priority and in rule ID occur, and a
+rule names one of the two action entries.
 
 The script maps every memory to registers (``memory_map``) and starts every
 register that has no reset at zero (``setundef -zero -init``), so that the
@@ -265,19 +289,74 @@ The parity out of reset is free, so that both parities are covered at the
 same depth. Scrubbing, its ticks and ``rst_n`` after the first cycle are
 free.
 
-The proof is bounded. It checks every result due in the first 32 cycles
-(``smtbmc yices``, mode ``bmc``, depth 32). The reach run
-``cz_lookup_reach`` (mode ``cover``, same harness, depth 33) shows where a
-full leaf, an overflow spill and a commit first meet in a checked result.
-For each parity, a result checked in step 32 is the hit of a lookup that was
-presented after a commit, while all four slots of its leaf and at least one
-overflow entry are visible in its parity. Step 32 is one step past the
-proof's depth, so the proof in ``make formal`` does not reach that case.
-The same proof at depth 33 is kept in
-``dv/formal/open/cz_lookup_result_deep.sby`` (see Not proved). A first run
-with 2 trees and both lanes checked in one task passed steps 0 to 31 but had
-not decided step 32 after 17 minutes of solver CPU time, which is why the
-proof has one tree and a task per lane.
+The proof is bounded. It checks every result due in the first 32 cycles,
+steps 0 to 31 (``abc bmc3``, mode ``bmc``, depth 32). Before the first
+commit nothing is visible in the active parity, so every result is a miss
+until a lookup presented after a commit comes out. A hit on an overflow
+entry written in step 4 can come out in step 30, and the shortest way to a
+lookup that sees a lane write takes 7 cycles:
+
+========  ===============================================================
+step      event
+========  ===============================================================
+0         reset
+1 and 2   initialization sweep of both leaves and both action entries
+3         the sweeps end
+4         ``init_done`` (the bucket match registers its lanes' flags), the
+          first lane write, overflow write or action write
+5         the lane write and the action write leave their queues
+6         commit, with every queue empty
+7         lookup presented in the new parity
+31        its result
+========  ===============================================================
+
+With 4 action entries the action table sweep ended last, in step 4, and
+moved every later event one step, so the first such result came in step 32.
+The harness therefore runs with 2 action entries, which leaves every case of
+the action path in place (a rule names either entry, and an action can be
+rewritten while the other one is in use).
+
+The reach run ``cz_lookup_reach`` (mode ``cover``, same harness, depth 32,
+``smtbmc yices``) shows that the proof reaches the cases it is meant to
+include. For each parity, a result checked in step 31 is the hit of a
+lookup presented after a commit, while all four slots of its leaf and at
+least one overflow entry are visible in its parity, and a matching tree
+rule and a matching overflow rule with different rule IDs share the
+winner's priority, so the resolver decides between them by rule ID. No
+earlier step reaches it. Note that only one lane write fits ahead of that
+commit, so at most two slots of the full leaf hold written words. The
+others hold the zero word of the initialization sweep, an IPv4 rule of
+priority 0, rule ID 0 and action entry 0 with zero bounds, made visible by
+a visibility write. A leaf of four written words needs a second lane
+write. A cover run to depth 33 on a copy of the harness, whose cover
+condition also required every slot of the full leaf to have been written,
+reached it first in step 32 in both parities. That step is the depth-33
+proof in ``dv/formal/open/cz_lookup_result_deep.sby`` (see Not proved).
+
+The engines were compared on this proof at depth 32 with lane 0 checked
+alone (``CHECK_LANES`` 1), by running copies of the sby file with the
+engine line changed on the shared machine (load average 20 to 35 on 8
+cores). The table gives how far each engine got. Step 31, the first in
+which a lane write can be seen, took most of the time of every engine that
+reached it.
+
+====================  ==================================================
+engine                result
+====================  ==================================================
+``abc bmc3``          pass, step 31 in 176 s, 204 s of CPU time in all
+                      (lane 1 alone 202 s, both lanes in one task 316 s)
+``smtbmc yices``      steps 0 to 30 in 105 s, step 31 undecided after 5
+                      minutes, stopped (the same with only the hit and
+                      rule ID asserted)
+``smtbmc bitwuzla``   step 16 after 5 minutes, stopped
+``smtbmc boolector``  step 8 after 80 s, stopped
+``btor btormc``       bound 13 after 2.5 minutes, stopped
+====================  ==================================================
+
+Both lanes in one task cost less CPU time than a task per lane, so the
+proof runs as one task. An earlier run with yices, 2 trees and the old
+action table size had not decided its first step with a possible hit after
+17 minutes of solver CPU time, which is why the proof has one tree.
 
 ``cz_lookup_result_checker`` states the same property at full size in every
 top-level test. It is bound to ``cz_acl_top``, keeps its own shadow of every
@@ -294,6 +373,57 @@ results compared), ``random_mix_default_amber`` (51,129),
 (1,978 compared and 979 with the error flag left),
 ``completion_backpressure_min_puffin`` and ``cut_positions_unused_min_saffron``
 passed with it bound. The maximum build was not run with it.
+
+Leaf counter proof
+~~~~~~~~~~~~~~~~~~
+
+The leaf counter proof (``cz_leaf_count``) checks that each leaf counter
+equals its valid slots and agrees with the rule directory. Its harness
+(``cz_leaf_count_formal``) connects ``cz_update_engine`` and
+``cz_epoch_ctrl`` with every RAM kept: the rule directory, the leaf
+counters, the shadow words, the batch log and the free list. The build has 2 trees of 2 leaves with 2 slots, 2 overflow entries, 2
+rule IDs, ``RULE_COUNT`` 2, ``BATCH_LIMIT`` 2 and ``ACTION_DEPTH`` 4, so one
+IPv6 rule fills a leaf. The harness reads the RAM words by hierarchical
+reference and asserts the following in every cycle in which the engine is
+idle (``engine_idle``), the epoch controller is idle and not busy, and no
+leaf counter read or write, release or directory write is still in flight:
+
+* each leaf counter equals the slots set in either plane of its shadow
+  word;
+* the present directory entries cover exactly the slots, and the overflow
+  entries, whose bit is set in the plane being built (parity of the active
+  epoch plus one), each once;
+* outside a batch (``batch_open`` clear) the two planes of every shadow
+  word and of every overflow entry are equal.
+
+Commands arrive in any order: inserts, deletes, modifies, tree-cuts,
+commits, unknown opcodes and commands with the reserved flag. Spills to the
+overflow and every reject (FULL, DUPLICATE_ID, NOT_FOUND, BATCH_FULL,
+TREE_NOT_EMPTY, BAD_COMMAND) are therefore included.
+
+The proof is bounded. ``abc bmc3`` checks every cycle from reset through
+cycle 35 (depth 36). The reach run ``cz_leaf_count_reach`` (mode ``cover``,
+``smtbmc yices``, same harness and depth) shows what that depth reaches:
+
+===========================================================  ====
+case                                                         step
+===========================================================  ====
+a full leaf, with the properties checked                     19
+a rule in the overflow, with the properties checked          33
+``commit_done`` for a batch that holds a full leaf and a     35
+rule in the overflow
+===========================================================  ====
+
+Like the lookup result proof, both runs map the memories to registers and
+start every register without a reset at zero (``setundef -zero -init``),
+which lets the constant fields of the command payloads fold away. The
+initialization sweeps write every RAM word before the engine takes its first
+command, so the start value of the RAM words does not matter. For the other
+registers the proof relies on the design loading each one before it reads
+it, which the proof does not check. With every such register free at the
+start instead, ``abc bmc3`` found no counterexample in cycles 0 to 34 but did not
+finish cycle 35 within the 900-second limit (590 s of CPU time, load
+average about 25 on 8 cores).
 
 Proofs
 ------
@@ -367,13 +497,23 @@ bound checker that carries the concurrent form.
        parity (lowest rule ID on a tie): hit, rule ID and action, no error
        flag, on both lanes and in both parities, with the tables written
        through the lane write path
-     - key intake to result resolver (``cz_lookup_result``, tasks
-       ``lane0`` and ``lane1``), RAMs kept
-     - TREES 1, LEAVES 2, SLOTS 4, OVERFLOW 4, 4 action entries
-     - smtbmc yices
+     - key intake to result resolver (``cz_lookup_result``), RAMs kept
+     - TREES 1, LEAVES 2, SLOTS 4, OVERFLOW 4, 2 action entries
+     - abc bmc3
      - bounded, depth 32
      - pass
      - ``cz_lookup_result_checker``
+   * - each leaf counter equals the slots set in either plane, the
+       directory covers exactly the slots and overflow entries of the plane
+       being built, and outside a batch both planes are equal, in every
+       cycle with nothing in flight
+     - ``cz_update_engine`` and ``cz_epoch_ctrl`` (``cz_leaf_count``), RAMs
+       kept, scrubbing off
+     - TREES 2, LEAVES 2, SLOTS 2, OVERFLOW 2, 2 rule IDs, ``BATCH_LIMIT`` 2
+     - ``abc bmc3``
+     - bounded, depth 36
+     - pass
+     - ``cz_leaf_count_checker``
    * - lane writes all land within 64 cycles of the last push, and
        ``push_full`` never stays set for 32 cycles
      - ``cz_bucket_match``
@@ -513,16 +653,15 @@ Planted faults
 
 Each proof was shown to fail. The faults below are deliberate test bugs.
 ``make formal-faults`` applies each one to a copy of the RTL under the build
-folder, runs the proof on the copy with a 600-second limit (1,800 seconds
-for the lookup result proof, its own limit), and prints the assertion that
+folder, runs the proof on the copy with a 600-second limit (its own limit
+where that is longer), and prints the assertion that
 failed. The fault in the lookup latency proof is searched
 with a bounded run of 30 cycles from reset (``smtbmc``) instead, because
 ``abc pdr`` took close to the limit to find it, and the drain fault with a
 bounded run of 32 cycles and the two ring read faults with runs of 16 and
 20 cycles, so that they fail with a trace from reset. The free list fault is
-searched with a bounded run of 16 cycles, the commit barrier fault with one
-of 12 cycles, and the leaf counter fault on the open leaf counter proof with
-``abc bmc3`` over 30 cycles. These bounded runs
+searched with a bounded run of 16 cycles and the commit barrier fault with
+one of 12 cycles. These bounded runs
 leave out the induction helpers, so the property itself must fail. A fault counts as caught
 when the proof ends in FAIL with a counterexample, or in UNKNOWN when its
 induction step fails. The epoch faults are of the second kind, because no
@@ -571,7 +710,7 @@ commit can happen within the base case's depth after reset.
      - ``cz_bucket_compare``
      - a slot visible in either parity matches
      - the result's hit flag is that of the best visible rule of the
-       lookup's parity (step 29, in both lane tasks)
+       lookup's parity (step 28, on both lanes)
    * - ``overflow_pair_high_wrong_entry``
      - ``cz_overflow_array``
      - a single-entry write also writes the next entry's bits
@@ -630,8 +769,7 @@ commit can happen within the base case's depth after reset.
      - ``cz_update_write``
      - an IPv6 rule placed in a leaf adds one to the leaf counter instead of
        two
-     - the leaf counter equals the slots set in either plane (open proof,
-       30 cycles from reset)
+     - the leaf counter equals the slots set in either plane (cycle 19)
 
 Five of the bound checkers were also shown to fire in simulation with the
 minimum-build random test (``random_mix_min_birch``) on a copy of the RTL. A
@@ -698,69 +836,59 @@ These properties have no proof yet and rest on simulation.
   depth that keeps it within 64 cycles rests on an argument about the
   engine's issue rate (see the microarchitecture, Update path). The 64-cycle
   visibility target is measured only in simulation.
-* The lookup result property beyond 32 cycles from reset. The depth that
-  first reaches a full leaf, an overflow spill and a commit in a checked
-  result is 33, and ``dv/formal/open/cz_lookup_result_deep.sby`` runs the
-  proof to it. In its one run, both lane tasks passed steps 0 to 31 and had
-  not decided step 32 when the 1,800-second limit stopped them, after about
-  10 minutes of solver CPU time each, so that proof is undecided and counts
-  as failed. The property was not closed by induction either, which would
-  need invariants that tie every word of both lane copies and every queued
-  write to the shadow. The bounded proof also leaves out uncorrectable
-  errors (nothing is injected), a second tree, cut changes, key and word
-  bits outside its five free positions per half, and wider priorities, rule
-  IDs, actions and port bounds. ``cz_lookup_result_checker`` checks the
+* The lookup result property beyond 32 cycles from reset. By the step table
+  under Lookup result proof, ``make formal`` can check a hit only in steps
+  30 and 31, for a lookup that follows exactly one commit and sees at most
+  one lane write, one action write and the overflow writes of steps 4 and
+  5. A second commit, a hit in the old parity during the drain and a leaf
+  of four written words are therefore not reached. The depth-33 run in
+  ``dv/formal/open/cz_lookup_result_deep.sby`` (``make formal-open``, same
+  harness and engine) is the next step, in which a leaf can hold four
+  written words. In its one run (``dv/formal/run_proof.sh`` on that file,
+  load average about 23 on 8 cores), steps 0 to 31 passed and step 32 was
+  undecided when the 1,800-second limit stopped it, after 1,181 s of CPU
+  time in all, so that proof counts as failed. A copy with 1-bit priorities
+  and action values took as long on step 31 and had not decided step 32
+  after 20 minutes. The property was not closed by induction either, which would need invariants that tie every word of both lane
+  copies and every queued write to the shadow. The bounded proof also
+  leaves out uncorrectable errors (nothing is injected), a second tree, cut
+  changes, key and word bits outside its five free positions per half,
+  action tables of more than 2 entries, and wider priorities, rule IDs,
+  actions and port bounds. ``cz_lookup_result_checker`` checks the
   property on every result without the error flag in the top-level tests.
 * The update engine's lane credits (no push into a full lane or action
   queue) are an assumption of the lane queue proof. ``cz_update_lanes_checker``
   asserts them in simulation.
-* The leaf counter invariant, in ``dv/formal/open/cz_leaf_count.sby``
-  (run by ``make formal-open``). Its harness (``cz_leaf_count_formal``)
-  connects ``cz_update_engine`` and ``cz_epoch_ctrl`` with every RAM kept:
-  the rule directory, the leaf counters, the shadow words, the batch log and
-  the free list. At TREES 2, LEAVES 2, SLOTS 4, OVERFLOW 2, four rule IDs,
-  ``RULE_COUNT`` 4, ``BATCH_LIMIT`` 4 and ``ACTION_DEPTH`` 8, it asserts
-  that whenever no command is in flight and the cleanup is done (six cycles
-  with ``engine_idle``, the controller idle and not busy):
+* The leaf counter invariant beyond cycle 35 from reset (see Leaf counter
+  proof). The first state after a commit in which the properties are
+  checked comes after the drain of ``DRAIN_CYCLES`` and the cleanup walk,
+  later than cycle 35, so the proof never checks the plane copy of a
+  cleanup. A release of freed slots to the counters needs a rule committed
+  in one batch and deleted in the next, and the delete can issue only after
+  the first cleanup has ended, so the proof does not reach releases either.
+  It also leaves out scrubbing, error injection, cuts on port bits and the
+  key bits above bit 1.
 
-  * each leaf counter equals the slots set in either plane of its shadow
-    word;
-  * the present directory entries cover exactly the slots, and the overflow
-    entries, whose bit is set in the plane being built (parity of the active
-    epoch plus one), each once;
-  * outside a batch (``batch_open`` clear) the two planes of every shadow
-    word and of every overflow entry are equal.
-
-  Commands arrive in any order, inserts, deletes, modifies, tree-cuts,
-  commits, unknown opcodes and commands with the reserved flag, so spills
-  to the overflow and every reject (FULL, DUPLICATE_ID, NOT_FOUND,
-  BATCH_FULL, TREE_NOT_EMPTY, BAD_COMMAND) are included. The proof is a
-  bounded search from reset (``abc bmc3``, depth 48) and has no induction
-  helpers. ``dv/formal/open/cz_leaf_count_reach.sby`` covers a quiet state
-  with a full leaf, an insert placed in the overflow and a commit (``btor
-  btormc``, depth 48).
-
-  The search is not deep enough yet. A simulation of the harness by hand,
-  with four IPv6 inserts, a modify (rejected with BATCH_FULL, because
-  ``BATCH_LIMIT`` is 4) and a commit given as early as the engine took
-  them, ended initialization in cycle 10, completed the first insert in
-  cycle 22, filled leaf 0 of tree 0 in cycle 34 and flipped the epoch in
-  cycle 44, and no assertion of the harness failed in it. A spill needs one
-  more insert after two leaves are full, so the proof must reach about 45
-  cycles. On the shared machine (load average 25 to 45 on 8 cores) the
-  bounded search found no counterexample in cycles 0 to 29 within a
-  1,200-second limit and in cycles 0 to 36 within a 3,600-second
-  limit, and each cycle took one to five minutes at those depths. The cover
-  run reached bound 20 in 600 seconds without covering any of the three
-  states. With its 600-second limit the proof ends in TIMEOUT, so ``make
-  formal-open`` fails. At a load average of about 20 the 600-second run
-  (``dv/formal/run_proof.sh`` on the open proof) checked cycles 0 to 34. The planted fault ``leaf_count_pair_counted_once``
-  fails the counter assertion at cycle 28 (in 447, 505 and 155 seconds in
-  three runs, the first two close to the 600-second limit), so the property
-  catches a wrong count
-  once a command has completed. Closing the proof needs either far more
-  time per run or k-induction with helper assertions over the back pipeline
-  and the cleanup walk, which were not written.
+  The proof is not closed by k-induction. The properties hold only in a
+  quiet state. With no helpers, the induction step of ``smtbmc yices`` at
+  depth 3 fails on a state in which the epoch controller is still in its
+  initialization sweep and one overflow entry has its bit set in one plane
+  only, and which turns quiet when the sweep ends three cycles later. That
+  state cannot be reached from reset, because the overflow bits are reset
+  to zero and written only by commands and the cleanup after a commit.
+  Excluding it and every other such state needs helper invariants that tie
+  every in-flight command to the RAMs: the shadow word, the leaf counter
+  count and the decision carried by each of the six back
+  pipeline stages and the stage-7 shadow write, the counts held by the
+  placement's counter pipeline, the directory entries in the front end's
+  read and the queue ahead of issue, the batch log and the cleanup's record
+  buffer, shadow stages, push buffers and release, the overflow writes of
+  stages 6 and 7, and the SECDED check bits of every RAM word. These were
+  not written. ``abc pdr`` on the same harness and script (mode ``prove``)
+  ended in TIMEOUT at a 1,200-second limit, having reached frame 29 without
+  converging. Two shorter tries on an earlier form of the harness, which
+  checked the properties only after six idle cycles, were stopped after
+  about 3 minutes at frame 24.
 
   In simulation ``cz_leaf_count_checker`` asserts the same three
   properties in every top-level test, against mirrors of the shadow, counter
