@@ -186,8 +186,9 @@ gate-reset: $(GATE_FLAT)
 # verilated alone into a library with --lib-create, and the testbench run
 # takes their wrappers instead of their netlists. Each run then reads only
 # its own module files, found by -y in one file per module. -fno-dfg cut the
-# memory of the overflow array by a third at no cost in time. gcc compiles at -O0,
-# because at -O1 it took about eight times as long on the ring fetch alone.
+# memory of the overflow array by a third at no cost in time. gcc compiles
+# at -O0, because at -O1 it took about eight times as long on the ring fetch
+# alone.
 # Every process is held under GATE_MEMORY GiB of address space, so that a
 # build that outgrows a shared machine fails instead of taking memory from
 # the layout runs beside it.
