@@ -375,7 +375,7 @@ hours. ``make synth-top`` times the whole design from unit netlists instead
 four bucket matches of 338,073 cells each, the overflow array (430,753),
 the hit counters (80,720), two tree indexes, two result resolvers, the
 update engine, the epoch controller, the ring fetch and the register block.
-At ``min`` the whole top takes about 77 minutes in ``make gate-synth`` with
+At ``min`` the whole top takes about 9 minutes in ``make gate-synth`` with
 hierarchical synthesis (below).
 
 Gate-level checks
@@ -521,17 +521,20 @@ wall times vary with its load.
 Detailed routing takes far more memory than the earlier stages. The bucket
 bank group (18,835 cells, 14.5% of the routing resources after global
 routing) goes from 1.1 GB to about 9 GB in its first detailed routing pass,
-so you can fit no more than two layouts on a 23 GiB machine beside other
-builds.
+and the placement (25,157 cells, 20.7% of the routing resources, no
+overflow) peaked at 9.3 GB with six router threads. These tops are not
+congested. The placement's router went from 7,992 violations after its
+first pass to 1,197, 929, 18 and 0 in the passes after it, so the passes
+converge once the router has the memory it needs. Give each layout about
+10 GB to itself while it routes.
 
 Not every row is a result on the current RTL. The source files of
 ``cz_key_intake``, ``cz_tree_index``, ``cz_priority_tree`` and
 ``cz_completion_writer`` are unchanged since their runs except for the
 shared package ``cz_acl_pkg``. Every other row was run on files of its unit
 that have changed since, so those tops have no layout result on the
-current RTL. ``cz_placement`` was run after the table was written, on
-commit ``650f5c0``, whose files are current, and did not finish detailed
-routing (Known issues). ``cz_descriptor_reader`` and ``cz_update_front``
+current RTL. ``cz_placement`` passed on commit ``650f5c0``, and its files
+have not changed since. ``cz_descriptor_reader`` and ``cz_update_front``
 have not been laid out.
 
 .. list-table::
@@ -629,11 +632,12 @@ have not been laid out.
      -
      - not run
    * - ``cz_placement``
-     -
-     -
-     -
-     -
-     - not run
+     - 650f5c0
+     - 87.6 x 87.6
+     - 1:48:43
+     - 9.28 GB
+     - pass: routed, 0 DRC, WC setup +353.0 ps, WC hold +58.7 ps, BC setup
+       +1056.9 ps, BC hold +17.2 ps
    * - ``cz_update_back``
      - c88f127
      -

@@ -216,25 +216,21 @@ Physical
   macros, so each bank's address register drives 20 macro pins, above the 16
   aimed at. The bank group meets 3.0 ns there at synthesis (+913.3 ps
   between flops), but it has not been placed.
-- Six of the fifteen layout tops pass ``make pnr-check``: ``cz_tree_index``,
-  ``cz_key_intake``, ``cz_priority_tree``, ``cz_regs``,
-  ``cz_bucket_control`` and ``cz_completion_writer``. ``cz_regs`` and
-  ``cz_bucket_control`` passed on RTL from before the scrub credit and
-  register split changes, and the other four on files that differ from the
-  current ones only in the shared package ``cz_acl_pkg``.
+- Seven of the fifteen layout tops pass ``make pnr-check``:
+  ``cz_tree_index``, ``cz_key_intake``, ``cz_priority_tree``, ``cz_regs``,
+  ``cz_bucket_control``, ``cz_completion_writer`` and ``cz_placement``.
+  ``cz_regs`` and ``cz_bucket_control`` passed on RTL from before the scrub
+  credit and register split changes, four others on files that differ from
+  the current ones only in the shared package ``cz_acl_pkg``, and
+  ``cz_placement`` on its current files.
 - ``cz_update_front`` and ``cz_descriptor_reader`` have not been laid out.
-  Detailed routing takes 8 to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``),
-  so no more than two layouts fit on the build machine beside other builds.
+  Detailed routing takes 8 to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``,
+  9.3 GB for ``cz_placement``), so one layout at a time fits on the build
+  machine beside small builds.
 - The layout figures of ``cz_bucket_bank_group``, ``cz_overflow_group``,
   ``cz_result_resolver``, ``cz_epoch_ctrl``, ``cz_hit_counter_bank`` and
   ``cz_update_back`` below are from RTL older than their current files
-  (Implementation, Layout results). Of the tops that have not been routed,
-  only ``cz_placement`` has figures on the current RTL.
-- ``cz_placement`` has no routed layout, because its detailed routing had
-  929 violations left after the third pass when the run ended (``make pnr
-  PNR_TOP=cz_placement``, commit ``650f5c0``). It met setup (+331.7 ps)
-  after global routing at 42% utilization, and its router held 5.7 GB with
-  8 threads before its first pass.
+  (Implementation, Layout results).
 - ``cz_bucket_bank_group`` has no routed layout, because its detailed
   routing needs about 9 GB to itself and ran out of memory at 8.8 GB on the
   shared machine (``make pnr PNR_TOP=cz_bucket_bank_group``). It meets setup
@@ -268,11 +264,14 @@ Physical
   synthesis with a segmentation fault and the other options gave a larger
   skew (Implementation, Constraints). The flow keeps the defaults, and the
   macro array placement sets the skew of the tops with many RAMs.
-- The gate-level random mix (``make gate-test``) has not run, because
-  Verilator needs about 10 GiB and more than 50 minutes to verilate the
-  whole netlist, and its one attempt ran out of machine memory beside other
-  builds. ``make gate-reset`` passed on the netlist of commit ``751a87e``
-  (every control output known for 200 cycles after reset from X), which
-  predates the current RTL.
+- The gate-level checks cover only the ``min`` build and one random mix
+  (seed 2202, 200 commands), because no other build has been synthesized at
+  gate level. ``make gate-reset`` and ``make gate-test`` pass on commit
+  ``c6e18ae``.
+- ``make gate-test`` links the ten largest units as Verilator libraries
+  (``--lib-create``), whose wrappers pass values across the unit boundaries
+  on clock, reset and input changes instead of in one scheduled model. The
+  random mix on the netlist ends at cycle 37,950 with the same counts as on
+  the RTL.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions,
   not figures from a neighbouring block.

@@ -187,7 +187,7 @@ WC and BC corners.
 | `cz_completion_writer` | pass, routed with 0 DRC | +330.4 ps, +1089.0 ps | +82.8 ps, +25.3 ps | `make pnr PNR_TOP=cz_completion_writer`, `make pnr-check` |
 | `cz_result_resolver` | not routed, slack after global routing | +165.4 ps | +20.1 ps | `make pnr PNR_TOP=cz_result_resolver` |
 | `cz_epoch_ctrl` | not routed, slack after global routing | +52.3 ps | +21.2 ps | `make pnr PNR_TOP=cz_epoch_ctrl` |
-| `cz_placement` | not routed, slack after global routing, 929 router violations left after the third detailed routing pass when the run ended, commit `650f5c0` | +331.7 ps | | `make pnr PNR_TOP=cz_placement` |
+| `cz_placement` | pass, routed with 0 DRC, commit `650f5c0` | +353.0 ps, +1056.9 ps | +58.7 ps, +17.2 ps | `make pnr PNR_TOP=cz_placement`, `make pnr-check` |
 | `cz_bucket_bank_group` | not routed, slack after global routing | +116.0 ps | +20.2 ps | `make pnr PNR_TOP=cz_bucket_bank_group` |
 | `cz_overflow_group` | not routed, slack after the clock tree | +609.9 ps | +20.0 ps | `make pnr PNR_TOP=cz_overflow_group` |
 | `cz_update_back` | not laid out since the placement decision was registered at its input | | | `make pnr PNR_TOP=cz_update_back` |
