@@ -55,10 +55,12 @@ class cz_axi_memory;
   longint unsigned ring_end;
   int unsigned     open_history[HISTORY];
 
-  // Error injection: the next bursts that cover error_address get error_response
+  // Error injection: the next bursts that reach into the error_span bytes
+  // from error_address get error_response
   int unsigned     error_reads;
   int unsigned     error_writes;
   longint unsigned error_address;
+  longint unsigned error_span = 1;
   logic [1:0]      error_response = 2'b10;
 
   // Statistics
@@ -141,8 +143,17 @@ class cz_axi_memory;
     return read_queue.size() + write_queue.size() + response_queue.size() + write_beats.size();
   endfunction
 
+  // Write bursts accepted whose error response has not been sent yet
+  function int unsigned write_errors_pending();
+    int unsigned count;
+    count = 0;
+    foreach (write_queue[index]) if (write_queue[index].response != 2'b00) count++;
+    foreach (response_queue[index]) if (response_queue[index].response != 2'b00) count++;
+    return count;
+  endfunction
+
   function bit covers(longint unsigned address, int unsigned beats);
-    return error_address >= address && error_address < address + 16 * beats;
+    return error_address < address + 16 * beats && address < error_address + error_span;
   endfunction
 
   // Bursts are answered in request order, each no earlier than its latency
