@@ -494,11 +494,12 @@ executed. Later descriptors, including the buffered ones, are dropped, so
 CMD_HEAD stays at the first of them. Commands already in the engine finish,
 and their completions are written only if no write error occurred. After a
 write error the buffered records are discarded, a burst whose data has
-started is completed on the bus, and no response that arrives after the error
-advances CPL_TAIL. To restart, clear BUS_ERROR by writing 1s and set
-ring_enable again (0, then 1). Fetching resumes at CMD_HEAD and completions
-at CPL_TAIL, so any record that reached memory after the error is
-overwritten.
+started is completed on the bus, and no write response that arrives after the
+error advances CPL_TAIL or reports an error. New write bursts wait until every
+earlier one has been answered, so you can restart before then. To restart,
+clear BUS_ERROR by writing 1s and set ring_enable again (0, then 1).
+Fetching resumes at CMD_HEAD and completions at CPL_TAIL, so any record that
+reached memory after the error is overwritten.
 
 Registers
 ---------

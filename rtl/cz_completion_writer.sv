@@ -15,8 +15,10 @@ module cz_completion_writer
   output logic [15:0] completion_tail,
   output logic        completion_written,
 
-  // Address of the burst waiting for the next response, for BUS_ERROR_ADDR
+  // Address of the burst waiting for the next response, for BUS_ERROR_ADDR,
+  // and the drain after a write error
   output logic [63:0] write_error_address,
+  output logic        write_draining,
 
   // Update engine
   input  logic        completion_valid,
@@ -72,11 +74,16 @@ module cz_completion_writer
   // Handshakes. Write responses are always taken, so B is never held back.
   logic write_response;
   logic write_error;
+  logic write_drain_q;
   logic completion_taken;
 
   assign m_axi_bready = port_open_q;
   assign write_response = m_axi_bvalid && m_axi_bready;
-  assign write_error = write_response && m_axi_bresp[1];
+
+  // Ignore the error responses of the bursts drained after a write error. The
+  // host may restart the ring before the drain ends, and a late error would
+  // then stop it again and drop the completions of the restarted ring.
+  assign write_error = write_response && m_axi_bresp[1] && !write_drain_q;
   assign completion_taken = completion_valid && completion_ready;
 
   // Completion ring space. Records taken count against the host's head, so
@@ -87,7 +94,6 @@ module cz_completion_writer
   logic        ring_full_q;
   logic [15:0] completion_tail_q;
   logic        write_failed_q;
-  logic        write_drain_q;
   logic        completion_drop;
   logic        record_push;
   logic        records_full;
@@ -294,6 +300,7 @@ module cz_completion_writer
   end
 
   assign completion_tail = completion_tail_q;
+  assign write_draining = write_drain_q;
 
   assign m_axi_awvalid = awvalid_q;
   assign m_axi_awaddr = awaddr_q;

@@ -69,9 +69,14 @@ module cz_ring_fetch
 );
 
   logic [63:0] write_error_address;
+  logic        write_draining;
+  logic        reader_bvalid;
 
   // Command ring, read channels and the descriptor buffer. The reader also
-  // watches the B channel, because a write error stops the ring.
+  // watches the B channel, because a write error stops the ring. It does not
+  // see the responses drained after a write error, as the writer ignores them.
+  assign reader_bvalid = m_axi_bvalid && !write_draining;
+
   cz_descriptor_reader u_reader (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -87,7 +92,7 @@ module cz_ring_fetch
     .error              (error),
     .error_address      (error_address),
     .m_axi_bresp        (m_axi_bresp),
-    .m_axi_bvalid       (m_axi_bvalid),
+    .m_axi_bvalid       (reader_bvalid),
     .write_error_address(write_error_address),
     .command_valid      (command_valid),
     .command            (command),
@@ -121,6 +126,7 @@ module cz_ring_fetch
     .completion_tail    (completion_tail),
     .completion_written (completion_written),
     .write_error_address(write_error_address),
+    .write_draining     (write_draining),
     .completion_valid   (completion_valid),
     .completion         (completion),
     .completion_ready   (completion_ready),
