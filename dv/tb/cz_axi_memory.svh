@@ -143,6 +143,14 @@ class cz_axi_memory;
     return read_queue.size() + write_queue.size() + response_queue.size() + write_beats.size();
   endfunction
 
+  // Read bursts accepted whose error beats have not all been sent yet
+  function int unsigned read_errors_pending();
+    int unsigned count;
+    count = 0;
+    foreach (read_queue[index]) if (read_queue[index].response != 2'b00) count++;
+    return count;
+  endfunction
+
   // Write bursts accepted whose error response has not been sent yet
   function int unsigned write_errors_pending();
     int unsigned count;

@@ -1458,11 +1458,14 @@ class cz_test_bus_error extends cz_test;
   endtask
 endclass
 
-// Completion write errors on every burst in flight, with the restart made
-// while the later error responses are still on their way
+// Bus errors on every fetch or completion burst in flight, with the restart
+// made while the later error responses are still on their way
 class cz_test_bus_error_restart extends cz_test;
-  function new(cz_tb_env env, string name);
+  bit on_write;
+
+  function new(cz_tb_env env, string name, bit on_write);
     super.new(env, name);
+    this.on_write = on_write;
   endfunction
 
   virtual task run();
@@ -1474,12 +1477,18 @@ class cz_test_bus_error_restart extends cz_test;
     env.registers.write_checked(REG_IRQ_ENABLE, 1 << IRQ_BUS_ERROR);
     env.default_cuts();
     env.lookups.enabled = 1;
-    env.host.allow_lost = 1;
+    env.host.allow_lost = on_write;
 
-    // Fail every completion burst until the ring stops
-    env.memory.error_address = env.host.completion_address(0);
-    env.memory.error_span = 16 * env.host.completion_entries();
-    env.memory.error_writes = 32'hFFFF_FFFF;
+    // Fail every burst into the ring until the ring stops
+    if (on_write) begin
+      env.memory.error_address = env.host.completion_address(0);
+      env.memory.error_span = 16 * env.host.completion_entries();
+      env.memory.error_writes = 32'hFFFF_FFFF;
+    end else begin
+      env.memory.error_address = env.host.command_base;
+      env.memory.error_span = DESCRIPTOR_BYTES * env.host.command_entries();
+      env.memory.error_reads = 32'hFFFF_FFFF;
+    end
     env.memory.error_response = 2'b10;
     random_batch(120, commands);
     random_batch(120, commands);
@@ -1493,21 +1502,25 @@ class cz_test_bus_error_restart extends cz_test;
       read_register(REG_STATUS, value);
       waited += 8;
     end while (!value[STATUS_RING_STOPPED] && waited < 30000);
-    if (!value[STATUS_RING_STOPPED]) cz_tb_log::fatal("ring did not stop after the write error");
+    if (!value[STATUS_RING_STOPPED]) cz_tb_log::fatal("ring did not stop after the bus error");
     env.memory.error_writes = 0;
+    env.memory.error_reads = 0;
 
-    // Let the commands already in the engine finish, then account for them
-    do begin
-      env.wait_cycles(8);
-      read_register(REG_STATUS, value);
-    end while (!value[STATUS_ENGINE_IDLE]);
-    env.host.consume_available();
-    read_register(REG_CMD_HEAD, value);
-    env.host.execute_unchecked(env.host.executed + ((value[15:0] - env.host.executed[15:0]) & 16'hFFFF));
+    // Let the commands already in the engine finish, then account for those
+    // whose completions were dropped
+    if (on_write) begin
+      do begin
+        env.wait_cycles(8);
+        read_register(REG_STATUS, value);
+      end while (!value[STATUS_ENGINE_IDLE]);
+      env.host.consume_available();
+      read_register(REG_CMD_HEAD, value);
+      env.host.execute_unchecked(env.host.executed + ((value[15:0] - env.host.executed[15:0]) & 16'hFFFF));
+    end
 
     // Restart while error responses of earlier bursts are still due
-    pending = env.memory.write_errors_pending();
-    cz_tb_log::info($sformatf("restart with %0d error responses still due", pending));
+    pending = on_write ? env.memory.write_errors_pending() : env.memory.read_errors_pending();
+    cz_tb_log::info($sformatf("restart with %0d error bursts still due", pending));
     if (pending == 0) cz_tb_log::fatal("no error response was still due at the restart");
     env.registers.write_checked(REG_BUS_ERROR, 32'hF);
     env.registers.write_checked(REG_IRQ_STATUS, 1 << IRQ_BUS_ERROR);
@@ -3855,7 +3868,8 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "first_cycle": begin cz_test_first_cycle test = new(env, name); return test; end
     "bus_error_fetch": begin cz_test_bus_error test = new(env, name, 1'b0); return test; end
     "bus_error_completion": begin cz_test_bus_error test = new(env, name, 1'b1); return test; end
-    "bus_error_restart": begin cz_test_bus_error_restart test = new(env, name); return test; end
+    "bus_error_restart": begin cz_test_bus_error_restart test = new(env, name, 1'b1); return test; end
+    "bus_error_restart_fetch": begin cz_test_bus_error_restart test = new(env, name, 1'b0); return test; end
     "idle_violation": begin cz_test_idle_violation test = new(env, name); return test; end
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
     "commit_latency": begin cz_test_commit_latency test = new(env, name); return test; end
