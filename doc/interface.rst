@@ -489,7 +489,8 @@ A SLVERR or DECERR response on R or B stops the ring. STATUS.ring_stopped
 and BUS_ERROR are set (bit 0 read error, bit 1 write error, bits 3:2 the
 response), BUS_ERROR_ADDR holds the burst address, and IRQ cause 1 is set.
 The block issues no new bursts, drains the outstanding ones and discards
-their data. A descriptor already offered to the update engine is still
+their data. A read error response that arrives while STATUS.ring_running is
+clear is not reported. A descriptor already offered to the update engine is still
 executed. Later descriptors, including the buffered ones, are dropped, so
 CMD_HEAD stays at the first of them. Commands already in the engine finish,
 and their completions are written only if no write error occurred. After a

@@ -164,11 +164,15 @@ module cz_descriptor_reader
   logic read_error;
   logic write_error;
   logic command_taken;
+  logic running_q;
 
   assign m_axi_rready = port_open_q;
   assign read_beat = m_axi_rvalid && m_axi_rready;
   assign read_last = read_beat && m_axi_rlast;
-  assign read_error = read_beat && m_axi_rresp[1];
+
+  // Ignore the error beats drained after a stop. The host may restart the
+  // ring before the drain ends, and a late error would then stop it again.
+  assign read_error = read_beat && m_axi_rresp[1] && running_q;
   assign command_taken = command_valid && command_ready;
 
   // Decode write errors from the B channel here too, so no combinational path
@@ -177,7 +181,6 @@ module cz_descriptor_reader
   assign write_error = m_axi_bvalid && port_open_q && m_axi_bresp[1];
 
   // Ring state
-  logic                      running_q;
   logic                      command_valid_q;
   logic                      stopped_q;
   logic                      restart_blocked_q;
