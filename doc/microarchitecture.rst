@@ -187,10 +187,14 @@ part                        work
 
 A write error stops the ring. The reader therefore watches the B channel
 itself and takes from the writer only the address of the burst waiting for its
-response, which comes from flops, so no path runs from a port of the ring
-fetch through both parts. The reader stops the ring in the cycle of the error
-response and keeps the first error, as it does for a read error. Each part
-opens its own ports one cycle after reset.
+response and ``write_drain_q``, both from flops, so no path runs from a port of
+the ring fetch through both parts. The reader stops the ring in the cycle of
+the error response and keeps the first error, as it does for a read error.
+Responses that arrive while ``write_drain_q`` is set, and read beats that
+arrive while the ring is not running, belong to bursts issued before the stop.
+Their errors are ignored, because the host may already have restarted the ring
+and a late error would stop it again. Each part opens its own ports one cycle
+after reset.
 
 The parts keep their transfers in three ``cz_update_fifo`` queues of flops
 and in the descriptor buffer (``cz_descriptor_buffer``), a queue in a

@@ -343,6 +343,14 @@ test                           builds            what it drives and checks
                                                  priority, counter index, action, value and mask
                                                  bits, and for a commit also the rule ID). Each
                                                  must complete with BAD_COMMAND and no effect.
+``bus_error_restart``          min               Every completion burst (``bus_error_restart``) or
+                                                 descriptor burst (``bus_error_restart_fetch``)
+                                                 in flight gets SLVERR. The host clears BUS_ERROR
+                                                 and restarts the ring while at least one of
+                                                 those error responses is still due, and fails
+                                                 the run if none is. Every command after the
+                                                 restart must complete, and BUS_ERROR and the
+                                                 interrupt must stay clear.
 =============================  ================  ==================================================
 
 The ports do not show when a table write lands, so ``commit_latency`` takes
