@@ -10,8 +10,16 @@ Function
 --------
 
 - Each unit reports one ECC event per cycle, so two errors in different RAMs
-  of one unit in the same cycle are counted once. The bucket match instead
-  holds the second event over to the next cycle.
+  of one unit in the same cycle are counted once.
+- The bucket match sends one ECC event per cycle and holds one more, so when
+  both lanes read a word with a single-bit error on consecutive cycles it
+  drops one event in two, and ECC_CORRECTED counts about half of those
+  reads. Lookup results are not affected. This was found by reading
+  ``cz_bucket_match`` and no test measures it.
+- Each hit counter bank holds one ECC event while the other bank's is sent,
+  so a bank that reports again before its turn overwrites its held event
+  and ECC_CORRECTED undercounts. This was found by reading
+  ``cz_hit_counters`` and no test measures it.
 - The result resolver's scrubber never rewrites an uncorrectable action
   entry, so lookups that hit that rule keep returning the fail action until
   the rule is modified.
