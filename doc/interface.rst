@@ -489,16 +489,18 @@ A SLVERR or DECERR response on R or B stops the ring. STATUS.ring_stopped
 and BUS_ERROR are set (bit 0 read error, bit 1 write error, bits 3:2 the
 response), BUS_ERROR_ADDR holds the burst address, and IRQ cause 1 is set.
 The block issues no new bursts, drains the outstanding ones and discards
-their data. A descriptor already offered to the update engine is still
+their data. A read error response that arrives while STATUS.ring_running is
+clear is not reported. A descriptor already offered to the update engine is still
 executed. Later descriptors, including the buffered ones, are dropped, so
 CMD_HEAD stays at the first of them. Commands already in the engine finish,
 and their completions are written only if no write error occurred. After a
 write error the buffered records are discarded, a burst whose data has
-started is completed on the bus, and no response that arrives after the error
-advances CPL_TAIL. To restart, clear BUS_ERROR by writing 1s and set
-ring_enable again (0, then 1). Fetching resumes at CMD_HEAD and completions
-at CPL_TAIL, so any record that reached memory after the error is
-overwritten.
+started is completed on the bus, and no write response that arrives after the
+error advances CPL_TAIL or reports an error. New write bursts wait until every
+earlier one has been answered, so you can restart before then. To restart,
+clear BUS_ERROR by writing 1s and set ring_enable again (0, then 1).
+Fetching resumes at CMD_HEAD and completions at CPL_TAIL, so any record that
+reached memory after the error is overwritten.
 
 Registers
 ---------
