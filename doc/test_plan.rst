@@ -431,14 +431,13 @@ status.
 the placement outputs. The fault itself is unchanged. Before the move,
 ``make probes`` stopped at its table check.
 
-The run was made before a change to the descriptor reader's reserved-field
-check for delete and commit descriptors and a few testbench additions were
-merged. After the merge, the eleven rows of ``cz_free_list_checker``,
+The run was made before later changes to the descriptor reader, the
+completion writer, the ring fetch and the testbench were merged. After
+these merges, the eleven rows of ``cz_free_list_checker``,
 ``cz_leaf_count_checker`` and ``cz_lookup_result_checker`` ran again
-through ``dv/checkers/run_probes.sh`` at ``JOBS=2``, in one call for
-``random_mix_min_birch`` and one for ``free_list_scrub_min_marten``. Each
-stopped on the same assertion at the same simulation time as in the table.
-The other 50 rows have not been run on the merged tree.
+through ``dv/checkers/run_probes.sh`` at ``JOBS=2``, and each stopped on
+the same assertion at the same simulation time as in the table. The other
+50 rows have not been run on the merged tree.
 
 .. list-table::
    :header-rows: 1
