@@ -52,9 +52,11 @@ class cz_tb_log;
   endfunction
 
   // Draw in a statement of its own or under an if, never in the right
-  // operand of && or || or in a branch of ?:. Verilator calls such a function
-  // whether or not the short circuit needs it in a plain build, and only when
-  // needed in a coverage build, so the two builds would draw different streams.
+  // operand of && or || or in a branch of ?:, and draw into a variable of
+  // its own rather than into one of several neighbouring fields of a struct.
+  // Plain and coverage builds of Verilator 5.052 evaluate short-circuit
+  // operands and merge neighbouring field assignments differently, so the
+  // two builds would draw different streams.
   static function bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction

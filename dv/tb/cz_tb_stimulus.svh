@@ -87,18 +87,33 @@ class cz_tb_stimulus extends cz_key_source;
     return cz_tb_log::range(shortest, longest);
   endfunction
 
+  // Action and counter index, each drawn into a variable of its own first.
+  // A plain build merges neighbouring field assignments of one struct into
+  // one statement and a coverage build does not, and the merge reorders draws.
+  static function void random_action(ref rule_t rule);
+    int unsigned action_high;
+    int unsigned action_low;
+    int unsigned counter_draw;
+    action_high = $urandom;
+    action_low = $urandom;
+    counter_draw = $urandom;
+    rule.action = {action_high, action_low};
+    rule.counter_index = counter_draw;
+  endfunction
+
   // Random rule. Destination prefixes are long enough for the cut sets of
   // default_cut() to take most rules.
   function rule_t make_rule(int unsigned rule_id, logic profile);
     rule_t rule;
     logic [15:0] low;
     logic [15:0] high;
+    int unsigned priority_draw;
+    priority_draw = $urandom;
     rule = '0;
     rule.profile = profile;
     rule.rule_id = rule_id[RULE_ID_W-1:0];
-    rule.priority_level = $urandom % priority_levels;
-    rule.action = {$urandom, $urandom};
-    rule.counter_index = $urandom;
+    rule.priority_level = priority_draw % priority_levels;
+    random_action(rule);
     rule.value = random_bits();
     if (profile == PROFILE_IPV4) begin
       set_prefix(rule, V4_SRC_ADDR_LSB, V4_SRC_ADDR_W, prefix_length(30, 8, 32));
@@ -195,8 +210,7 @@ class cz_tb_stimulus extends cz_key_source;
     rule.profile = PROFILE_IPV4;
     rule.rule_id = rule_id[RULE_ID_W-1:0];
     rule.priority_level = priority_level;
-    rule.action = {$urandom, $urandom};
-    rule.counter_index = $urandom;
+    random_action(rule);
     set_prefix(rule, V4_DST_ADDR_LSB, V4_DST_ADDR_W, 8);
     rule.value[V4_DST_ADDR_LSB+24+:8] = top_byte;
     set_port(rule, V4_SRC_PORT_LSB, 16'h0000, 16'hFFFF);
@@ -211,8 +225,7 @@ class cz_tb_stimulus extends cz_key_source;
     rule.profile = PROFILE_IPV4;
     rule.rule_id = rule_id[RULE_ID_W-1:0];
     rule.priority_level = priority_level;
-    rule.action = {$urandom, $urandom};
-    rule.counter_index = $urandom;
+    random_action(rule);
     set_prefix(rule, V4_VRF_LSB, V4_VRF_W, V4_VRF_W);
     rule.value[V4_VRF_LSB+:V4_VRF_W] = $urandom;
     set_port(rule, V4_SRC_PORT_LSB, 16'h0000, 16'hFFFF);

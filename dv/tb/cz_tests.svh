@@ -3524,14 +3524,15 @@ class cz_test_lane_fairness extends cz_test;
   // IPv4 rule that only the given tree of the default cuts can take: exact
   // on that tree's cut bits and wildcarded everywhere else
   function rule_t rule_on_one_cut(int unsigned rule_id, int unsigned tree);
-    rule_t    rule;
-    command_t cut;
+    rule_t       rule;
+    command_t    cut;
+    int unsigned priority_draw;
+    priority_draw = $urandom;
     rule = '0;
     rule.profile = PROFILE_IPV4;
     rule.rule_id = rule_id[RULE_ID_W-1:0];
-    rule.priority_level = $urandom;
-    rule.action = {$urandom, $urandom};
-    rule.counter_index = $urandom;
+    rule.priority_level = PRIORITY_W'(priority_draw);
+    cz_tb_stimulus::random_action(rule);
     cz_tb_stimulus::set_port(rule, V4_SRC_PORT_LSB, 16'h0000, 16'hFFFF);
     cz_tb_stimulus::set_port(rule, V4_DST_PORT_LSB, 16'h0000, 16'hFFFF);
     cut = env.stimulus.default_cut(tree, PROFILE_IPV4);
