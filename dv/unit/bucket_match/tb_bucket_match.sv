@@ -334,7 +334,8 @@ module tb_bucket_match;
     int unsigned position;
     position = int'(cycle % WINDOW);
     if (position == 0) begin
-      idle_slot[lane] = adversarial_idle ? (lane == 0 ? 0 : WINDOW - 1) : $urandom_range(WINDOW - 1);
+      if (adversarial_idle) idle_slot[lane] = lane == 0 ? 0 : WINDOW - 1;
+      else idle_slot[lane] = $urandom_range(WINDOW - 1);
     end
     if (position == idle_slot[lane]) return 1'b0;
     return $urandom_range(99) >= idle_percent;
@@ -348,17 +349,25 @@ module tb_bucket_match;
     int unsigned      first_bit;
     int unsigned      second_bit;
     int unsigned      width;
+    bit               arm;
+    logic             parity;
+    logic [LENGTH_W-1:0] length;
+    logic [TAG_W-1:0] tag;
 
     for (int lane = 0; lane < LANES; lane++) begin
-      in_valid_s3[lane] = traffic_on && lane_active(lane);
+      in_valid_s3[lane] = 1'b0;
+      if (traffic_on) in_valid_s3[lane] = lane_active(lane);
       leaf = stimulus.pick_leaf();
       bound_of[lane] = stimulus.next_key(leaf, profile, key);
       swapped_of[lane] = stimulus.key_swapped;
+      parity = $urandom_range(1);
+      length = LENGTH_W'($urandom());
+      tag = TAG_W'($urandom());
       in_lookup_s3[lane].profile = profile;
-      in_lookup_s3[lane].parity = $urandom_range(1);
+      in_lookup_s3[lane].parity = parity;
       in_lookup_s3[lane].bypass = !init_seen;
-      in_lookup_s3[lane].length = LENGTH_W'($urandom());
-      in_lookup_s3[lane].tag = TAG_W'($urandom());
+      in_lookup_s3[lane].length = length;
+      in_lookup_s3[lane].tag = tag;
       in_lookup_s3[lane].key = key;
       in_leaf_s3[lane] = LEAF_W'(leaf);
 
@@ -380,20 +389,26 @@ module tb_bucket_match;
     scrub_tick = scrub_interval == 0 || cycle % scrub_interval == 0;
 
     push = 1'b0;
-    if (writes_on && init_seen && lane_queue[0].size() < QUEUE_DEPTH && lane_queue[1].size() < QUEUE_DEPTH &&
-        $urandom_range(99) < push_percent) begin
-      push = 1'b1;
+    if (writes_on && init_seen && lane_queue[0].size() < QUEUE_DEPTH && lane_queue[1].size() < QUEUE_DEPTH) begin
+      push = $urandom_range(99) < push_percent;
+    end
+    if (push) begin
       push_write = stimulus.next_write();
 
       // Arm an injection on a memory this write touches. The error is planted
       // by the inject port on the lane write that lands it, as a real write does.
-      if (injections_on && !injection.armed && !inject_request.armed && !inject.armed &&
-          $urandom_range(99) < 12) begin
+      arm = 1'b0;
+      if (injections_on && !injection.armed && !inject_request.armed && !inject.armed) begin
+        arm = $urandom_range(99) < 12;
+      end
+      if (arm) begin
         injection.armed = 1'b1;
         injection.lane = $urandom_range(1);
         injection.double_bit = $urandom_range(1);
-        injection.visibility_word = !push_write.slot_write || $urandom_range(99) < 30;
-        injection.bank = int'(push_write.slot) + (push_write.pair ? $urandom_range(1) : 0);
+        injection.visibility_word = 1'b1;
+        if (push_write.slot_write) injection.visibility_word = $urandom_range(99) < 30;
+        injection.bank = int'(push_write.slot);
+        if (push_write.pair) injection.bank += $urandom_range(1);
         width = injection.visibility_word ? 2 * SLOTS : SLOT_WORD_W;
         first_bit = $urandom_range(width - 1);
         second_bit = $urandom_range(width - 2);

@@ -380,20 +380,38 @@ package tb_bucket_match_pkg;
       return half;
     endfunction
 
+    // Junk slot word. Each field is drawn into a variable of its own first,
+    // because plain and coverage builds merge neighbouring field assignments
+    // of one struct differently and the merge reorders the draws.
     function slot_word_t random_word();
-      slot_word_t word;
-      word.profile = $urandom_range(1);
-      word.priority_level = $urandom();
-      word.rule_id = $urandom();
-      word.action_index = $urandom();
-      word.value = random_half();
-      word.mask = random_half();
+      slot_word_t                word;
+      logic                      profile;
+      logic [PRIORITY_W-1:0]     priority_level;
+      logic [RULE_ID_W-1:0]      rule_id;
+      logic [ACTION_INDEX_W-1:0] action_index;
+      logic [HALF_W-1:0]         value;
+      logic [HALF_W-1:0]         mask;
+      profile = $urandom_range(1);
+      priority_level = $urandom();
+      rule_id = $urandom();
+      action_index = $urandom();
+      value = random_half();
+      mask = random_half();
+      word.profile = profile;
+      word.priority_level = priority_level;
+      word.rule_id = rule_id;
+      word.action_index = action_index;
+      word.value = value;
+      word.mask = mask;
       return word;
     endfunction
 
     function int unsigned pick_leaf();
+      bit hot;
       if (forced_leaf >= 0) return forced_leaf;
-      if (fill_only || $urandom_range(99) < 85) return hot_leaf[$urandom_range(HOT_LEAVES - 1)];
+      hot = 1'b1;
+      if (!fill_only) hot = $urandom_range(99) < 85;
+      if (hot) return hot_leaf[$urandom_range(HOT_LEAVES - 1)];
       return $urandom_range(LEAVES - 1);
     endfunction
 
@@ -420,6 +438,17 @@ package tb_bucket_match_pkg;
       return 1'b0;
     endfunction
 
+    // Port bound up to 40 below or above a centre, clamped at the port range
+    function logic [PORT_W-1:0] below_centre(logic [PORT_W-1:0] centre);
+      if (centre <= 40) return '0;
+      return centre - PORT_W'($urandom_range(40));
+    endfunction
+
+    function logic [PORT_W-1:0] above_centre(logic [PORT_W-1:0] centre);
+      if (centre >= PORT_MAX - 40) return '1;
+      return centre + PORT_W'($urandom_range(40));
+    endfunction
+
     // Rule near the leaf's base key, so most rules of a leaf overlap
     function rule_t make_rule(int unsigned leaf, logic profile);
       rule_t             rule;
@@ -430,16 +459,24 @@ package tb_bucket_match_pkg;
       int unsigned       choice;
       int unsigned       length;
       int unsigned       flip;
+      logic [31:0]       action_high;
+      logic [31:0]       action_low;
+      logic [COUNTER_INDEX_W-1:0] counter_index;
 
       base = base_key[leaf][profile];
       rule = '0;
       rule.profile = profile;
       rule.priority_level = pick_priority();
       choice = $urandom_range(19);
-      rule.rule_id = choice == 0 ? '0 : (choice == 1 ? '1 : RULE_ID_W'($urandom()));
+      if (choice == 0) rule.rule_id = '0;
+      else if (choice == 1) rule.rule_id = '1;
+      else rule.rule_id = RULE_ID_W'($urandom());
       while (id_used(leaf, rule.rule_id)) rule.rule_id = RULE_ID_W'($urandom());
-      rule.action = {$urandom(), $urandom()};
-      rule.counter_index = COUNTER_INDEX_W'($urandom());
+      action_high = $urandom();
+      action_low = $urandom();
+      counter_index = COUNTER_INDEX_W'($urandom());
+      rule.action = {action_high, action_low};
+      rule.counter_index = counter_index;
 
       foreach (fields[profile][index]) begin
         field_t field;
@@ -454,13 +491,13 @@ package tb_bucket_match_pkg;
             low = centre;
             high = centre;
           end else if (choice < 75) begin
-            low = centre > 40 ? centre - PORT_W'($urandom_range(40)) : '0;
-            high = centre < PORT_MAX - 40 ? centre + PORT_W'($urandom_range(40)) : '1;
+            low = below_centre(centre);
+            high = above_centre(centre);
           end else if (choice < 88) begin
             low = centre;
-            high = centre < PORT_MAX - 40 ? centre + PORT_W'($urandom_range(40)) : '1;
+            high = above_centre(centre);
           end else if (choice < 95) begin
-            low = centre > 40 ? centre - PORT_W'($urandom_range(40)) : '0;
+            low = below_centre(centre);
             high = centre;
           end else begin
             low = PORT_W'($urandom());
@@ -530,6 +567,8 @@ package tb_bucket_match_pkg;
       logic [1:0]        planes;
       rule_t             rule;
       logic [ACTION_INDEX_W-1:0] action_index;
+      bit                pair;
+      logic [SLOT_W-1:0] junk_slot;
 
       leaf = pick_leaf();
       for (int index = 0; index < SLOTS; index++) begin
@@ -538,8 +577,9 @@ package tb_bucket_match_pkg;
         if (!slot_free(leaf, index) && pushed_rule.exists(leaf * SLOTS + index)) rules.push_back(index);
       end
 
+      junk_slot = SLOT_W'($urandom());
       write.leaf = LEAF_W'(leaf);
-      write.slot = SLOT_W'($urandom());
+      write.slot = junk_slot;
       write.slot_write = 1'b0;
       write.pair = 1'b0;
       write.word_low = random_word();
@@ -548,8 +588,11 @@ package tb_bucket_match_pkg;
 
       choice = $urandom_range(99);
       if (free_slots.size() > 0 && (choice < 55 || rules.size() == 0 || fill_only)) begin
-        planes = fill_only ? 2'b11 : pick_planes($urandom_range(9) == 0);
-        if (free_pairs.size() > 0 && $urandom_range(99) < 30) begin
+        planes = 2'b11;
+        if (!fill_only) planes = pick_planes($urandom_range(9) == 0);
+        pair = 1'b0;
+        if (free_pairs.size() > 0) pair = $urandom_range(99) < 30;
+        if (pair) begin
           slot = free_pairs[$urandom_range(free_pairs.size() - 1)];
           rule = make_rule(leaf, PROFILE_IPV6);
           write.slot = SLOT_W'(slot);

@@ -203,6 +203,12 @@ module tb_hit_counters;
     end
   end
 
+  // Bias towards one index so that hits meet at every forwarding distance
+  function automatic int unsigned traffic_position();
+    if ($urandom_range(3) != 0) return 0;
+    return $urandom_range(TRAFFIC_INDICES - 1);
+  endfunction
+
   // Drive hits at the negative edge and count them in the model. Each lane
   // keeps one idle cycle at a random place in every aligned 16.
   int unsigned traffic_cycle;
@@ -214,9 +220,9 @@ module tb_hit_counters;
         int unsigned position;
         int unsigned length;
         if (traffic_cycle % 16 == 0) idle_slot[lane] = $urandom_range(15);
-        hit_valid[lane] = traffic_cycle % 16 != idle_slot[lane] && $urandom_range(7) != 0;
-        // Bias towards one index so that hits meet at every forwarding distance
-        position = $urandom_range(3) == 0 ? $urandom_range(TRAFFIC_INDICES - 1) : 0;
+        hit_valid[lane] = 1'b0;
+        if (traffic_cycle % 16 != idle_slot[lane]) hit_valid[lane] = $urandom_range(7) != 0;
+        position = traffic_position();
         length = $urandom_range((1 << LENGTH_W) - 1);
         hit_index[lane] = COUNTER_INDEX_W'(traffic_index[position]);
         hit_length[lane] = LENGTH_W'(length);
@@ -255,7 +261,7 @@ module tb_hit_counters;
     traffic_on = 1'b1;
     for (int unsigned round = 0; round < reads; round++) begin
       repeat ($urandom_range(12)) @(posedge clk);
-      read_and_clear($urandom_range(3) == 0 ? $urandom_range(TRAFFIC_INDICES - 1) : 0);
+      read_and_clear(traffic_position());
     end
     @(negedge clk);
     traffic_on = 1'b0;
@@ -275,6 +281,24 @@ module tb_hit_counters;
       end
     end
   endtask
+
+  // Random counter value, each field a 64-bit draw shifted down. The four
+  // draws go to variables of their own first, because plain and coverage
+  // builds merge neighbouring field assignments of one struct differently.
+  function automatic counter_value_t random_value(input int unsigned packet_shift, input int unsigned byte_shift);
+    counter_value_t value;
+    logic [31:0]    packets_high;
+    logic [31:0]    packets_low;
+    logic [31:0]    bytes_high;
+    logic [31:0]    bytes_low;
+    packets_high = $urandom();
+    packets_low = $urandom();
+    bytes_high = $urandom();
+    bytes_low = $urandom();
+    value.packets = PACKET_COUNT_W'({packets_high, packets_low} >> packet_shift);
+    value.bytes = BYTE_COUNT_W'({bytes_high, bytes_low} >> byte_shift);
+    return value;
+  endfunction
 
   // Sum of two lane values saturated at the field widths, computed wide
   function automatic counter_value_t saturated_sum(input counter_value_t first, input counter_value_t second);
@@ -333,10 +357,8 @@ module tb_hit_counters;
 
     // Random values below the limits add exactly
     for (int unsigned round = 0; round < 20; round++) begin
-      small_first.packets = PACKET_COUNT_W'({$urandom(), $urandom()} >> 25);
-      small_first.bytes = BYTE_COUNT_W'({$urandom(), $urandom()} >> 17);
-      small_second.packets = PACKET_COUNT_W'({$urandom(), $urandom()} >> 25);
-      small_second.bytes = BYTE_COUNT_W'({$urandom(), $urandom()} >> 17);
+      small_first = random_value(25, 17);
+      small_second = random_value(25, 17);
       preload(0, 100 + round, small_first);
       preload(1, 100 + round, small_second);
       check_read(100 + round, 1'b0, saturated_sum(small_first, small_second), $sformatf("random pair %0d", round));
@@ -346,16 +368,19 @@ module tb_hit_counters;
     if ($test$plusargs("ecc_events")) begin
       counter_value_t   value;
       counter_value_t   other;
+      int unsigned      other_packets;
+      int unsigned      other_bytes;
       ecc_event_t       expected[$];
       int unsigned      bit_first;
       int unsigned      bit_second;
 
       check_events(expected, "no reports before any planted error");
       for (int unsigned round = 0; round < 8; round++) begin
-        value.packets = PACKET_COUNT_W'({$urandom(), $urandom()} >> 30);
-        value.bytes = BYTE_COUNT_W'({$urandom(), $urandom()} >> 20);
-        other.packets = PACKET_COUNT_W'($urandom_range(1000));
-        other.bytes = BYTE_COUNT_W'($urandom_range(100000));
+        value = random_value(30, 20);
+        other_packets = $urandom_range(1000);
+        other_bytes = $urandom_range(100000);
+        other.packets = PACKET_COUNT_W'(other_packets);
+        other.bytes = BYTE_COUNT_W'(other_bytes);
         bit_first = $urandom_range(COUNTER_W + CHECK_W - 1);
         bit_second = (bit_first + 1 + $urandom_range(COUNTER_W + CHECK_W - 2)) % (COUNTER_W + CHECK_W);
 

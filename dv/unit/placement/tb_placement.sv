@@ -261,8 +261,8 @@ module tb_placement;
         if (neighbour_positions[profile].size() == 0) profile = 1 - profile;
         position = neighbour_positions[profile][generator.below(neighbour_positions[profile].size())];
         straddle = generator.chance(0.5);
-        request.rule = straddle ? generator.straddle_rule(next_rule_id, profile[0], position)
-                                : generator.adjacent_rule(next_rule_id, profile[0], position);
+        if (straddle) request.rule = generator.straddle_rule(next_rule_id, profile[0], position);
+        else request.rule = generator.adjacent_rule(next_rule_id, profile[0], position);
         for (int tree = 0; tree < TREES; tree++) begin
           for (int index = 0; index < int'(cut_table[tree][profile].count); index++) begin
             if (straddle && cut_table[tree][profile].position[index] == position) request.straddled_tree = tree;
@@ -305,6 +305,7 @@ module tb_placement;
     logic [1:0]  planes;
     int unsigned occupied_before[TREES];
     placed_t     filled;
+    bit          junk;
 
     if (operation.place) begin
       request = operation.request;
@@ -319,7 +320,9 @@ module tb_placement;
         if (request.eligible[tree] && last_write[tree][request.leaf[tree]] >= operation.issued) count_forwarded++;
 
         // Ineligible trees carry junk that must be ignored
-        if (!request.eligible[tree] && generator.chance(0.5)) begin
+        junk = 1'b0;
+        if (!request.eligible[tree]) junk = generator.chance(0.5);
+        if (junk) begin
           decide_leaf[tree] = LEAF_W'(generator.below(LEAVES));
           decide_occupancy[tree][2*SLOTS-1:0] = (2*SLOTS)'(generator.next64());
         end
@@ -405,6 +408,8 @@ module tb_placement;
     int unsigned pick;
     bit          started;
     bit          remove;
+    bit          arm;
+    bit          delete_now;
 
     rule_valid = 1'b0;
     decide_valid = 1'b0;
@@ -414,11 +419,14 @@ module tb_placement;
     release_valid = 1'b0;
     count_read = '0;
     count_read_leaf = '0;
-    scrub_read = scrub_all || generator.chance(0.1);
+    scrub_read = 1'b1;
+    if (!scrub_all) scrub_read = generator.chance(0.1);
     rule_value = generator.random_bits();
 
     // Plant a single-bit error in the next counter write of a random tree
-    if (inject_period > 0 && !inject.armed && generator.below(inject_period) == 0) begin
+    arm = 1'b0;
+    if (inject_period > 0 && !inject.armed) arm = generator.below(inject_period) == 0;
+    if (arm) begin
       inject.armed = 1'b1;
       inject.double_bit = 1'b0;
       inject.memory = memory_id(MEMORY_LEAF_COUNT, 0, generator.below(TREES), 0);
@@ -454,8 +462,11 @@ module tb_placement;
     end
     // Deletes and releases stop with the last rule, so the phase ends with nothing in flight
     remove = 1'b0;
-    if (delete_percent > 0 && (source_left > 0 || ready.size() > 0) && placed.size() > 0 &&
-        generator.below(100) < delete_percent) begin
+    delete_now = 1'b0;
+    if (delete_percent > 0 && (source_left > 0 || ready.size() > 0) && placed.size() > 0) begin
+      delete_now = generator.below(100) < delete_percent;
+    end
+    if (delete_now) begin
       pick = generator.below(placed.size());
       victim = placed[pick];
       if (generator.chance(0.5)) begin

@@ -424,6 +424,8 @@ module tb_ref_model;
     int unsigned epoch;
     int unsigned size;
     int unsigned next_id;
+    int unsigned kind;
+    bit cover;
     logic [KEY_W-1:0] key;
     logic profile;
 
@@ -443,12 +445,17 @@ module tb_ref_model;
     end
 
     for (int unsigned round = 0; round < rounds; round++) begin
-      size = round < 4 ? 250 : 1 + gen.below(BATCH_MAX - 1);
+      size = 250;
+      if (round >= 4) size = 1 + gen.below(BATCH_MAX - 1);
       for (int unsigned command = 0; command < size; command++) begin
         building.rules.first(rule_id);
-        case (round < 4 || building.rules.size() < 50 ? 0 : gen.below(4))
+        kind = 0;
+        if (round >= 4 && building.rules.size() >= 50) kind = gen.below(4);
+        case (kind)
           0: begin
-            if (building.rules.size() > 0 && gen.chance(0.4)) begin
+            cover = 1'b0;
+            if (building.rules.size() > 0) cover = gen.chance(0.4);
+            if (cover) begin
               ids.delete();
               foreach (building.rules[id]) ids.push_back(id);
               rule = gen.covering_rule(building.rules[ids[gen.below(ids.size())]],
@@ -627,7 +634,8 @@ module tb_ref_model;
 
     // Keys hit their rule and near misses miss it
     for (int unsigned index = 0; index < 2000; index++) begin
-      rule = gen.chance(0.5) ? gen.random_rule(RULE_ID_W'(index)) : gen.table_i_rule(RULE_ID_W'(index));
+      if (gen.chance(0.5)) rule = gen.random_rule(RULE_ID_W'(index));
+      else rule = gen.table_i_rule(RULE_ID_W'(index));
       key = gen.key_for_rule(rule);
       check(independent_match(rule, key, rule.profile), "key_for_rule misses its rule");
       check(independent_match(gen.covering_rule(rule, 0), key, rule.profile),
