@@ -425,7 +425,7 @@ module tb_ref_model;
     int unsigned size;
     int unsigned next_id;
     int unsigned kind;
-    bit cover;
+    bit covering;
     logic [KEY_W-1:0] key;
     logic profile;
 
@@ -453,9 +453,9 @@ module tb_ref_model;
         if (round >= 4 && building.rules.size() >= 50) kind = gen.below(4);
         case (kind)
           0: begin
-            cover = 1'b0;
-            if (building.rules.size() > 0) cover = gen.chance(0.4);
-            if (cover) begin
+            covering = 1'b0;
+            if (building.rules.size() > 0) covering = gen.chance(0.4);
+            if (covering) begin
               ids.delete();
               foreach (building.rules[id]) ids.push_back(id);
               rule = gen.covering_rule(building.rules[ids[gen.below(ids.size())]],
