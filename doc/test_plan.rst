@@ -49,9 +49,11 @@ Every top-level run names its seed with ``+CZ_SEED``, and every unit run with
 ``+seed``. The runner also passes that value to Verilator as
 ``+verilator+seed``, together with ``+verilator+rand+reset+2``, so each run
 starts the block from its own random initial state (the builds use
-``--x-initial unique``). To repeat a run outside the runner, give the same
-plus-args. A ``+verilator+seed`` in a list line overrides the run's seed
-for the initial state only.
+``--x-initial unique``). Note that Verilator 5.052 draws one value per
+unpacked array, so every word of a RAM model, and every element of an array
+of flops, starts from the same value as the others. To repeat a run outside
+the runner, give the same plus-args. A ``+verilator+seed`` in a list line
+overrides the run's seed for the initial state only.
 
 The top-level testbench seeds its main thread with
 ``process::self().srandom()``, so each thread it forks draws from a stream of
@@ -68,178 +70,281 @@ Plain and coverage builds
 -------------------------
 
 A plain and a coverage build of one run must give the same run, so that a
-failure seen in ``make coverage`` repeats in ``make test``. You compare them
-by running the same list lines through ``dv/run_list.sh`` (the runner of
-``make test-top``) once with ``COVERAGE=0`` and once with ``COVERAGE=1``, and
-reading from each log the cycle of the INIT_DONE poll, the last cycle, the
-lookups checked and the completions checked.
+failure seen in ``make coverage`` repeats in ``make test`` and the coverage
+figures belong to the stimulus of the tests. You compare them by running the
+same list lines through ``dv/run_list.sh`` (the runner of ``make test`` and
+``make coverage``) once with ``COVERAGE=0`` and once with ``COVERAGE=1``, and
+comparing the two logs of each run. They must match line for line, apart
+from the simulator's closing report of wall time and memory.
 
-Verilator 5.052 does not keep the short circuit of ``&&``, ``||`` and ``?:``
-for a function whose only side effect is a ``$urandom`` draw. In a plain
-build it calls such a function before the expression, whatever the left
-operand holds, and in a coverage build, where the function also counts its
-lines, it calls it only when the left operand needs it. The testbench drew
-its ready and valid choices that way (for example ``vif.rready =
-address_done && cz_tb_log::chance(ready_percent)``), so the AXI4 memory
-model drew five numbers per cycle in the plain build against three in the
-coverage build, and every later choice of the port loop moved. The register
-reads of the INIT_DONE poll then took different numbers of cycles, which is
-where the difference first showed. The initial state plays no part. A plain
-build of ``action_ecc_min_cypress`` read INIT_DONE after 32,800 cycles and
-gave the same log with ``+verilator+seed`` values of 1, 99, 3737 and 12345,
-and so did ``bad_commands_min_elm`` with three values.
+A coverage build of Verilator 5.052 puts a line counter after every
+statement and into every function, and two of its optimizations then treat
+testbench code differently from a plain build:
 
-The testbench now draws in a statement of its own or under an ``if``, never
-in the right operand of ``&&`` or ``||`` or in a branch of ``?:``. A note
-above ``cz_tb_log::chance`` says so. This keeps the meaning the language
-gives those operators, so a coverage build runs as before and the plain
-build now follows it (``r3_barriers_default_harbor`` reads INIT_DONE after
-32,800 cycles and ends at cycle 35,324 with 3,344 lookups checked in both
-builds, as the coverage build did before).
+- A function that draws, in the right operand of ``&&`` or ``||`` or in a
+  branch of ``?:``, is called unconditionally in a plain build and only when
+  the left operand needs it in a coverage build.
+- Neighbouring assignments to fields of one packed struct are merged into
+  one statement in a plain build only. In ``make_rule`` of the top-level
+  stimulus the merged statement called ``random_bits()`` ahead of the action
+  and counter index draws, so both builds drew the same numbers in the same
+  order but put them into different fields of the rule.
 
-The comparison after the change covered the 16 runs of the minimum build
-on the current design, and 6 of the 38 runs of the default build on the
-design before the latest update engine changes, with ``JOBS=2``. The other 32
-default-build runs and the maximum build were not compared. Every run
-compared read INIT_DONE at the same cycle in both builds, and 13 of the 22
-ended at the same cycle with the same result counts.
+The second effect gave every top-level run with random rules different
+rules in the two builds. In ``bad_commands_min_elm``, traced before the
+change, both builds made the same draws, value for value and in the same
+order, yet the first lookup key aimed at a rule and the first descriptor
+the block read already differed, and every later difference at the ports
+(the ``m_axi_awvalid`` seen earlier among them) followed from them.
+
+The block's initial state plays no part. Before the change, a plain build of
+``bad_commands_min_elm`` gave the same log with ``+verilator+seed`` values of
+1, 99 and 3232, and ``random_mix_min_birch``, ``lane_fairness_min_otter`` and
+``completion_backpressure_min_puffin`` each gave the same log with an
+initial-state seed other than their own. These runs cannot show a
+dependence on RAM words that differ from each other (Seeds and initial
+state).
+
+The testbenches therefore draw in a statement of their own or under an
+``if``, and into a variable of their own before the value goes into a
+struct field. A note above ``cz_tb_log::chance`` says so, and the unit
+benches follow the same rule.
+
+After the change every run of ``dv/tests/cases/top.list`` at the minimum and
+default builds gave the same log in both builds, and every run passed in
+both. That is 16 runs at the minimum build and 38 at the default build. The
+minimum build ran both ways through ``dv/run_list.sh`` with ``JOBS=1``. At
+the default build the plain model was built by ``dv/run_list.sh`` and the
+coverage model by Verilator with the runner's flags, with its C++ compiled
+file by file instead of as one unit to keep the compiler's memory down. Both
+default models then ran every list line with the runner's plus-args. The
+maximum build has no coverage build and was not compared. The 15 unit runs
+also gave the same log in both builds, through ``dv/run_list.sh`` with
+``JOBS=1``. The figures below are the same in both builds.
 
 .. list-table::
    :header-rows: 1
 
    * - run
-     - INIT_DONE poll
-     - last cycle, plain / coverage
-     - lookups checked, plain / coverage
-     - completions checked, plain / coverage
+     - last cycle
+     - lookups checked
+     - completions checked
    * - ``random_mix_min_birch``
-     - 32,812
-     - 66,942 / 67,475
-     - 62,440 / 63,429
-     - 2,762
+     - 66,476
+     - 61,537
+     - 2,752
    * - ``bad_commands_min_elm``
-     - 32,824
-     - 35,099 / 34,999
-     - 2,683 / 2,532
+     - 35,181
+     - 2,851
      - 80
    * - ``fatal_free_list_min_flint``
-     - 32,813
-     - 267,519 / 267,678
-     - 104,571 / 104,556
+     - 267,709
+     - 104,551
      - 17,150
    * - ``register_readback_min_lantern``
-     - 32,804
      - 33,684
      - 0
      - 0
    * - ``action_ecc_min_cypress``
-     - 32,799
      - 33,765
      - 29
      - 6
    * - ``slot_corrected_min_dahlia``
-     - 32,797
      - 33,593
      - 14
      - 6
    * - ``visibility_uncorrectable_min_falcon``
-     - 32,820
      - 33,610
      - 45
      - 8
    * - ``counter_uncorrectable_min_gravel``
-     - 32,817
      - 33,487
      - 13
      - 2
    * - ``control_corrected_min_hazel``
-     - 32,812
      - 34,900
      - 64
      - 29
    * - ``descriptor_ecc_min_larch``
-     - 32,834
      - 34,515
      - 112
      - 10
    * - ``descriptor_ecc_reserved_min_nettle``
-     - 32,814
      - 34,719
      - 136
      - 12
    * - ``leaf_count_corrected_min_kelp``
-     - 32,823
      - 33,719
      - 32
      - 9
    * - ``free_list_scrub_min_marten``
-     - 32,833
-     - 663,820 / 663,795
-     - 708,679 / 707,961
-     - 758
+     - 664,869
+     - 710,111
+     - 775
    * - ``lane_fairness_min_otter``
-     - 32,792
-     - 58,970 / 59,059
-     - 47,495 / 47,639
+     - 58,233
+     - 46,125
      - 1,006
    * - ``completion_backpressure_min_puffin``
-     - 32,772
-     - 76,281 / 76,268
-     - 76,724 / 76,708
-     - 1,550
+     - 75,853
+     - 75,913
+     - 1,552
    * - ``cut_positions_unused_min_saffron``
-     - 32,817
-     - 60,330 / 60,340
-     - 50,202 / 50,222
-     - 856 / 854
+     - 62,039
+     - 53,388
+     - 855
+   * - ``random_mix_default_amber``
+     - 61,179
+     - 51,525
+     - 1,242
+   * - ``update_rate_mix_default_delta``
+     - 95,593
+     - 116,083
+     - 4,137
+   * - ``update_rate_mix_latency_default_fathom``
+     - 98,394
+     - 119,780
+     - 4,133
+   * - ``table1_placement_default_ember``
+     - 198,271
+     - 30,966
+     - 16,456
+   * - ``r1_modify_batch_default_fjord``
+     - 55,457
+     - 40,775
+     - 1,036
    * - ``r2_commits_default_garnet``
-     - 32,796
-     - 35,313
-     - 3,911
+     - 35,303
+     - 3,856
      - 96
    * - ``r3_barriers_default_harbor``
-     - 32,800
-     - 35,324
-     - 3,344
+     - 35,367
+     - 3,412
      - 144
+   * - ``r4_full_modify_default_indigo``
+     - 36,265
+     - 4,784
+     - 158
+   * - ``r6_single_batches_default_juniper``
+     - 43,620
+     - 18,720
+     - 408
+   * - ``r7_adversarial_idle_default_kestrel``
+     - 57,175
+     - 44,111
+     - 1,075
+   * - ``r10_control_ecc_default_lagoon``
+     - 47,522
+     - 25,918
+     - 795
+   * - ``r11_lane_scrub_ecc_default_meadow``
+     - 49,222
+     - 29,080
+     - 555
    * - ``delete_reinsert_default_nectar``
-     - 32,814
-     - 37,286 / 37,218
-     - 6,728 / 6,641
+     - 37,275
+     - 6,743
      - 121
    * - ``overflow_spill_default_orchid``
-     - 32,775
-     - 33,842
-     - 1,524
+     - 33,824
+     - 1,482
      - 32
    * - ``range_straddle_default_pebble``
-     - 32,801
-     - 36,165
+     - 36,220
      - 3,750
      - 53
+   * - ``counter_clear_default_quartz``
+     - 34,569
+     - 3,038
+     - 2
+   * - ``uncorrectable_winner_default_raven``
+     - 34,576
+     - 2,936
+     - 6
+   * - ``cleanup_overlap_default_sierra``
+     - 37,889
+     - 8,268
+     - 209
+   * - ``reset_mid_fetch_default_tundra``
+     - 108,305
+     - 139,773
+     - 335
+   * - ``counter_ecc_scrub_default_umber``
+     - 34,170
+     - 2,182
+     - 2
+   * - ``cut_after_empty_default_violet``
+     - 33,408
+     - 593
+     - 15
    * - ``first_cycle_default_willow``
-     - 32,702
-     - 36,338 / 36,180
-     - 67,532 / 67,279
-     - 115
-
-The runs that still differ all carry sustained lookup traffic. In
-``bad_commands_min_elm``, traced on the design before the latest update
-engine changes, the testbench saw the same valid and ready on every
-channel of both AXI ports and the same lookup valid pattern in both builds
-up to cycle 33,130, with its random draws made by the same callers in the
-same order, but at that cycle the coverage build raised ``m_axi_awvalid``
-for a completion write and the plain build did not. The data on the read
-data channel was not compared, and the cause of that difference has not
-been found. It stays listed in Known issues. Every compared run passed in
-both builds.
-
-The unit benches also draw inside ``&&``, ``||`` and ``?:`` (for example
-``tb_hit_counters``, ``tb_bucket_match``, ``tb_placement`` and
-``tb_ref_model``). The earlier comparison found their 15 runs the same in
-both builds. Of their sources only the shared rule generator
-(``dv/tb/cz_rule_gen.svh``, included by ``tb_placement`` and
-``tb_ref_model``) was changed, and the unit benches were not compared again.
+     - 37,003
+     - 67,927
+     - 118
+   * - ``bus_error_fetch_default_xenon``
+     - 38,880
+     - 9,791
+     - 250
+   * - ``bus_error_completion_default_yarrow``
+     - 38,943
+     - 9,845
+     - 242
+   * - ``completion_full_default_zephyr``
+     - 40,110
+     - 12,545
+     - 69
+   * - ``reset_mid_batch_default_alder``
+     - 109,963
+     - 142,915
+     - 445
+   * - ``reset_mid_traffic_default_basalt``
+     - 109,460
+     - 141,899
+     - 394
+   * - ``idle_violation_default_cedar``
+     - 35,726
+     - 2,440
+     - 106
+   * - ``leaf_count_fatal_default_birchwood``
+     - 35,347
+     - 4,319
+     - 6
+   * - ``scrub_interval_default_dune``
+     - 38,459
+     - 0
+     - 0
+   * - ``batch_limit_default_aspen``
+     - 52,988
+     - 36,154
+     - 1,053
+   * - ``fatal_directory_default_heron``
+     - 72,977
+     - 10,914
+     - 119
+   * - ``fatal_shadow_default_osprey``
+     - 73,076
+     - 11,088
+     - 119
+   * - ``fatal_batch_log_default_glacier``
+     - 73,085
+     - 11,093
+     - 120
+   * - ``lane_fairness_default_nutmeg``
+     - 73,336
+     - 74,362
+     - 2,204
+   * - ``completion_backpressure_default_rowan``
+     - 77,527
+     - 77,854
+     - 1,556
+   * - ``cut_positions_unused_default_thistle``
+     - 77,513
+     - 82,398
+     - 2,691
+   * - ``commit_latency_default_walnut``
+     - 66,219
+     - 61,036
+     - 1,591
 
 Cover points
 ------------
