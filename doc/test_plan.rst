@@ -112,15 +112,15 @@ benches follow the same rule.
 
 After the change every run of ``dv/tests/cases/top.list`` at the minimum and
 default builds gave the same log in both builds, and every run passed in
-both. That is 16 runs at the minimum build and 38 at the default build. The
+both. That is 18 runs at the minimum build and 39 at the default build. The
 minimum build ran both ways through ``dv/run_list.sh`` with ``JOBS=1``. At
-the default build the plain model was built by ``dv/run_list.sh`` and the
-coverage model by Verilator with the runner's flags, with its C++ compiled
-file by file instead of as one unit to keep the compiler's memory down. Both
-default models then ran every list line with the runner's plus-args. The
-maximum build has no coverage build and was not compared. The 15 unit runs
-also gave the same log in both builds, through ``dv/run_list.sh`` with
-``JOBS=1``. The figures below are the same in both builds.
+the default build both models were made by Verilator with the runner's
+flags, with their C++ compiled file by file instead of as one unit to keep
+the compiler's memory down, and ran every list line with the runner's
+plus-args. The maximum build has no coverage build and was not compared.
+The 15 unit runs also gave the same log in both builds, through
+``dv/run_list.sh`` with ``JOBS=1``. The figures below are the same in both
+builds.
 
 .. list-table::
    :header-rows: 1
@@ -133,10 +133,18 @@ also gave the same log in both builds, through ``dv/run_list.sh`` with
      - 66,476
      - 61,537
      - 2,752
+   * - ``overflow_churn_min_ibis``
+     - 57,254
+     - 44,231
+     - 1,292
    * - ``bad_commands_min_elm``
      - 35,181
      - 2,851
      - 80
+   * - ``reserved_fields_min_wren``
+     - 34,589
+     - 1,713
+     - 77
    * - ``fatal_free_list_min_flint``
      - 267,709
      - 104,551
@@ -249,6 +257,10 @@ also gave the same log in both builds, through ``dv/run_list.sh`` with
      - 33,824
      - 1,482
      - 32
+   * - ``overflow_churn_default_mistral``
+     - 56,978
+     - 43,680
+     - 1,296
    * - ``range_straddle_default_pebble``
      - 36,220
      - 3,750
