@@ -112,8 +112,11 @@ benches follow the same rule.
 
 After the change every run of ``dv/tests/cases/top.list`` at the minimum and
 default builds gave the same log in both builds, and every run passed in
-both. That is 18 runs at the minimum build and 39 at the default build. The
-minimum build ran both ways through ``dv/run_list.sh`` with ``JOBS=1``. At
+both. That is 20 runs at the minimum build and 39 at the default build. The
+default runs were compared before the latest ring fetch and completion
+writer change, and the two ``bus_error_restart`` runs that came with it
+after it. The minimum build ran both ways through ``dv/run_list.sh`` with
+``JOBS=1``. At
 the default build both models were made by Verilator with the runner's
 flags, with their C++ compiled file by file instead of as one unit to keep
 the compiler's memory down, and ran every list line with the runner's
@@ -201,6 +204,14 @@ builds.
      - 62,039
      - 53,388
      - 855
+   * - ``bus_error_restart_min_quill``
+     - 44,727
+     - 17,398
+     - 182
+   * - ``bus_error_restart_fetch_min_yew``
+     - 39,975
+     - 10,847
+     - 246
    * - ``random_mix_default_amber``
      - 61,179
      - 51,525
