@@ -60,6 +60,8 @@ class cz_axi_memory;
   int unsigned     error_writes;
   longint unsigned error_address;
   logic [1:0]      error_response = 2'b10;
+  // Put a read error on the burst's last beat alone, the earlier beats OKAY
+  bit              error_last_beat;
 
   // Statistics
   int unsigned     reads_accepted;
@@ -67,6 +69,7 @@ class cz_axi_memory;
   int unsigned     max_reads_outstanding;
   int unsigned     errors_returned;
   longint unsigned error_burst_address;
+  int unsigned     error_burst_beats;
   longint unsigned last_write_cycle;
   int unsigned     writes_outstanding;
   int unsigned     max_writes_outstanding;
@@ -187,6 +190,7 @@ class cz_axi_memory;
           vif.rvalid = 1'b1;
           vif.rdata = read_beat(burst.address + 16 * burst.beat);
           vif.rresp = burst.response;
+          if (error_last_beat && burst.beat != burst.beats - 1) vif.rresp = 2'b00;
           vif.rlast = burst.beat == burst.beats - 1;
         end
       end
@@ -239,6 +243,7 @@ class cz_axi_memory;
       if (error_reads > 0 && covers(burst.address, burst.beats)) begin
         burst.response = error_response;
         error_burst_address = burst.address;
+        error_burst_beats = burst.beats;
         error_reads--;
         errors_returned++;
       end

@@ -5,6 +5,11 @@ class cz_axil_request;
   logic [15:0] address;
   logic [31:0] data;
   logic [3:0]  strobe = 4'hF;
+  logic [2:0]  prot;
+  // Cycles each valid waits after the access starts, so that a test can put
+  // the write data ahead of its address or the other way round
+  int unsigned address_delay;
+  int unsigned data_delay;
   logic [1:0]  response;
   bit          done;
   bit          aborted;
@@ -21,6 +26,16 @@ class cz_axil_driver;
   cz_axil_request active;
   bit address_done;
   bit data_done;
+  int unsigned active_cycles;
+
+  // With overlap set, an access of the other direction at the head of the
+  // queue starts beside the active one, so a read and a write can meet
+  bit overlap;
+  cz_axil_request side;
+  bit side_address_done;
+  bit side_data_done;
+  int unsigned side_cycles;
+  int unsigned overlapped;
   bit in_reset;
 
   function new(virtual cz_axil_if vif);
@@ -49,6 +64,11 @@ class cz_axil_driver;
       active.done = 1;
       active = null;
     end
+    if (side != null) begin
+      side.aborted = 1;
+      side.done = 1;
+      side = null;
+    end
     idle_outputs();
   endfunction
 
@@ -71,9 +91,17 @@ class cz_axil_driver;
       return;
     end
     in_reset = 0;
+    if (active == null && side != null) begin
+      active = side;
+      active_cycles = side_cycles;
+      address_done = side_address_done;
+      data_done = side_data_done;
+      side = null;
+    end
     if (active == null && queue.size() > 0) begin
       active = queue.pop_front();
       active.start_cycle = cycle;
+      active_cycles = 0;
       address_done = 0;
       data_done = active.write ? 1'b0 : 1'b1;
     end
@@ -81,19 +109,76 @@ class cz_axil_driver;
       idle_outputs();
       return;
     end
+    active_cycles++;
     if (active.write) begin
-      vif.awvalid = !address_done;
+      vif.awvalid = !address_done && active_cycles > active.address_delay;
       vif.awaddr = active.address;
-      vif.wvalid = !data_done;
+      vif.awprot = active.prot;
+      vif.wvalid = !data_done && active_cycles > active.data_delay;
       vif.wdata = active.data;
       vif.wstrb = active.strobe;
       vif.bready = 1'b0;
       if (address_done && data_done) vif.bready = cz_tb_log::chance(ready_percent);
     end else begin
-      vif.arvalid = !address_done;
+      vif.arvalid = !address_done && active_cycles > active.address_delay;
       vif.araddr = active.address;
+      vif.arprot = active.prot;
       vif.rready = 1'b0;
       if (address_done) vif.rready = cz_tb_log::chance(ready_percent);
+    end
+    if (overlap) drive_side(cycle);
+  endfunction
+
+  // Start and drive the access beside the active one
+  function void drive_side(longint unsigned cycle);
+    if (side == null && queue.size() > 0 && queue[0].write != active.write) begin
+      side = queue.pop_front();
+      side.start_cycle = cycle;
+      side_cycles = 0;
+      side_address_done = 0;
+      side_data_done = !side.write;
+      overlapped++;
+    end
+    if (side == null) return;
+    side_cycles++;
+    if (side.write) begin
+      vif.awvalid = !side_address_done && side_cycles > side.address_delay;
+      vif.awaddr = side.address;
+      vif.awprot = side.prot;
+      vif.wvalid = !side_data_done && side_cycles > side.data_delay;
+      vif.wdata = side.data;
+      vif.wstrb = side.strobe;
+      vif.bready = 1'b0;
+      if (side_address_done && side_data_done) vif.bready = cz_tb_log::chance(ready_percent);
+    end else begin
+      vif.arvalid = !side_address_done && side_cycles > side.address_delay;
+      vif.araddr = side.address;
+      vif.arprot = side.prot;
+      vif.rready = 1'b0;
+      if (side_address_done) vif.rready = cz_tb_log::chance(ready_percent);
+    end
+  endfunction
+
+  function void sample_side(longint unsigned cycle);
+    if (side == null) return;
+    if (side.write) begin
+      if (vif.awvalid && vif.awready) side_address_done = 1;
+      if (vif.wvalid && vif.wready) side_data_done = 1;
+      if (vif.bvalid && vif.bready) begin
+        side.response = vif.bresp;
+        side.end_cycle = cycle;
+        side.done = 1;
+        side = null;
+      end
+    end else begin
+      if (vif.arvalid && vif.arready) side_address_done = 1;
+      if (vif.rvalid && vif.rready) begin
+        side.data = vif.rdata;
+        side.response = vif.rresp;
+        side.end_cycle = cycle;
+        side.done = 1;
+        side = null;
+      end
     end
   endfunction
 
@@ -104,6 +189,7 @@ class cz_axil_driver;
       end
       return;
     end
+    sample_side(cycle);
     if (active == null) return;
     if (active.write) begin
       if (vif.awvalid && vif.awready) address_done = 1;
@@ -163,7 +249,7 @@ class cz_axil_driver;
     while (!request.done) begin
       @(negedge vif.clk);
       #(step);
-      if (request == active) waited++;
+      if (request == active || request == side) waited++;
       if (waited > response_limit) begin
         cz_tb_log::fatal($sformatf("register %s of 0x%03h not answered %0d cycles after it started",
                                    request.write ? "write" : "read", request.address, response_limit));

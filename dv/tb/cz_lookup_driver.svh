@@ -7,6 +7,8 @@ class cz_lookup_driver;
 
   // Load in percent of the 15 usable cycles of each window
   int unsigned         load_percent = 100;
+  int unsigned         length_min = 64;
+  int unsigned         length_max = 9600;
   bit                  enabled;
   bit                  adversarial;
 
@@ -92,7 +94,7 @@ class cz_lookup_driver;
       vif.valid[lane] = 1'b1;
       vif.key[lane] = key;
       vif.profile[lane] = profile;
-      vif.length[lane] = cz_tb_log::range(64, 9600);
+      vif.length[lane] = cz_tb_log::range(length_min, length_max);
       vif.tag[lane] = next_tag[lane];
       next_tag[lane]++;
     end
