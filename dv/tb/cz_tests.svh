@@ -1391,10 +1391,12 @@ endclass
 // Bus error on a descriptor fetch or a completion write, then restart
 class cz_test_bus_error extends cz_test;
   bit on_write;
+  bit last_beat;
 
-  function new(cz_tb_env env, string name, bit on_write);
+  function new(cz_tb_env env, string name, bit on_write, bit last_beat = 0);
     super.new(env, name);
     this.on_write = on_write;
+    this.last_beat = last_beat;
   endfunction
 
   virtual task run();
@@ -1413,6 +1415,7 @@ class cz_test_bus_error extends cz_test;
     end else begin
       env.memory.error_address = env.host.command_base + DESCRIPTOR_BYTES * ((env.host.tail + 150) % env.host.command_entries());
       env.memory.error_reads = 1;
+      env.memory.error_last_beat = last_beat;
     end
     env.memory.error_response = cz_tb_log::chance(50) ? 2'b10 : 2'b11;
     random_batch(120, commands);
@@ -1441,6 +1444,13 @@ class cz_test_bus_error extends cz_test;
       cz_tb_log::error($sformatf("BUS_ERROR_ADDR 0x%0h, burst at 0x%0h", {high, value}, env.memory.error_burst_address));
     end
     if (!env.tb_vif.irq) cz_tb_log::error("irq not raised for the bus error");
+    if (last_beat) begin
+      cz_tb_log::info($sformatf("read error on beat %0d of a %0d-beat burst at 0x%0h", env.memory.error_burst_beats,
+                                env.memory.error_burst_beats, env.memory.error_burst_address));
+      if (env.memory.error_burst_beats <= DESCRIPTOR_BEATS) begin
+        cz_tb_log::error("the failing burst carried one descriptor, so no whole descriptor came before the error");
+      end
+    end
 
     // Restart: fetch resumes at CMD_HEAD, completions at CPL_TAIL
     if (on_write) begin
@@ -3760,6 +3770,591 @@ class cz_test_lane_fairness extends cz_test;
   endtask
 endclass
 
+// Register port corners: unmapped offsets, writes to read-only registers,
+// bits outside the listed fields, byte strobes, write data ahead of its
+// address, nonzero AxPROT, ring registers written while the ring runs and a
+// partial write to IRQ_STATUS
+class cz_test_register_access extends cz_test;
+  localparam logic [1:0] RESPONSE_SLVERR = 2'b10;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // One access with random AxPROT and a random lead of data over address
+  task access(bit write, logic [15:0] address, logic [31:0] data, logic [3:0] strobe,
+              output logic [31:0] value, output logic [1:0] response);
+    cz_axil_request request;
+    request = env.registers.post(write, address, data);
+    request.strobe = strobe;
+    request.prot = 3'($urandom);
+    request.address_delay = $urandom % 4;
+    request.data_delay = $urandom % 4;
+    env.registers.wait_done(request);
+    if (request.aborted) cz_tb_log::error($sformatf("register access to 0x%03h aborted", address));
+    value = request.data;
+    response = request.response;
+  endtask
+
+  task write_strobed(logic [15:0] address, logic [31:0] data, logic [3:0] strobe);
+    logic [31:0] value;
+    logic [1:0]  response;
+    access(1'b1, address, data, strobe, value, response);
+    if (response != 2'b00) cz_tb_log::error($sformatf("write of 0x%03h answered %0d", address, response));
+  endtask
+
+  task read_expect(logic [15:0] address, logic [31:0] expected, string what);
+    logic [31:0] value;
+    logic [1:0]  response;
+    access(1'b0, address, '0, 4'h0, value, response);
+    if (response != 2'b00 || value != expected) begin
+      cz_tb_log::error($sformatf("%s: 0x%03h reads 0x%08h response %0d, expected 0x%08h", what, address, value,
+                                 response, expected));
+    end
+  endtask
+
+  static function logic [31:0] byte_mask(logic [3:0] strobe);
+    logic [31:0] mask;
+    for (int unsigned lane = 0; lane < 4; lane++) mask[8*lane+:8] = {8{strobe[lane]}};
+    return mask;
+  endfunction
+
+  // Read every register of a list into a snapshot
+  task snapshot(logic [15:0] addresses[$], output logic [31:0] values[$]);
+    values.delete();
+    foreach (addresses[index]) begin
+      logic [31:0] value;
+      read_register(addresses[index], value);
+      values.push_back(value);
+    end
+  endtask
+
+  task compare(logic [15:0] addresses[$], logic [31:0] earlier[$], string what);
+    logic [31:0] after[$];
+    snapshot(addresses, after);
+    foreach (addresses[index]) begin
+      if (after[index] != earlier[index]) begin
+        cz_tb_log::error($sformatf("%s: 0x%03h changed from 0x%08h to 0x%08h", what, addresses[index],
+                                   earlier[index], after[index]));
+      end
+    end
+  endtask
+
+  // Pairs of a write and a read posted together, in either order. A read of
+  // another register must see exactly its value, and a read of the register
+  // being written may see the old or the new value.
+  task overlap_pairs(int unsigned pairs);
+    logic [15:0] address[$];
+    logic [31:0] field[$];
+    logic [31:0] shadow[$];
+    logic [31:0] build;
+    read_register(REG_BUILD, build);
+    address = '{REG_IRQ_ENABLE, REG_ECC_INJECT_BITS, REG_SCRUB_INTERVAL, REG_CUT_SELECT, REG_ID, REG_BUILD};
+    field = '{32'h0000_003F, 32'h03FF_03FF, 32'h0000_FFFF, 32'h0000_0107, 0, 0};
+    shadow = '{0, 0, 256, 0, BLOCK_ID, build};
+    repeat (pairs) begin
+      cz_axil_request write;
+      cz_axil_request read;
+      int unsigned    target;
+      int unsigned    source;
+      logic [31:0]    data;
+      target = $urandom % 4;
+      source = $urandom % address.size();
+      data = $urandom & field[target];
+      if (cz_tb_log::chance(50)) begin
+        write = env.registers.post(1'b1, address[target], data);
+        read = env.registers.post(1'b0, address[source], '0);
+      end else begin
+        read = env.registers.post(1'b0, address[source], '0);
+        write = env.registers.post(1'b1, address[target], data);
+      end
+      write.address_delay = $urandom % 3;
+      write.data_delay = $urandom % 3;
+      read.address_delay = $urandom % 3;
+      env.registers.wait_done(write);
+      env.registers.wait_done(read);
+      if (write.aborted || write.response != 2'b00 || read.aborted || read.response != 2'b00) begin
+        cz_tb_log::error($sformatf("write of 0x%03h beside a read of 0x%03h answered %0d and %0d", address[target],
+                                   address[source], write.response, read.response));
+      end
+      if (read.data != shadow[source] && !(source == target && read.data == data)) begin
+        cz_tb_log::error($sformatf("read of 0x%03h beside a write of 0x%08h to 0x%03h returned 0x%08h, expected 0x%08h",
+                                   address[source], data, address[target], read.data, shadow[source]));
+      end
+      shadow[target] = data;
+    end
+    for (int unsigned index = 0; index < 4; index++) read_expect(address[index], shadow[index], "after the pairs");
+    env.registers.write_checked(REG_IRQ_ENABLE, 0);
+    env.registers.write_checked(REG_SCRUB_INTERVAL, 256);
+    env.registers.write_checked(REG_ECC_INJECT_BITS, 0);
+    env.registers.write_checked(REG_CUT_SELECT, 0);
+  endtask
+
+  virtual task run();
+    logic [15:0] unmapped[$];
+    logic [15:0] read_only[$];
+    logic [15:0] stable[$];
+    logic [15:0] writable[$];
+    logic [31:0] field[$];
+    logic [31:0] shadow[$];
+    logic [31:0] earlier[$];
+    logic [31:0] value;
+    logic [1:0]  response;
+    int unsigned strobed;
+
+    env.reset_block(8);
+    env.wait_init();
+
+    // Expect SLVERR, data 0 and no change from unmapped offsets
+    unmapped = '{16'h018, 16'h01C, 16'h034, 16'h038, 16'h03C, 16'h054, 16'h064, 16'h068, 16'h06C, 16'h098, 16'h09C,
+                 16'h0BC, 16'h0C8, 16'h0DC, 16'h0EC, 16'h0FC, 16'h130, 16'h134, 16'h200, 16'h1000, 16'h8000,
+                 16'hFFFC};
+    read_only = '{REG_ID, REG_BUILD, REG_STATUS, REG_EPOCH, REG_LIVE_RULES, REG_CMD_HEAD, REG_CPL_TAIL,
+                  REG_BUS_ERROR_ADDR_LO, REG_BUS_ERROR_ADDR_HI, REG_COUNTER_STATUS, REG_COUNTER_PACKETS_LO,
+                  REG_COUNTER_PACKETS_HI, REG_COUNTER_BYTES_LO, REG_COUNTER_BYTES_HI, REG_ECC_LAST_MEMORY,
+                  REG_ECC_LAST_ADDRESS, REG_CUT_COUNT};
+    for (int unsigned index = 0; index < CUT_BITS_MAX; index++) read_only.push_back(REG_CUT_POSITION_BASE + 16'(4 * index));
+    writable = '{REG_CONTROL, REG_CMD_BASE_LO, REG_CMD_BASE_HI, REG_CMD_SIZE, REG_CMD_TAIL, REG_CPL_BASE_LO,
+                 REG_CPL_BASE_HI, REG_CPL_SIZE, REG_CPL_HEAD, REG_MISS_ACTION_LO, REG_MISS_ACTION_HI,
+                 REG_FAIL_ACTION_LO, REG_FAIL_ACTION_HI, REG_ECC_INJECT_BITS, REG_SCRUB_INTERVAL, REG_CUT_SELECT,
+                 REG_IRQ_ENABLE};
+    field = '{32'h0000_0003, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_000F, 32'h0000_FFFF, 32'hFFFF_FFFF,
+              32'hFFFF_FFFF, 32'h0000_000F, 32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+              32'hFFFF_FFFF, 32'h03FF_03FF, 32'h0000_FFFF, 32'h0000_0107, 32'h0000_003F};
+    shadow = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 256, 0, 0};
+
+    // The register table gives the ring bases as bits 31:0 and also requires
+    // them aligned, so whether the alignment bits are stored is left open.
+    // Only +CZ_BASE_LOW_BITS writes them and expects them back.
+    if (!$test$plusargs("CZ_BASE_LOW_BITS")) begin
+      field[1] = 32'hFFFF_FF80;
+      field[5] = 32'hFFFF_FFF0;
+    end
+    stable = read_only;
+    foreach (writable[index]) stable.push_back(writable[index]);
+
+    cz_tb_log::info("unmapped offsets");
+    snapshot(stable, earlier);
+    foreach (unmapped[index]) begin
+      access(1'b0, unmapped[index], '0, 4'h0, value, response);
+      if (response != RESPONSE_SLVERR || value != 0) begin
+        cz_tb_log::error($sformatf("read of unmapped 0x%04h: data 0x%08h response %0d, expected 0 and SLVERR",
+                                   unmapped[index], value, response));
+      end
+      access(1'b1, unmapped[index], 32'hFFFF_FFFF, 4'hF, value, response);
+      if (response != RESPONSE_SLVERR) begin
+        cz_tb_log::error($sformatf("write of unmapped 0x%04h answered %0d, expected SLVERR", unmapped[index],
+                                   response));
+      end
+    end
+    compare(stable, earlier, "after unmapped writes");
+
+    cz_tb_log::info("writes to read-only registers");
+    foreach (read_only[index]) begin
+      access(1'b1, read_only[index], 32'hFFFF_FFFF, 4'hF, value, response);
+      access(1'b1, read_only[index], 32'h0000_0000, 4'hF, value, response);
+    end
+    compare(stable, earlier, "after writes to read-only registers");
+
+    // Write ones outside every field and expect them to read 0. CONTROL keeps
+    // ring_enable clear, because the ring registers are written after it.
+    cz_tb_log::info("bits outside the fields and byte strobes");
+    foreach (writable[index]) begin
+      logic [31:0] data;
+      data = 32'hFFFF_FFFF;
+      if (writable[index] == REG_CONTROL) data = 32'hFFFF_FFFE;
+      if (writable[index] == REG_CMD_BASE_LO || writable[index] == REG_CPL_BASE_LO) data = field[index];
+      write_strobed(writable[index], data, 4'hF);
+      shadow[index] = data & field[index];
+      read_expect(writable[index], shadow[index], "all ones written");
+    end
+
+    // Write random data under random strobes, the strobe 0 included
+    strobed = 0;
+    repeat (12) begin
+      foreach (writable[index]) begin
+        logic [31:0] data;
+        logic [3:0]  strobe;
+        data = $urandom;
+        if (writable[index] == REG_CONTROL) data[CONTROL_RING_ENABLE] = 1'b0;
+        if (writable[index] == REG_CMD_BASE_LO || writable[index] == REG_CPL_BASE_LO) data &= field[index];
+        strobe = 4'($urandom);
+        write_strobed(writable[index], data, strobe);
+        shadow[index] = ((shadow[index] & ~byte_mask(strobe)) | (data & byte_mask(strobe))) & field[index];
+        read_expect(writable[index], shadow[index], $sformatf("strobe 0x%0h", strobe));
+        strobed++;
+      end
+    end
+    cz_tb_log::info($sformatf("%0d strobed writes read back", strobed));
+
+    // Restore the reset values before the rings start
+    foreach (writable[index]) begin
+      write_strobed(writable[index], writable[index] == REG_SCRUB_INTERVAL ? 256 : 0, 4'hF);
+    end
+    read_expect(REG_CONTROL, 0, "CONTROL restored");
+
+    // Write the ring registers while the ring runs. The writes are ignored,
+    // so the rings must keep their first layout.
+    env.set_actions(64'hDEAD_0000_0000_0001, 64'hFA11_0000_0000_0002);
+    env.host.program_rings(1'b0);
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    cz_tb_log::info("ring registers written while the ring runs");
+    writable = '{REG_CMD_BASE_LO, REG_CMD_BASE_HI, REG_CMD_SIZE, REG_CPL_BASE_LO, REG_CPL_BASE_HI, REG_CPL_SIZE};
+    snapshot(writable, earlier);
+    foreach (writable[index]) begin
+      access(1'b1, writable[index], writable[index] == REG_CMD_SIZE || writable[index] == REG_CPL_SIZE ? 32'h3 :
+             32'h0000_3000, 4'($urandom | 1), value, response);
+    end
+    compare(writable, earlier, "ring registers while ring_enable is 1");
+
+    // Start reads beside writes while commands run
+    cz_tb_log::info("reads and writes at once");
+    env.registers.overlap = 1;
+    fork
+      random_traffic(300, 40);
+      overlap_pairs(plusarg("CZ_PAIRS", 300));
+    join
+    env.registers.overlap = 0;
+    if (env.registers.overlapped < 100) begin
+      cz_tb_log::error($sformatf("only %0d accesses started beside another", env.registers.overlapped));
+    end
+    cz_tb_log::info($sformatf("%0d accesses started beside another", env.registers.overlapped));
+
+    // Clear IRQ_STATUS without byte 0, then with it
+    cz_tb_log::info("partial writes to IRQ_STATUS");
+    env.wait_cycles(100);
+    read_register(REG_IRQ_STATUS, value);
+    if (!value[IRQ_COMPLETION]) cz_tb_log::error("completion cause not set after traffic");
+    write_strobed(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'hE);
+    read_register(REG_IRQ_STATUS, value);
+    if (!value[IRQ_COMPLETION]) cz_tb_log::error("IRQ_STATUS write without byte 0 cleared the completion cause");
+    write_strobed(REG_IRQ_STATUS, 32'h0000_0001, 4'h1);
+    read_register(REG_IRQ_STATUS, value);
+    if (value[IRQ_COMPLETION]) cz_tb_log::error("IRQ_STATUS write of byte 0 left the completion cause set");
+    finish_checks();
+  endtask
+endclass
+
+// Ring layouts at the ends of their ranges: two-entry rings, rings that
+// straddle a 4 KB boundary from a base that is not burst aligned, and
+// 2^15-entry rings high in the 64-bit address space
+class cz_test_ring_geometry extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Stop the rings once every command is complete, then move them
+  task relocate(longint unsigned command_base, int unsigned command_size, longint unsigned completion_base,
+                int unsigned completion_size);
+    env.host.wait_complete(400000, "commands before the move");
+    env.registers.write_checked(REG_CONTROL, 0);
+    env.host.command_base = command_base;
+    env.host.command_size = command_size;
+    env.host.completion_base = completion_base;
+    env.host.completion_size = completion_size;
+    env.host.program_rings(1'b0);
+    cz_tb_log::info($sformatf("command ring of %0d at 0x%016h, completion ring of %0d at 0x%016h",
+                              1 << command_size, command_base, 1 << completion_size, completion_base));
+  endtask
+
+  virtual task run();
+    int unsigned commands;
+    commands = plusarg("CZ_COMMANDS", 240);
+    env.host.command_size = 1;
+    env.host.completion_size = 1;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    cz_tb_log::info("two-entry rings");
+    random_traffic(commands, 24);
+
+    relocate(64'h0000_0001_0000_0F80, 5, 64'h0000_0002_0000_0FF0, 3);
+    random_traffic(commands, 40);
+
+    relocate(64'h0000_0003_0000_0E00, 4, 64'h0000_0004_0000_0FC0, 2);
+    random_traffic(commands, 40);
+
+    relocate(64'hFFFF_FFF0_0000_0000, 15, 64'hFFFF_FFFF_FFF0_0000, 15);
+    random_traffic(commands, 60);
+    finish_checks();
+  endtask
+endclass
+
+// The free-running 16-bit ring indices and the 16-bit epoch wrap. Cheap
+// commands (mostly empty commits, some deletes of absent IDs and unknown
+// opcodes) carry the ring indices across their wrap and the epoch to just
+// below its own, and the random mix then runs across the epoch wrap.
+class cz_test_index_wrap extends cz_test;
+  localparam int unsigned WRAP = 1 << EPOCH_W;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    int unsigned lead_in;
+    int unsigned commits;
+    logic [31:0] value;
+    lead_in = plusarg("CZ_LEAD_IN", 400);
+    env.host.command_size = 6;
+    env.host.completion_size = 5;
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.enabled = 1;
+    random_traffic(lead_in, 40);
+    commits = 0;
+    foreach (env.host.sent[index]) begin
+      if (env.host.sent[index].opcode == OPCODE_COMMIT && !env.host.sent[index].reserved_nonzero) commits++;
+    end
+
+    // Fill until the ring indices are past their wrap and the epoch is
+    // a few commits short of its own
+    while (env.host.tail < WRAP + lead_in || commits + 24 < WRAP) begin
+      command_t commands[$];
+      for (int unsigned index = 0; index < 200; index++) begin
+        command_t command;
+        int unsigned choice;
+        choice = $urandom % 100;
+        command = cz_tb_stimulus::commit_command();
+        if (choice < 2) command = cz_tb_stimulus::delete_command(16384 + $urandom % 16384);
+        else if (choice < 4) command.opcode = 8'h06 + 8'($urandom % 250);
+        else if (commits + 24 < WRAP) commits++;
+        else command.opcode = 8'h06;
+        commands.push_back(command);
+      end
+      env.host.submit(commands);
+      if (env.host.tail % 8192 < 200) begin
+        cz_tb_log::info($sformatf("%0d commands written, %0d complete, %0d commits", env.host.tail,
+                                  env.host.executed, commits));
+      end
+    end
+    env.host.wait_complete(4000000, "commands before the epoch wrap");
+    read_register(REG_EPOCH, value);
+    cz_tb_log::info($sformatf("epoch %0d after %0d commands, crossing the epoch wrap", value[15:0], env.host.tail));
+
+    random_traffic(2 * lead_in, 40);
+    read_register(REG_CMD_HEAD, value);
+    if (value[15:0] != env.host.tail[15:0]) begin
+      cz_tb_log::error($sformatf("CMD_HEAD %0d after %0d commands", value[15:0], env.host.tail));
+    end
+    read_register(REG_CPL_TAIL, value);
+    if (value[15:0] != env.host.tail[15:0]) begin
+      cz_tb_log::error($sformatf("CPL_TAIL %0d after %0d commands", value[15:0], env.host.tail));
+    end
+    read_register(REG_EPOCH, value);
+    if (value[15:0] != env.model.epoch()) begin
+      cz_tb_log::error($sformatf("EPOCH %0d, model %0d", value[15:0], env.model.epoch()));
+    end
+    commits = 0;
+    foreach (env.host.sent[index]) begin
+      if (env.host.sent[index].opcode == OPCODE_COMMIT && !env.host.sent[index].reserved_nonzero) commits++;
+    end
+    if (commits <= WRAP) cz_tb_log::error($sformatf("only %0d commits, the epoch did not wrap", commits));
+    cz_tb_log::info($sformatf("%0d commands and %0d commits complete across both wraps", env.host.executed, commits));
+    finish_checks();
+  endtask
+endclass
+
+// Rule IDs over the whole 15-bit range, in groups that differ in one high
+// ID bit, with counter indices that differ in one high bit as well. A group
+// member must never stand for another: inserts of one are not duplicates of
+// another, deletes and modifies reach only their own ID and hits land on
+// their own counter. Packet lengths cover the whole 14-bit port.
+class cz_test_rule_id_span extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    int unsigned groups;
+    int unsigned members[$];
+    int unsigned counter_base;
+    command_t    commands[$];
+    groups = plusarg("CZ_GROUPS", 12);
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.length_min = 0;
+    env.lookups.length_max = (1 << LENGTH_W) - 1;
+    env.lookups.enabled = 1;
+
+    // Build groups of x and x with one of ID bits 10 to 14 flipped
+    members = '{0, 32767, 16383, 16384};
+    for (int unsigned group = 0; group < groups; group++) begin
+      int unsigned base;
+      base = $urandom % 1024;
+      members.push_back(base);
+      for (int unsigned bit_index = 10; bit_index < RULE_ID_W; bit_index++) members.push_back(base ^ (1 << bit_index));
+    end
+
+    cz_tb_log::info($sformatf("inserting %0d rules over the whole ID range", members.size()));
+    foreach (members[index]) begin
+      rule_t rule;
+      rule = env.stimulus.random_rule(members[index]);
+      counter_base = members[index] % 4096;
+      case (index % 4)
+        0: rule.counter_index = 14'(counter_base);
+        1: rule.counter_index = 14'(counter_base | 14'h2000);
+        2: rule.counter_index = 14'(counter_base | 14'h1000);
+        default: rule.counter_index = index % 8 == 3 ? 14'h3FFF : 14'h0000;
+      endcase
+      // Give a third of the rules the top priority, so ties go to the lowest ID
+      if (index % 3 == 0) rule.priority_level = 16'hFFFF;
+      commands.push_back(env.insert(rule));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts over the ID range");
+    env.wait_cycles(3000);
+
+    // Insert duplicates of some members, then delete one member in three
+    cz_tb_log::info("duplicate inserts and deletes of one member per group");
+    commands.delete();
+    foreach (members[index]) begin
+      if (index % 5 == 1) commands.push_back(cz_tb_stimulus::insert_command(env.stimulus.random_rule(members[index])));
+    end
+    foreach (members[index]) begin
+      if (index % 3 == 2) begin
+        env.stimulus.forget(members[index]);
+        commands.push_back(cz_tb_stimulus::delete_command(members[index]));
+      end
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "duplicates and deletes");
+    env.wait_cycles(3000);
+
+    // Reinsert the deleted members, modify others and delete absent aliases
+    cz_tb_log::info("reinserts, modifies and deletes of absent aliases");
+    commands.delete();
+    foreach (members[index]) begin
+      if (index % 3 == 2) commands.push_back(env.insert(env.stimulus.random_rule(members[index])));
+      else if (index % 2 == 0) commands.push_back(env.modify(env.stimulus.random_rule(members[index])));
+    end
+    for (int unsigned probe = 0; probe < 16; probe++) commands.push_back(cz_tb_stimulus::delete_command(members[4 + probe % (members.size() - 4)] ^ 16'h0200));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "reinserts and modifies");
+    env.wait_cycles(3000);
+    finish_checks();
+    env.check_counters(1000);
+  endtask
+endclass
+
+// The live rule limit of 16,384 at a build with room for more: inserts past
+// it complete FULL, a delete in the same batch makes room for one insert,
+// and modifies at the limit still take effect
+class cz_test_rule_limit extends cz_test_table1_placement;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    cz_rule_gen  generator;
+    command_t    commands[$];
+    int unsigned first;
+    int unsigned full_count;
+    int unsigned ok_count;
+    super.run();
+    if (env.model.live_rules() != RULES) begin
+      cz_tb_log::fatal($sformatf("%0d rules present after the fill, the test needs %0d", env.model.live_rules(),
+                                 RULES));
+    end
+    generator = new(plusarg("CZ_SEED", 1) + 1);
+    env.lookups.enabled = 1;
+
+    // Insert past the limit with IDs above 16,383
+    cz_tb_log::info("inserts at the limit");
+    first = env.host.tail;
+    for (int unsigned index = 0; index < 8; index++) begin
+      rule_t rule;
+      rule = generator.table_i_rule(index);
+      rule.rule_id = RULE_ID_W'(RULES + 1000 * index);
+      commands.push_back(cz_tb_stimulus::insert_command(rule));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "inserts at the limit");
+    full_count = 0;
+    for (int unsigned index = 0; index < 8; index++) begin
+      if (env.host.received[first + index].status == STATUS_FULL) full_count++;
+    end
+    if (full_count != 8) cz_tb_log::error($sformatf("%0d of 8 inserts at the limit completed FULL", full_count));
+
+    // Delete three rules and insert five in one batch, so exactly three fit,
+    // and modify rules at the limit
+    cz_tb_log::info("deletes, inserts and modifies at the limit");
+    commands.delete();
+    first = env.host.tail;
+    for (int unsigned index = 0; index < 3; index++) commands.push_back(cz_tb_stimulus::delete_command(100 + 7 * index));
+    for (int unsigned index = 0; index < 5; index++) begin
+      rule_t rule;
+      rule = generator.table_i_rule(100 + index);
+      rule.rule_id = RULE_ID_W'(RULES + 5 + index);
+      env.stimulus.remember(rule);
+      commands.push_back(cz_tb_stimulus::insert_command(rule));
+    end
+    for (int unsigned index = 0; index < 16; index++) begin
+      rule_t rule;
+      rule = generator.table_i_rule(200 + index);
+      rule.rule_id = RULE_ID_W'(2000 + 13 * index);
+      env.stimulus.remember(rule);
+      commands.push_back(cz_tb_stimulus::modify_command(rule));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "deletes, inserts and modifies at the limit");
+    ok_count = 0;
+    for (int unsigned index = 3; index < 8; index++) begin
+      if (env.host.received[first + index].status == STATUS_OK) ok_count++;
+    end
+    if (ok_count != 3) cz_tb_log::error($sformatf("%0d of 5 inserts after 3 deletes completed OK, expected 3", ok_count));
+    env.wait_cycles(2000);
+    finish_checks();
+  endtask
+endclass
+
+// Tree-cuts at the full count with repeated positions, a port bit and the
+// last bit of each profile among them, under the random mix. Placement and
+// lookups must gather the same leaf address from such a cut set.
+class cz_test_cut_repeats extends cz_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function command_t repeat_cut(int unsigned tree, logic profile);
+    command_t    cut;
+    int unsigned positions[$];
+    int unsigned count;
+    cut = env.stimulus.default_cut(tree, profile);
+    count = $clog2(env.leaves);
+    for (int unsigned index = 0; index < cut.cut_count; index++) positions.push_back(cut.cut_position[index]);
+    while (positions.size() < count) positions.push_back(positions[positions.size() - 1] - 1);
+    positions[1] = positions[0];
+    positions[3] = positions[2];
+    if (tree % 2 == 1) begin
+      positions[2] = profile == PROFILE_IPV4 ? V4_USED_W - 1 : KEY_W - 1;
+      positions[4] = (profile == PROFILE_IPV4 ? V4_DST_PORT_LSB : V6_DST_PORT_LSB) + PORT_W - 1;
+    end
+    positions[count - 1] = positions[0];
+    return cz_tb_stimulus::cut_command(tree, profile, count, positions);
+  endfunction
+
+  virtual task run();
+    command_t commands[$];
+    env.bring_up();
+    for (int unsigned tree = 0; tree < env.trees; tree++) begin
+      commands.push_back(repeat_cut(tree, PROFILE_IPV4));
+      commands.push_back(repeat_cut(tree, PROFILE_IPV6));
+    end
+    env.run(commands, "tree cuts with repeated positions");
+    for (int unsigned index = 0; index < commands.size(); index++) begin
+      if (env.host.received[index].status != STATUS_OK) begin
+        cz_tb_log::error($sformatf("tree-cut %0d with repeated positions completed with status %0d", index,
+                                   env.host.received[index].status));
+      end
+    end
+    env.lookups.enabled = 1;
+    random_traffic(plusarg("CZ_COMMANDS", 800), 64);
+    finish_checks();
+  endtask
+endclass
+
 // Test selected by +CZ_TEST
 function automatic cz_test create_test(string name, cz_tb_env env);
   case (name)
@@ -3791,6 +4386,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "first_cycle": begin cz_test_first_cycle test = new(env, name); return test; end
     "bus_error_fetch": begin cz_test_bus_error test = new(env, name, 1'b0); return test; end
     "bus_error_completion": begin cz_test_bus_error test = new(env, name, 1'b1); return test; end
+    "bus_error_last_beat": begin cz_test_bus_error test = new(env, name, 1'b0, 1'b1); return test; end
     "idle_violation": begin cz_test_idle_violation test = new(env, name); return test; end
     "completion_full": begin cz_test_completion_full test = new(env, name); return test; end
     "commit_latency": begin cz_test_commit_latency test = new(env, name); return test; end
@@ -3814,6 +4410,12 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "leaf_count_corrected": begin cz_test_leaf_count_corrected test = new(env, name); return test; end
     "free_list_scrub": begin cz_test_free_list_scrub test = new(env, name); return test; end
     "lane_fairness": begin cz_test_lane_fairness test = new(env, name); return test; end
+    "register_access": begin cz_test_register_access test = new(env, name); return test; end
+    "ring_geometry": begin cz_test_ring_geometry test = new(env, name); return test; end
+    "index_wrap": begin cz_test_index_wrap test = new(env, name); return test; end
+    "rule_limit": begin cz_test_rule_limit test = new(env, name); return test; end
+    "cut_repeats": begin cz_test_cut_repeats test = new(env, name); return test; end
+    "rule_id_span": begin cz_test_rule_id_span test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction
