@@ -343,6 +343,39 @@ test                           builds            what it drives and checks
                                                  priority, counter index, action, value and mask
                                                  bits, and for a commit also the rule ID). Each
                                                  must complete with BAD_COMMAND and no effect.
+``register_access``            min               Unmapped offsets, writes to read-only registers,
+                                                 ones outside every read-write field, random byte
+                                                 strobes, write data ahead of or behind its
+                                                 address, nonzero AxPROT, reads started beside
+                                                 writes under a command mix, ring registers
+                                                 written while the ring runs, and a write to
+                                                 IRQ_STATUS without byte 0. With
+                                                 ``+CZ_BASE_LOW_BITS`` it also writes the
+                                                 alignment bits of the ring bases.
+``ring_geometry``              min               The random mix on two-entry rings, on rings that
+                                                 straddle a 4 KB boundary from bases that are not
+                                                 burst aligned, and on 2^15-entry rings with all
+                                                 upper address bits set.
+``index_wrap``                 min               Mostly empty commits, about 68,000 commands in
+                                                 all, so that CMD_HEAD, CMD_TAIL, CPL_HEAD and
+                                                 CPL_TAIL wrap at 2^16, and then the random mix
+                                                 across the wrap of the 16-bit epoch.
+``bus_error_last_beat``        min               A read error on the last beat of a fetch burst
+                                                 of two or more descriptors, its earlier beats
+                                                 OKAY.
+``rule_id_span``               min, default      Rule IDs over the whole 15-bit range in groups
+                                                 that differ in one of ID bits 10 to 14, counter
+                                                 indices that differ in a high bit, and packet
+                                                 lengths over the whole 14-bit port. Every hit
+                                                 counter that took a hit is read back.
+``rule_limit``                 default           The Table I fill to 16,384 rules, then inserts
+                                                 past the limit (FULL), three deletes and five
+                                                 inserts in one batch (three OK) and modifies at
+                                                 the limit.
+``cut_repeats``                min, default      Tree-cuts at the full count with repeated
+                                                 positions, a destination port bit and the last
+                                                 bit of the profile among them, then the random
+                                                 mix.
 =============================  ================  ==================================================
 
 The ports do not show when a table write lands, so ``commit_latency`` takes
@@ -360,6 +393,58 @@ previous one raised its valid. The host driver also checks every commit
 with OK status at the ports: ``acl_action_epoch`` must show the new epoch
 after the last beat of the commit's descriptor arrives and no later than the
 data beat of its completion record.
+
+Specification rules without stimulus
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rule of the interface specification is only checked when some run drives
+it. The stimulus of the testbench (its generators, drivers, memory model and
+tests) was read against the registers, rings, memory port, commands and
+placement rules of the specification. The rules below had no stimulus in any
+run of ``dv/tests/cases/top.list`` until the test in the last column was
+added. The rules that still have none are listed with the reason.
+
+=================================================  ==================================  ==========================
+rule                                               stimulus before                     driven now by
+=================================================  ==================================  ==========================
+unmapped offset: SLVERR, read data 0, write        none                                ``register_access``
+ignored
+write to a read-only register has no effect        none                                ``register_access``
+fields not listed read as 0                        only bits inside each field         ``register_access``
+                                                   written
+WSTRB honoured per byte                            WSTRB always 0xF                    ``register_access``
+AWPROT and ARPROT ignored                          always 0                            ``register_access``
+AXI4-Lite write data before its address            address and data always together    ``register_access``
+AXI4-Lite read and write at once                   one access at a time                ``register_access``
+base and size writes while ring_enable is 1        none                                ``register_access``
+ignored
+IRQ_STATUS cleared per byte                        WSTRB always 0xF                    ``register_access``
+ring base alignment bits stored (bits 31:0 in      none                                ``register_access`` with
+the register table)                                                                    ``+CZ_BASE_LOW_BITS``
+CMD_SIZE and CPL_SIZE at 1 and at 15               sizes 4 to 10                       ``ring_geometry``
+fetch burst cut at a 4 KB boundary                 command base always 4 KB aligned    ``ring_geometry``
+ring base with upper address bits set              bases below 2^34                    ``ring_geometry``
+16-bit ring indices wrap                           at most about 16,500 commands a     ``index_wrap``
+                                                   run
+epoch wraps modulo 2^16                            at most a few hundred commits a     ``index_wrap``
+                                                   run
+SLVERR or DECERR on a later beat of a read burst   error on every beat of the burst    ``bus_error_last_beat``
+inserts of rule IDs 9,216 to 32,767                a few IDs near 20,000 only          ``rule_id_span``
+packet length 0 to 63 and 9,601 to 16,383          lengths 64 to 9,600                 ``rule_id_span``
+insert with 16,384 rules present completes FULL    at most 16,384 inserts              ``rule_limit``
+repeated cut positions allowed                     distinct positions only             ``cut_repeats``
+COUNTER_INDEX write while busy ignored             none                                not driven: the ports do
+                                                                                       not show whether a write
+                                                                                       landed inside busy
+event in the cycle of its IRQ_STATUS clear         none                                not driven: no event can
+                                                                                       be timed to the cycle
+                                                                                       from the ports
+hit and ECC counter saturation                     none                                not driven: 2^32 or more
+                                                                                       events
+=================================================  ==================================  ==========================
+
+The specification does not say what an AXI4-Lite address that is not a
+multiple of 4 selects, so no run drives one.
 
 Assertion probes
 ----------------
