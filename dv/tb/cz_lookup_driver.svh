@@ -30,6 +30,10 @@ class cz_lookup_driver;
   longint unsigned     first_lookup_cycle;
   bit                  first_lookup_seen;
 
+  // Lookups presented while acl_parser_ready is low, which must get no result
+  bit                  valid_while_not_ready;
+  longint unsigned     ignored_lookups;
+
   function new(virtual cz_lookup_if vif, cz_key_source source, cz_scoreboard scoreboard);
     this.vif = vif;
     this.source = source;
@@ -39,6 +43,7 @@ class cz_lookup_driver;
     vif.profile = '0;
     vif.length = '0;
     vif.tag = '0;
+    valid_while_not_ready = $test$plusargs("CZ_VALID_NOT_READY");
   endfunction
 
   // Pick where each lane's idle cycle falls in a window
@@ -66,6 +71,7 @@ class cz_lookup_driver;
     if (!vif.rst_n || !vif.ready) begin
       window_known = 0;
       first_lookup_seen = 0;
+      if (valid_while_not_ready && enabled) present_ignored();
       return;
     end
     if (!window_known) begin
@@ -97,6 +103,21 @@ class cz_lookup_driver;
       vif.length[lane] = cz_tb_log::range(length_min, length_max);
       vif.tag[lane] = next_tag[lane];
       next_tag[lane]++;
+    end
+  endfunction
+
+  // Drive rule keys on both lanes with tags the scoreboard never sees
+  function void present_ignored();
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [KEY_W-1:0] key;
+      logic             profile;
+      source.make(lane, key, profile);
+      vif.valid[lane] = 1'b1;
+      vif.key[lane] = key;
+      vif.profile[lane] = profile;
+      vif.length[lane] = cz_tb_log::range(length_min, length_max);
+      vif.tag[lane] = 16'hBAD0 + 16'(lane);
+      ignored_lookups++;
     end
   endfunction
 

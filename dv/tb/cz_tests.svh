@@ -113,6 +113,10 @@ class cz_test;
     env.drain_lookups();
     env.check_live_rules();
     env.check_counters(24);
+    if (env.lookups.valid_while_not_ready) begin
+      cz_tb_log::info($sformatf("%0d lookups presented while acl_parser_ready was low", env.lookups.ignored_lookups));
+      if (env.lookups.ignored_lookups == 0) cz_tb_log::error("no lookup was presented while acl_parser_ready was low");
+    end
   endtask
 
   // Wait for an ECC injection to be taken by its memory
@@ -2867,6 +2871,7 @@ class cz_test_action_ecc extends cz_test_memory_error;
 
     // Plant a single-bit error in the lane's copy of the first action entry
     first = $urandom % ACTION_ENTRY_W;
+    if ($test$plusargs("CZ_CHECK_BITS")) first = ACTION_ENTRY_W + $urandom % ACTION_CHECK_W;
     cz_tb_log::info($sformatf("arming a single-bit error in the lane %0d action table, code-word bit %0d",
                               lane_single, first));
     arm_injection(MEMORY_ACTION, lane_single, 0, 0, 1'b0, first, 0);
@@ -2966,7 +2971,9 @@ class cz_test_slot_corrected extends cz_test_memory_error;
     env.default_cuts();
     lane = $urandom % 2;
 
+    // Flip a check bit instead of a payload bit with +CZ_CHECK_BITS
     first = $urandom % SLOT_WORD_W;
+    if ($test$plusargs("CZ_CHECK_BITS")) first = SLOT_WORD_W + $urandom % SLOT_CHECK_W;
     cz_tb_log::info($sformatf("arming a single-bit error in lane %0d tree 0 slot bank 0, code-word bit %0d", lane,
                               first));
     arm_injection(MEMORY_SLOT, lane, 0, 0, 1'b0, first, 0);
