@@ -404,44 +404,45 @@ placement rules of the specification. The rules below had no stimulus in any
 run of ``dv/tests/cases/top.list`` until the test in the last column was
 added. The rules that still have none are listed with the reason.
 
-=================================================  ==================================  ==========================
-rule                                               stimulus before                     driven now by
-=================================================  ==================================  ==========================
-unmapped offset: SLVERR, read data 0, write        none                                ``register_access``
-ignored
-write to a read-only register has no effect        none                                ``register_access``
-fields not listed read as 0                        only bits inside each field         ``register_access``
-                                                   written
-WSTRB honoured per byte                            WSTRB always 0xF                    ``register_access``
-AWPROT and ARPROT ignored                          always 0                            ``register_access``
-AXI4-Lite write data before its address            address and data always together    ``register_access``
-AXI4-Lite read and write at once                   one access at a time                ``register_access``
-base and size writes while ring_enable is 1        none                                ``register_access``
-ignored
-IRQ_STATUS cleared per byte                        WSTRB always 0xF                    ``register_access``
-ring base alignment bits stored (bits 31:0 in      none                                ``register_access`` with
-the register table)                                                                    ``+CZ_BASE_LOW_BITS``
-CMD_SIZE and CPL_SIZE at 1 and at 15               sizes 4 to 10                       ``ring_geometry``
-fetch burst cut at a 4 KB boundary                 command base always 4 KB aligned    ``ring_geometry``
-ring base with upper address bits set              bases below 2^34                    ``ring_geometry``
-16-bit ring indices wrap                           at most about 16,500 commands a     ``index_wrap``
-                                                   run
-epoch wraps modulo 2^16                            at most a few hundred commits a     ``index_wrap``
-                                                   run
-SLVERR or DECERR on a later beat of a read burst   error on every beat of the burst    ``bus_error_last_beat``
-inserts of rule IDs 9,216 to 32,767                a few IDs near 20,000 only          ``rule_id_span``
-packet length 0 to 63 and 9,601 to 16,383          lengths 64 to 9,600                 ``rule_id_span``
-insert with 16,384 rules present completes FULL    at most 16,384 inserts              ``rule_limit``
-repeated cut positions allowed                     distinct positions only             ``cut_repeats``
-COUNTER_INDEX write while busy ignored             none                                not driven: the ports do
-                                                                                       not show whether a write
-                                                                                       landed inside busy
-event in the cycle of its IRQ_STATUS clear         none                                not driven: no event can
-                                                                                       be timed to the cycle
-                                                                                       from the ports
-hit and ECC counter saturation                     none                                not driven: 2^32 or more
-                                                                                       events
-=================================================  ==================================  ==========================
+===================================================  ====================================  ==============================
+rule                                                 stimulus before                       driven now by
+===================================================  ====================================  ==============================
+unmapped offset: SLVERR, read data 0, write ignored  none                                  ``register_access``
+write to a read-only register has no effect          none                                  ``register_access``
+fields not listed read as 0                          only bits inside each field written   ``register_access``
+WSTRB honoured per byte                              WSTRB always 0xF                      ``register_access``
+AWPROT and ARPROT ignored                            always 0                              ``register_access``
+AXI4-Lite write data before its address              address and data always together      ``register_access``
+AXI4-Lite read and write at once                     one access at a time                  ``register_access``
+base and size writes ignored while ring_enable is 1  none                                  ``register_access``
+IRQ_STATUS cleared per byte                          WSTRB always 0xF                      ``register_access``
+ring base alignment bits stored (bits 31:0)          none                                  ``register_access`` with
+                                                                                           ``+CZ_BASE_LOW_BITS``
+CMD_SIZE and CPL_SIZE at 1 and at 15                 sizes 4 to 10                         ``ring_geometry``
+fetch burst cut at a 4 KB boundary                   command base always 4 KB aligned      ``ring_geometry``
+ring base with upper address bits set                bases below 2^34                      ``ring_geometry``
+16-bit ring indices wrap                             at most about 16,500 commands a run   ``index_wrap``
+epoch wraps modulo 2^16                              at most a few hundred commits a run   ``index_wrap``
+SLVERR or DECERR on a later beat of a read burst     error on every beat of the burst      ``bus_error_last_beat``
+inserts of rule IDs 9,216 to 32,767                  a few IDs near 20,000 only            ``rule_id_span``
+packet length 0 to 63 and 9,601 to 16,383            lengths 64 to 9,600                   ``rule_id_span``
+insert with 16,384 rules present completes FULL      at most 16,384 inserts                ``rule_limit``
+repeated cut positions allowed                       distinct positions only               ``cut_repeats``
+lookup gets no result while acl_parser_ready is low  valid only while ready was high       ``reset_mid_traffic`` and
+                                                                                           ``first_cycle`` with
+                                                                                           ``+CZ_VALID_NOT_READY``
+single-bit error in a check bit is corrected         payload bits only, in slot words and  ``slot_corrected`` and
+                                                     action entries                        ``action_ecc`` with
+                                                                                           ``+CZ_CHECK_BITS``
+COUNTER_INDEX write while busy ignored               none                                  not driven: the ports do not
+                                                                                           show whether a write landed
+                                                                                           inside busy
+event in the cycle of its IRQ_STATUS clear           none                                  not driven: no event can be
+                                                                                           timed to the cycle from the
+                                                                                           ports
+hit and ECC counter saturation                       none                                  not driven: 2^32 or more
+                                                                                           events
+===================================================  ====================================  ==============================
 
 The specification does not say what an AXI4-Lite address that is not a
 multiple of 4 selects, so no run drives one.
