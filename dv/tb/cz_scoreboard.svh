@@ -126,12 +126,20 @@ class cz_scoreboard;
     record.length = length;
     in_flight[lane].push_back(record);
     presented[lane]++;
-    if (model_epoch() >= epoch) resolve(record);
+    if (reached(epoch)) resolve(record);
     else waiting.push_back(record);
   endfunction
 
   function int unsigned model_epoch();
     return model.epoch() & 16'hFFFF;
+  endfunction
+
+  // Compare epochs modulo 2^16, so that epoch 0 after the wrap counts as
+  // ahead of 65,535 and its lookups wait for the model's commit
+  function bit reached(logic [EPOCH_W-1:0] epoch);
+    logic [EPOCH_W-1:0] behind;
+    behind = EPOCH_W'(model_epoch()) - epoch;
+    return behind < (1 << (EPOCH_W - 1));
   endfunction
 
   // Compute the expected result from the reference model
@@ -191,9 +199,7 @@ class cz_scoreboard;
   // Resolve every waiting lookup of the model's current epoch. The host
   // calls this before a commit moves the model on and after each command.
   function void catch_up();
-    int unsigned epoch;
-    epoch = model_epoch();
-    while (waiting.size() > 0 && waiting[0].epoch <= epoch) begin
+    while (waiting.size() > 0 && reached(waiting[0].epoch)) begin
       cz_lookup_record record;
       record = waiting.pop_front();
       resolve(record);
