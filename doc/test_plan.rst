@@ -356,10 +356,11 @@ test                           builds            what it drives and checks
                                                  straddle a 4 KB boundary from bases that are not
                                                  burst aligned, and on 2^15-entry rings with all
                                                  upper address bits set.
-``index_wrap``                 min               Mostly empty commits, about 68,000 commands in
+``index_wrap``                 min               Mostly empty commits, about 69,500 commands in
                                                  all, so that CMD_HEAD, CMD_TAIL, CPL_HEAD and
                                                  CPL_TAIL wrap at 2^16, and then the random mix
-                                                 across the wrap of the 16-bit epoch.
+                                                 across the wrap of the 16-bit epoch. The run
+                                                 takes about 1.4 million cycles.
 ``bus_error_last_beat``        min               A read error on the last beat of a fetch burst
                                                  of two or more descriptors, its earlier beats
                                                  OKAY.
@@ -445,7 +446,15 @@ hit and ECC counter saturation                       none                       
 ===================================================  ====================================  ==============================
 
 The specification does not say what an AXI4-Lite address that is not a
-multiple of 4 selects, so no run drives one.
+multiple of 4 selects, so no run drives one. It also leaves open what
+happens to descriptors in flight when you clear ring_enable outside a bus
+error, so no run clears it while commands are waiting.
+
+The first run of ``index_wrap`` stopped in the reference model at the epoch
+wrap. The scoreboard compared a lookup's epoch with the model's as plain
+numbers, so it resolved a lookup of epoch 0 against epoch 65,535 before the
+model had run the commit. It now compares them modulo 2^16, and the block
+passes the run.
 
 Assertion probes
 ----------------
