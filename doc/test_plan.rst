@@ -359,8 +359,9 @@ test                           builds            what it drives and checks
 ``index_wrap``                 min               Mostly empty commits, about 69,500 commands in
                                                  all, so that CMD_HEAD, CMD_TAIL, CPL_HEAD and
                                                  CPL_TAIL wrap at 2^16, and then the random mix
-                                                 across the wrap of the 16-bit epoch. The run
-                                                 takes about 1.4 million cycles.
+                                                 across the wrap of the 16-bit epoch, once on
+                                                 small rings and once on 2^15-entry rings. Each
+                                                 run takes about 1.4 million cycles.
 ``bus_error_last_beat``        min               A read error on the last beat of a fetch burst
                                                  of two or more descriptors, its earlier beats
                                                  OKAY.
