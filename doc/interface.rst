@@ -417,8 +417,9 @@ Command ring
 ~~~~~~~~~~~~
 
 The command ring holds 2^CMD_SIZE descriptors, with CMD_SIZE from 1 to 15,
-from CMD_BASE, which must be 128-byte aligned. Descriptor i is at CMD_BASE +
-(i mod 2^CMD_SIZE) * 128. You write CMD_TAIL, a free-running 16-bit producer
+from CMD_BASE, which is 128-byte aligned because the block does not store
+its bits 6:0 (they read as 0 whatever is written). Descriptor i is at
+CMD_BASE + (i mod 2^CMD_SIZE) * 128. You write CMD_TAIL, a free-running 16-bit producer
 index, and the block advances CMD_HEAD, the free-running index of the next
 descriptor to execute. (CMD_TAIL - CMD_HEAD) mod 2^16 descriptors are
 waiting.
@@ -432,8 +433,8 @@ descriptors can be requested or buffered in the block at once, and at most
 Completion ring
 ~~~~~~~~~~~~~~~
 
-The completion ring holds 2^CPL_SIZE records from CPL_BASE, which must be
-16-byte aligned. Record i is at CPL_BASE + (i mod 2^CPL_SIZE) * 16. The block
+The completion ring holds 2^CPL_SIZE records from CPL_BASE, which is
+16-byte aligned because the block does not store its bits 3:0. Record i is at CPL_BASE + (i mod 2^CPL_SIZE) * 16. The block
 advances CPL_TAIL, and you write CPL_HEAD as you consume records. The ring is
 full when the records completed but not yet consumed, together with those
 still buffered in the block or being written, number 2^CPL_SIZE. Then no
@@ -485,6 +486,14 @@ Write the base and size registers while CONTROL.ring_enable is 0. Writes to
 them while it is 1 are ignored. The head and tail indices return to 0 only on
 reset.
 
+Clearing ring_enable stops the ring as a bus error does, without setting
+STATUS.ring_stopped or BUS_ERROR. The block issues no new read bursts,
+drains the outstanding ones and discards their data. A descriptor already
+offered to the update engine is still executed, later ones are dropped, and
+CMD_HEAD stays at the first of them. The commands in the engine finish and
+their completions are written. Setting ring_enable again resumes fetching at
+CMD_HEAD once every read burst has drained.
+
 A SLVERR or DECERR response on R or B stops the ring. STATUS.ring_stopped
 and BUS_ERROR are set (bit 0 read error, bit 1 write error, bits 3:2 the
 response), BUS_ERROR_ADDR holds the burst address, and IRQ cause 1 is set.
@@ -506,8 +515,10 @@ Registers
 ---------
 
 Registers are 32 bits wide. WSTRB is honoured per byte, and AWPROT and ARPROT
-are ignored. A read of an unmapped address returns 0 with SLVERR, and a write
-to one is ignored with SLVERR. Fields not listed read as 0.
+are ignored. Address bits 1:0 are ignored, so an access that is not word
+aligned selects the register that holds its address. A read of an unmapped
+address returns 0 with SLVERR, and a write to one is ignored with SLVERR.
+Fields not listed read as 0.
 
 ======  ==================  ======  =========================================================
 offset  name                access  fields
@@ -520,12 +531,12 @@ offset  name                access  fields
                                     6 batch_open
 0x010   EPOCH               RO      15:0 active epoch
 0x014   LIVE_RULES          RO      15:0 rules present in the epoch being built
-0x020   CMD_BASE_LO         RW      command ring base bits 31:0
+0x020   CMD_BASE_LO         RW      command ring base bits 31:7, 6:0 read 0
 0x024   CMD_BASE_HI         RW      command ring base bits 63:32
 0x028   CMD_SIZE            RW      3:0 log2 of the ring entries
 0x02C   CMD_TAIL            RW      15:0 producer index
 0x030   CMD_HEAD            RO      15:0 next descriptor to execute
-0x040   CPL_BASE_LO         RW      completion ring base bits 31:0
+0x040   CPL_BASE_LO         RW      completion ring base bits 31:4, 3:0 read 0
 0x044   CPL_BASE_HI         RW      completion ring base bits 63:32
 0x048   CPL_SIZE            RW      3:0 log2 of the ring entries
 0x04C   CPL_HEAD            RW      15:0 consumer index

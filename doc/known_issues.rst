@@ -38,6 +38,13 @@ Function
 Verification
 ------------
 
+- No run drives an AXI4-Lite address that is not a multiple of 4 or clears
+  ring_enable while commands are waiting, so those two rules of the
+  interface specification (Registers, Ring control) are untested.
+- No run checks that a COUNTER_INDEX write while the counter port is busy is
+  ignored, or that an interrupt cause raised in the cycle of its IRQ_STATUS
+  clear stays set, because neither can be timed from the ports.
+
 - The two-core CI time has not been measured in one piece, because a clean
   clone run under ``taskset -c 0,1`` on the shared build machine (load
   average 28 to 68) reached only 12 of its 50 top-level runs in 130 minutes.
@@ -83,15 +90,18 @@ Verification
   module gave wrong counts. The testbench declares covergroups only in
   package classes and in a bound module, but the coverage report cannot
   tell a wrong count from a right one.
-- A plain and a coverage build of a top-level run with sustained lookup
-  traffic can end at different cycles, and the cause has not been found. Of
-  the runs compared, 7 of 16 at the minimum build and 2 of 6 at the default
-  build differ (``bad_commands_min_elm`` ends at cycle 35,099 against
-  34,999), and 32 default-build runs and the maximum build have not been
-  compared (Test plan, Plain and coverage builds).
-- The unit benches still draw random numbers inside ``&&``, ``||`` and
-  ``?:``. Their 15 runs agreed between plain and coverage builds in the
-  earlier comparison, but they have not been rewritten or compared again.
+- Plain and coverage builds give the same run only while the testbenches
+  keep two rules: no random draw in a short-circuit operand or a ``?:``
+  branch, and no draw straight into one of several neighbouring struct
+  fields, which Verilator 5.052 orders differently in the two builds.
+  Nothing checks these rules. With them, 20 minimum-build, 39 default-build
+  and 15 unit-bench runs gave identical logs in both builds (Test plan,
+  Plain and coverage builds). The runs added since, and the maximum build,
+  which has no coverage build, were not compared.
+- Verilator 5.052 gives every word of an unpacked array the same initial
+  value under ``--x-initial unique``, so every word of a RAM model starts
+  equal. The random initial state therefore cannot show a dependence on RAM
+  words that differ from each other.
 - Saturation of the summed hit counter read is checked only by the unit
   bench, with banks preloaded through the RAM model, because 2^40 hits
   cannot be reached in simulation.

@@ -486,8 +486,8 @@ test                           builds            what it drives and checks
                                                  writes under a command mix, ring registers
                                                  written while the ring runs, and a write to
                                                  IRQ_STATUS without byte 0. With
-                                                 ``+CZ_BASE_LOW_BITS`` it also writes the
-                                                 alignment bits of the ring bases.
+                                                 ``+CZ_BASE_LOW_BITS`` it also writes ones to the
+                                                 alignment bits of the ring bases, which read 0.
 ``ring_geometry``              min               The random mix on two-entry rings, on rings that
                                                  straddle a 4 KB boundary from bases that are not
                                                  burst aligned, and on 2^15-entry rings with all
@@ -554,7 +554,7 @@ AXI4-Lite write data before its address              address and data always tog
 AXI4-Lite read and write at once                     one access at a time                  ``register_access``
 base and size writes ignored while ring_enable is 1  none                                  ``register_access``
 IRQ_STATUS cleared per byte                          WSTRB always 0xF                      ``register_access``
-ring base alignment bits stored (bits 31:0)          none                                  ``register_access`` with
+ring base alignment bits read 0                      none                                  ``register_access`` with
                                                                                            ``+CZ_BASE_LOW_BITS``
 CMD_SIZE and CPL_SIZE at 1 and at 15                 sizes 4 to 10                         ``ring_geometry``
 fetch burst cut at a 4 KB boundary                   command base always 4 KB aligned      ``ring_geometry``
@@ -582,10 +582,10 @@ hit and ECC counter saturation                       none                       
                                                                                            events
 ===================================================  ====================================  ==============================
 
-The specification does not say what an AXI4-Lite address that is not a
-multiple of 4 selects, so no run drives one. It also leaves open what
-happens to descriptors in flight when you clear ring_enable outside a bus
-error, so no run clears it while commands are waiting.
+The interface specification says what an AXI4-Lite address that is not a
+multiple of 4 selects (Registers) and what clearing ring_enable does to
+descriptors in flight (Ring control), but no run drives an unaligned
+address or clears ring_enable while commands are waiting.
 
 The first run of ``index_wrap`` stopped in the reference model at the epoch
 wrap. The scoreboard compared a lookup's epoch with the model's as plain

@@ -3986,6 +3986,7 @@ class cz_test_register_access extends cz_test;
     logic [31:0] value;
     logic [1:0]  response;
     int unsigned strobed;
+    bit          base_low_bits;
 
     env.reset_block(8);
     env.wait_init();
@@ -4008,13 +4009,11 @@ class cz_test_register_access extends cz_test;
               32'hFFFF_FFFF, 32'h03FF_03FF, 32'h0000_FFFF, 32'h0000_0107, 32'h0000_003F};
     shadow = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 256, 0, 0};
 
-    // The register table gives the ring bases as bits 31:0 and also requires
-    // them aligned, so whether the alignment bits are stored is left open.
-    // Only +CZ_BASE_LOW_BITS writes them and expects them back.
-    if (!$test$plusargs("CZ_BASE_LOW_BITS")) begin
-      field[1] = 32'hFFFF_FF80;
-      field[5] = 32'hFFFF_FFF0;
-    end
+    // The ring bases do not store their alignment bits, which read 0. Only
+    // +CZ_BASE_LOW_BITS writes ones there.
+    field[1] = 32'hFFFF_FF80;
+    field[5] = 32'hFFFF_FFF0;
+    base_low_bits = $test$plusargs("CZ_BASE_LOW_BITS");
     stable = read_only;
     foreach (writable[index]) stable.push_back(writable[index]);
 
@@ -4048,7 +4047,9 @@ class cz_test_register_access extends cz_test;
       logic [31:0] data;
       data = 32'hFFFF_FFFF;
       if (writable[index] == REG_CONTROL) data = 32'hFFFF_FFFE;
-      if (writable[index] == REG_CMD_BASE_LO || writable[index] == REG_CPL_BASE_LO) data = field[index];
+      if (!base_low_bits && (writable[index] == REG_CMD_BASE_LO || writable[index] == REG_CPL_BASE_LO)) begin
+        data = field[index];
+      end
       write_strobed(writable[index], data, 4'hF);
       shadow[index] = data & field[index];
       read_expect(writable[index], shadow[index], "all ones written");
@@ -4062,7 +4063,9 @@ class cz_test_register_access extends cz_test;
         logic [3:0]  strobe;
         data = $urandom;
         if (writable[index] == REG_CONTROL) data[CONTROL_RING_ENABLE] = 1'b0;
-        if (writable[index] == REG_CMD_BASE_LO || writable[index] == REG_CPL_BASE_LO) data &= field[index];
+        if (!base_low_bits && (writable[index] == REG_CMD_BASE_LO || writable[index] == REG_CPL_BASE_LO)) begin
+          data &= field[index];
+        end
         strobe = 4'($urandom);
         write_strobed(writable[index], data, strobe);
         shadow[index] = ((shadow[index] & ~byte_mask(strobe)) | (data & byte_mask(strobe))) & field[index];
