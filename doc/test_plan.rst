@@ -661,7 +661,8 @@ these merges, the eleven rows of ``cz_free_list_checker``,
 ``cz_leaf_count_checker`` and ``cz_lookup_result_checker`` ran again
 through ``dv/checkers/run_probes.sh`` at ``JOBS=2``, and each stopped on
 the same assertion at the same simulation time as in the table. The other
-50 rows have not been run on the merged tree.
+50 rows have not been run on the merged tree, and no row has been run since
+the testbench changes merged after that rerun.
 
 .. list-table::
    :header-rows: 1
