@@ -119,10 +119,23 @@ Verification
   ``assert_read_bursts_pop``, ``assert_records_push``,
   ``assert_records_pop``, ``assert_write_bursts_push``, ``assert_w_last``,
   ``assert_descriptors_limit`` and ``assert_result_latency``.
-- ``make probes`` has not been run in one piece. Its 50 active rows ran in
-  groups, where 42 fired their named assertion, 6 stopped on a twin and 2
-  passed, and some of these results predate later RTL changes (Test plan,
-  Probe results).
+- ``make probes`` fails. In one run of all 61 rows (``make probes JOBS=2``,
+  86 min of wall time, 6,946 CPU seconds), 48 fired their named assertion,
+  8 stopped first on a twin, 2 stopped first on another checker, 1 ended at
+  the test's error limit and 2 passed (Test plan, Probe results). The
+  results of the 50 older rows predate the latest changes to the descriptor
+  reader, the completion writer and the ring fetch, and have not been run
+  again.
+- ``cz_overflow_checker``, ``cz_ring_read_checker`` and
+  ``cz_update_lanes_checker`` stopped no probe run on the current RTL,
+  because ``assert_overflow_fill_free`` of ``cz_update_checker``,
+  ``assert_buffer_push`` of ``cz_descriptor_reader_checker`` and the match
+  queue's own ``cz_write_queue_checker`` fail first on their faults.
+- ``cz_leaf_count_checker`` checks only after six idle cycles, of which
+  ``random_mix_min_birch`` has 799 in 66,942 cycles. Its probe
+  ``directory_modify_not_present`` therefore ran to the test's error limit
+  without a check there, while the same fault fired on
+  ``free_list_scrub_min_marten``.
 - ``epoch_commit_waits_for_log`` is kept out of ``make probes`` as a
   comment, because its fault cannot change the design. A commit request
   never meets a batch log push, which ``make formal-cz_commit_alone``
@@ -131,11 +144,6 @@ Verification
   formal-cz_commit_alone`` proves (1 s, with its planted fault caught in a
   12-cycle search), has no concurrent assertion in a bound checker, so the
   top-level tests do not check it.
-- ``cz_leaf_count_checker`` and ``cz_free_list_checker`` have not been shown
-  to fire in simulation. The free list fault cannot act in
-  ``random_mix_min_birch``, which never returns an entry while the prefetch
-  buffer has room, and a directory location fault stopped first on
-  ``cz_update_checker``.
 - ``cz_lookup_result_checker`` does not compare results that carry the
   error flag, because the fail action replaces them, and it has not been
   run at the maximum build.
@@ -143,18 +151,27 @@ Verification
   for the command data and 13 for the completion records (Formal proofs,
   Not proved), which is about as long as the first command takes. The bound
   checkers check them in simulation.
-- The leaf counter invariant is not proved, because its bounded search
-  (``make formal-open``) reached 37 of the about 45 cycles that a full leaf,
-  a spill and a commit need in 3,600 s, and it ends in a time-out at its
-  600 s limit. ``cz_leaf_count_checker`` asserts the invariant in every
-  top-level test, and its planted fault took 155 to 505 s in three runs, so
-  ``make formal-faults`` may time out on it on a loaded machine.
-- The lookup result proof (``make formal-cz_lookup_result``) is bounded at
-  32 cycles, one short of the 33 at which a full leaf, an overflow spill and
-  a commit first meet, and its 33-cycle run was undecided when its 1,800 s
-  limit stopped it. It covers one tree of 2 leaves and 4 slots without error
-  injection, and relies without a check on the design never reading a word
-  before writing it (Formal proofs, Not proved).
+- The leaf counter invariant has only a bounded proof. ``make
+  formal-cz_leaf_count`` checks cycles 0 to 35 from reset (119 to 180 s of
+  CPU) at 2 trees of 2 leaves with 2 slots, 2 overflow entries, 2 rule IDs
+  and a batch limit of 2. That reaches a full leaf, a spill and their commit
+  but no state after a cleanup, so releases of freed slots rest on
+  ``cz_leaf_count_checker`` in simulation. k-induction did not close
+  without helper invariants over the back pipeline, the counter pipeline and
+  the cleanup walk, which were not written, and ``abc pdr`` did not converge
+  in 1,200 s.
+- The leaf counter proof runs with scrubbing off and its unreset registers
+  starting at zero. With scrubbing free the search took 309 s for cycles 0
+  to 32, and with free start values it did not finish cycle 35 in 900 s.
+- The lookup result proof (``make formal-cz_lookup_result``, ``abc bmc3``,
+  264 to 307 s of CPU) is bounded at 32 cycles. It reaches a checked hit
+  after a commit with a full leaf, an overflow entry and a tree and overflow
+  priority tie in both parities (``make formal-cz_lookup_reach``, step 31),
+  but hits come only in its last two steps, so a second commit is not
+  reached. The 33-cycle run was undecided at step 32 after 1,181 s of CPU.
+  It covers one tree of 2 leaves and 4 slots and 2 action entries without
+  error injection, and relies without a check on the design never reading
+  a word before writing it (Formal proofs, Not proved).
 - The free list proof (``make formal-cz_free_list``) runs at unit level
   without error injection, so the uncorrectable read that drops an entry is
   not covered. Exclusive ownership of slots and overflow entries has no
