@@ -533,8 +533,10 @@ Not every row is a result on the current RTL. The source files of
 ``cz_completion_writer`` are unchanged since their runs except for the
 shared package ``cz_acl_pkg``. Every other row was run on files of its unit
 that have changed since, so those tops have no layout result on the
-current RTL. ``cz_placement`` passed on commit ``650f5c0``, and its files
-have not changed since. ``cz_descriptor_reader`` and ``cz_update_front``
+current RTL. ``cz_placement`` passed on commit ``650f5c0`` and
+``cz_update_back`` on commit ``5765bf6``, and their files have not changed
+since. ``cz_completion_writer`` has changed since its run (write error
+responses are ignored while the writer drains after an error). ``cz_descriptor_reader`` and ``cz_update_front``
 have not been laid out.
 
 .. list-table::
@@ -639,14 +641,12 @@ have not been laid out.
      - pass: routed, 0 DRC, WC setup +353.0 ps, WC hold +58.7 ps, BC setup
        +1056.9 ps, BC hold +17.2 ps
    * - ``cz_update_back``
-     - c88f127
-     -
-     -
-     -
-     - not routed yet: 33 hold buffers after the clock tree, setup +6.0 ps
-       and hold +20.2 ps after global route (no overflow, 18.2% of the
-       routing resources), 1,037 violations left after the second detailed
-       routing pass
+     - 5765bf6
+     - 105.9 x 105.9
+     - 1:35:44
+     - 11.28 GB
+     - pass: routed, 0 DRC, WC setup +21.7 ps, WC hold +68.5 ps, BC setup
+       +305.9 ps, BC hold +20.6 ps
    * - ``cz_hit_counter_bank``
      - 84d71ae
      - 600 x 430

@@ -251,20 +251,23 @@ Physical
   macros, so each bank's address register drives 20 macro pins, above the 16
   aimed at. The bank group meets 3.0 ns there at synthesis (+913.3 ps
   between flops), but it has not been placed.
-- Seven of the fifteen layout tops pass ``make pnr-check``:
+- Eight of the fifteen layout tops pass ``make pnr-check``:
   ``cz_tree_index``, ``cz_key_intake``, ``cz_priority_tree``, ``cz_regs``,
-  ``cz_bucket_control``, ``cz_completion_writer`` and ``cz_placement``.
-  ``cz_regs`` and ``cz_bucket_control`` passed on RTL from before the scrub
-  credit and register split changes, four others on files that differ from
-  the current ones only in the shared package ``cz_acl_pkg``, and
-  ``cz_placement`` on its current files.
+  ``cz_bucket_control``, ``cz_completion_writer``, ``cz_placement`` and
+  ``cz_update_back``. ``cz_placement`` and ``cz_update_back`` passed on
+  their current files, and ``cz_key_intake``, ``cz_tree_index`` and
+  ``cz_priority_tree`` on files that differ from the current ones only in
+  the shared package ``cz_acl_pkg``. ``cz_regs`` and ``cz_bucket_control``
+  passed on RTL from before the scrub credit and register split changes,
+  and ``cz_completion_writer`` before it ignored the write responses
+  drained after a write error, so those three need another run.
 - ``cz_update_front`` and ``cz_descriptor_reader`` have not been laid out.
   Detailed routing takes 8 to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``,
   9.3 GB for ``cz_placement``), so one layout at a time fits on the build
   machine beside small builds.
 - The layout figures of ``cz_bucket_bank_group``, ``cz_overflow_group``,
-  ``cz_result_resolver``, ``cz_epoch_ctrl``, ``cz_hit_counter_bank`` and
-  ``cz_update_back`` below are from RTL older than their current files
+  ``cz_result_resolver``, ``cz_epoch_ctrl`` and ``cz_hit_counter_bank``
+  below are from RTL older than their current files
   (Implementation, Layout results).
 - ``cz_bucket_bank_group`` has no routed layout, because its detailed
   routing needs about 9 GB to itself and ran out of memory at 8.8 GB on the
@@ -280,12 +283,12 @@ Physical
   the second has not been run to its end (``make pnr
   PNR_TOP=cz_epoch_ctrl``). It meets setup (+52.3 ps) and hold (+21.2 ps)
   after global routing.
-- ``cz_update_back`` has not been laid out since the placement decision was
-  registered at its input, which raised its worst port path at synthesis
-  from +69.4 ps to +233.1 ps at ``min`` (``make synth
-  SYNTH_TOP=cz_update_back``). The last layout (commit ``c88f127``) met
-  setup (+6.0 ps) and hold (+20.2 ps) after global routing and had 1,037
-  violations left after its second detailed routing pass when it ended.
+- ``cz_update_back`` passes with +21.7 ps of setup slack at WC (``make
+  pnr PNR_TOP=cz_update_back``, commit ``5765bf6``). Its worst path is the
+  feedthrough from ``overflow_visibility`` to ``overflow_write``, the read of
+  an overflow entry's visibility bits for a clear, which is timed against
+  the SDC's assumed 1,200 ps port budgets on both sides. In the whole
+  design both ends are flops of the overflow array (``make synth-top``).
 - ``cz_overflow_group`` has no routed layout, because its two runs were
   interrupted, not stopped by a flow error, the later one at 50% of its
   first detailed routing pass with 1,740 violations (``make pnr
