@@ -469,37 +469,36 @@ as a block used 361 MiB, but its first pass reads the whole netlist (360 MB
 on this unit), so on the whole design it would need the memory that the
 libraries avoid.
 
-The table gives each step on commit ``c6e18ae``, on an 8-core build
-machine shared with other builds, so the wall times vary with its load. The
-cell expansion is the first step of both checks, and the libraries are the
-first step of ``make gate-test``. Memory is the peak resident size of the
-largest process.
+The table gives each step on commit ``6e6e8e9``, run on six cores of the
+8-core build machine beside a CI run on the other two, so the wall times
+vary with its load. The cell expansion is the first step of both checks, and
+the libraries are the first step of ``make gate-test``. Memory is the peak
+resident size of the largest process.
 
 ==================================  ========  =========  ========================================
 step                                wall      memory     result
 ==================================  ========  =========  ========================================
-``make gate-synth``                 552 s     2.6 GiB    832,249 cells, 122,961 of them
-                                                         flip-flops and 687 macros, in 58 modules
-cell expansion                      86 s      0.5 GiB    58 modules, 45 MB of Verilog
+``make gate-synth``                 391 s     2.6 GiB    832,266 cells in 58 modules
+cell expansion                      66 s      0.5 GiB    58 modules
 ``make gate-reset`` primitives                           pass: UDPs equal the Yosys cell models
                                                          over 200,000 steps
-``make gate-reset`` build           65 s      4.6 GiB    Icarus build of the expanded netlist
-``make gate-reset`` run             36 s      1.6 GiB    pass: every control output known on each
+``make gate-reset`` build           55 s      4.6 GiB    Icarus build of the expanded netlist
+``make gate-reset`` run             32 s      1.6 GiB    pass: every control output known on each
                                                          of the 200 cycles after reset
-``make gate-test`` libraries        541 s     0.5 GiB    ten libraries, verilated and compiled
+``make gate-test`` libraries        330 s     0.5 GiB    ten libraries, verilated and compiled
                                                          one after another
-``make gate-test`` verilation       60 s      0.7 GiB    testbench, top-level glue and the
+``make gate-test`` verilation       43 s      0.7 GiB    testbench, top-level glue and the
                                                          library wrappers
-``make gate-test`` C++ build        95 s      1.1 GiB    testbench and glue, one job
-``make gate-test`` run              279 s     39 MiB     pass: 8,078 lookups and 211 completions
-                                                         checked, ends at cycle 37,950
+``make gate-test`` C++ build        37 s      1.0 GiB    testbench and glue, two jobs
+``make gate-test`` run              233 s     39 MiB     pass: 9,223 lookups and 211 completions
+                                                         checked, ends at cycle 38,574
 ==================================  ========  =========  ========================================
 
-Both checks pass on this netlist. The steps of ``make gate-test`` add up to
-975 s, and none of its processes passed 1.2 GiB. The random mix (seed 2202,
-200 commands) checks every lookup and completion against the reference
-model and ends at cycle 37,950 with the same counts as the same run on the
-RTL at ``min`` (through ``dv/run_list.sh``).
+Both checks pass on this netlist, and ``make gate-test`` took 10 min 6 s
+with no process over 1.0 GiB. The random mix (seed 2202, 200 commands)
+checks every lookup and completion against the reference model and ends at
+cycle 38,574 with the same lookup and completion counts as the same run on
+the RTL at ``min`` (through ``dv/run_list.sh``, same plus-args).
 
 Without the merge, ``make gate-synth`` took 4,324 s on commit ``5765bf6``
 and wrote 286 modules in 137 MB of Verilog, against 1,372 s for the merged
@@ -535,8 +534,8 @@ shared package ``cz_acl_pkg``. Every other row was run on files of its unit
 that have changed since, so those tops have no layout result on the
 current RTL. ``cz_placement`` passed on commit ``650f5c0`` and
 ``cz_update_back`` on commit ``5765bf6``, and their files have not changed
-since. ``cz_completion_writer`` has changed since its run (write error
-responses are ignored while the writer drains after an error). ``cz_descriptor_reader`` and ``cz_update_front``
+since. ``cz_completion_writer`` passed on commit ``6e6e8e9``, the current
+RTL. ``cz_descriptor_reader`` and ``cz_update_front``
 have not been laid out.
 
 .. list-table::
@@ -592,12 +591,12 @@ have not been laid out.
      - pass: routed, 0 DRC, WC setup +82.8 ps, WC hold +67.3 ps, BC setup
        +325.0 ps, BC hold +19.2 ps
    * - ``cz_completion_writer``
-     - 751a87e
-     - 67.7 x 67.7
-     - 1:12:23
-     - 4.99 GB
-     - pass: routed, 0 DRC, WC setup +330.4 ps, WC hold +82.8 ps, BC setup
-       +1089.0 ps, BC hold +25.3 ps
+     - 6e6e8e9
+     - 67.9 x 67.9
+     - 0:16:23
+     - 4.98 GB
+     - pass: routed, 0 DRC, WC setup +284.1 ps, WC hold +71.7 ps, BC setup
+       +1073.6 ps, BC hold +27.6 ps
    * - ``cz_descriptor_reader``
      -
      -

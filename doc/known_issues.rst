@@ -254,13 +254,12 @@ Physical
 - Eight of the fifteen layout tops pass ``make pnr-check``:
   ``cz_tree_index``, ``cz_key_intake``, ``cz_priority_tree``, ``cz_regs``,
   ``cz_bucket_control``, ``cz_completion_writer``, ``cz_placement`` and
-  ``cz_update_back``. ``cz_placement`` and ``cz_update_back`` passed on
-  their current files, and ``cz_key_intake``, ``cz_tree_index`` and
-  ``cz_priority_tree`` on files that differ from the current ones only in
-  the shared package ``cz_acl_pkg``. ``cz_regs`` and ``cz_bucket_control``
-  passed on RTL from before the scrub credit and register split changes,
-  and ``cz_completion_writer`` before it ignored the write responses
-  drained after a write error, so those three need another run.
+  ``cz_update_back``. ``cz_placement``, ``cz_update_back`` and
+  ``cz_completion_writer`` passed on their current files, and
+  ``cz_key_intake``, ``cz_tree_index`` and ``cz_priority_tree`` on files
+  that differ from the current ones only in the shared package
+  ``cz_acl_pkg``. ``cz_regs`` and ``cz_bucket_control`` passed on RTL from
+  before the scrub credit and register split changes and need another run.
 - ``cz_update_front`` and ``cz_descriptor_reader`` have not been laid out.
   Detailed routing takes 8 to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``,
   9.3 GB for ``cz_placement``), so one layout at a time fits on the build
@@ -305,11 +304,11 @@ Physical
 - The gate-level checks cover only the ``min`` build and one random mix
   (seed 2202, 200 commands), because no other build has been synthesized at
   gate level. ``make gate-reset`` and ``make gate-test`` pass on commit
-  ``c6e18ae``.
+  ``6e6e8e9``.
 - ``make gate-test`` links the ten largest units as Verilator libraries
   (``--lib-create``), whose wrappers pass values across the unit boundaries
   on clock, reset and input changes instead of in one scheduled model. The
-  random mix on the netlist ends at cycle 37,950 with the same counts as on
+  random mix on the netlist ends at cycle 38,574 with the same counts as on
   the RTL.
 - The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions,
   not figures from a neighbouring block.

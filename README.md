@@ -184,7 +184,7 @@ WC and BC corners.
 | `cz_priority_tree` | pass, routed with 0 DRC | +1051.1 ps, +1437.1 ps | +70.2 ps, +24.2 ps | `make pnr PNR_TOP=cz_priority_tree`, `make pnr-check` |
 | `cz_regs` | pass, routed with 0 DRC | +1064.3 ps, +1432.0 ps | +66.6 ps, +18.1 ps | `make pnr PNR_TOP=cz_regs`, `make pnr-check` |
 | `cz_bucket_control` | pass, routed with 0 DRC | +82.8 ps, +325.0 ps | +67.3 ps, +19.2 ps | `make pnr PNR_TOP=cz_bucket_control`, `make pnr-check` |
-| `cz_completion_writer` | pass, routed with 0 DRC, on RTL before the write drain change | +330.4 ps, +1089.0 ps | +82.8 ps, +25.3 ps | `make pnr PNR_TOP=cz_completion_writer`, `make pnr-check` |
+| `cz_completion_writer` | pass, routed with 0 DRC, commit `6e6e8e9` | +284.1 ps, +1073.6 ps | +71.7 ps, +27.6 ps | `make pnr PNR_TOP=cz_completion_writer`, `make pnr-check` |
 | `cz_result_resolver` | not routed, slack after global routing | +165.4 ps | +20.1 ps | `make pnr PNR_TOP=cz_result_resolver` |
 | `cz_epoch_ctrl` | not routed, slack after global routing | +52.3 ps | +21.2 ps | `make pnr PNR_TOP=cz_epoch_ctrl` |
 | `cz_placement` | pass, routed with 0 DRC, commit `650f5c0` | +353.0 ps, +1056.9 ps | +58.7 ps, +17.2 ps | `make pnr PNR_TOP=cz_placement`, `make pnr-check` |
