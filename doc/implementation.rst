@@ -534,8 +534,8 @@ shared package ``cz_acl_pkg``. Every other row was run on files of its unit
 that have changed since, so those tops have no layout result on the
 current RTL. ``cz_placement`` passed on commit ``650f5c0`` and
 ``cz_update_back`` on commit ``5765bf6``, and their files have not changed
-since. ``cz_completion_writer`` passed on commit ``6e6e8e9``, the current
-RTL. ``cz_descriptor_reader`` and ``cz_update_front``
+since. ``cz_completion_writer`` and ``cz_regs`` passed on commit
+``6e6e8e9``, the current RTL. ``cz_descriptor_reader`` and ``cz_update_front``
 have not been laid out.
 
 .. list-table::
@@ -604,12 +604,12 @@ have not been laid out.
      -
      - not run
    * - ``cz_regs``
-     - b494288
-     - 45.8 x 45.8
-     - 1:15:12
-     - 3.08 GB
-     - pass: routed, 0 DRC, WC setup +1064.3 ps, WC hold +66.6 ps, BC setup
-       +1432.0 ps, BC hold +18.1 ps
+     - 6e6e8e9
+     - 45.5 x 45.5
+     - 0:11:27
+     - 3.43 GB
+     - pass: routed, 0 DRC, WC setup +1008.0 ps, WC hold +66.4 ps, BC setup
+       +1419.6 ps, BC hold +18.8 ps
    * - ``cz_result_resolver``
      - b494288
      - 425 x 370

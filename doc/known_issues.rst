@@ -254,12 +254,12 @@ Physical
 - Eight of the fifteen layout tops pass ``make pnr-check``:
   ``cz_tree_index``, ``cz_key_intake``, ``cz_priority_tree``, ``cz_regs``,
   ``cz_bucket_control``, ``cz_completion_writer``, ``cz_placement`` and
-  ``cz_update_back``. ``cz_placement``, ``cz_update_back`` and
-  ``cz_completion_writer`` passed on their current files, and
-  ``cz_key_intake``, ``cz_tree_index`` and ``cz_priority_tree`` on files
-  that differ from the current ones only in the shared package
-  ``cz_acl_pkg``. ``cz_regs`` and ``cz_bucket_control`` passed on RTL from
-  before the scrub credit and register split changes and need another run.
+  ``cz_update_back``. ``cz_placement``, ``cz_update_back``,
+  ``cz_completion_writer`` and ``cz_regs`` passed on their current files,
+  and ``cz_key_intake``, ``cz_tree_index`` and ``cz_priority_tree`` on
+  files that differ from the current ones only in the shared package
+  ``cz_acl_pkg``. ``cz_bucket_control`` passed on RTL from before the scrub
+  credit change and needs another run.
 - ``cz_update_front`` and ``cz_descriptor_reader`` have not been laid out.
   Detailed routing takes 8 to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``,
   9.3 GB for ``cz_placement``), so one layout at a time fits on the build
