@@ -406,6 +406,7 @@ cover point                        bins                                         
                                                                                                               uncorrectable_winner,
                                                                                                               action_ecc, slot_corrected,
                                                                                                               visibility_uncorrectable,
+                                                                                                              visibility_corrected,
                                                                                                               counter_uncorrectable,
                                                                                                               control_corrected,
                                                                                                               leaf_count_corrected,
@@ -465,6 +466,14 @@ test                           builds            what it drives and checks
                                                  commands were placed in the overflow and one
                                                  engine overflow write in 16 commands came two
                                                  cycles after another.
+``visibility_corrected``       min               A single-bit error armed for the cleanup's rewrite
+                                                 of a leaf's visibility word after a commit.
+                                                 Lookups on the other lane count nothing, each
+                                                 lookup on the lane with the error hits and counts
+                                                 one corrected error, and ECC_LAST_MEMORY and
+                                                 ECC_LAST_ADDRESS name the word. It holds the
+                                                 corrected visibility bin of ``ecc_cg`` without
+                                                 relying on the random ECC mixes.
 ``reserved_fields``            min               Deletes, commits, inserts, modifies and tree-cuts,
                                                  each with one reserved bit set inside words 0 to
                                                  23 (for a delete, among others, the profile,

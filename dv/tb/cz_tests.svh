@@ -3158,6 +3158,53 @@ class cz_test_visibility_uncorrectable extends cz_test_memory_error;
   endtask
 endclass
 
+// Leaf visibility: a single-bit error in the word that a commit's cleanup
+// writes is corrected on every lookup of that lane and counted each time
+class cz_test_visibility_corrected extends cz_test_memory_error;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    rule_t       rule;
+    int unsigned lane;
+    int unsigned leaf;
+    int unsigned first;
+    logic [15:0] address;
+    prepare();
+    env.default_cuts();
+    lane = $urandom % 2;
+    first = $urandom % (2 * env.slots);
+
+    // Arm the injection for the cleanup's rewrite of the leaf's word
+    insert_off_leaf_zero(1, 1'b0, "insert of the rule", rule, leaf);
+    wait_quiet();
+    cz_tb_log::info($sformatf("arming a single-bit error in lane %0d tree 0 leaf visibility, code-word bit %0d", lane,
+                              first));
+    arm_injection(MEMORY_VISIBILITY, lane, 0, 0, 1'b0, first, 0);
+    env.commit();
+    check_taken("leaf visibility");
+    wait_quiet();
+    expect_counts(0, 0, "after the commit and its cleanup");
+
+    // Every lookup reads the rule's leaf and hits, and only the lane with the error counts it
+    present(1 - lane, 4);
+    expect_counts(0, 0, "after 4 lookups on the clean lane");
+    present(lane, 1);
+    expect_counts(1, 0, "after 1 lookup on the lane with the error");
+    expect_last(memory_id(MEMORY_VISIBILITY, lane, 0, 0), 1'b0, "corrected visibility word", address);
+    if (address != leaf) cz_tb_log::error($sformatf("visibility word address %0d, expected leaf %0d", address, leaf));
+    expect_causes(1 << IRQ_ECC_CORRECTED, "corrected visibility word");
+
+    // A lookup does not write the word back, so each one corrects it again
+    present(lane, 3);
+    expect_counts(4, 0, "after 4 lookups on the lane with the error");
+    if (env.scoreboard.fails != 0) cz_tb_log::error($sformatf("%0d fail results, expected none", env.scoreboard.fails));
+    check_running("at the end");
+    finish_checks();
+  endtask
+endclass
+
 // Hit counter bank: a double-bit error is taken as zero by the operation that
 // finds it. A hit leaves the bank holding that hit alone, and a host read
 // adds 0 for the bank and writes 0 back.
@@ -4494,6 +4541,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "action_ecc": begin cz_test_action_ecc test = new(env, name); return test; end
     "slot_corrected": begin cz_test_slot_corrected test = new(env, name); return test; end
     "visibility_uncorrectable": begin cz_test_visibility_uncorrectable test = new(env, name); return test; end
+    "visibility_corrected": begin cz_test_visibility_corrected test = new(env, name); return test; end
     "counter_uncorrectable": begin cz_test_counter_uncorrectable test = new(env, name); return test; end
     "control_corrected": begin cz_test_control_corrected test = new(env, name); return test; end
     "descriptor_ecc": begin cz_test_descriptor_ecc test = new(env, name); return test; end

@@ -139,30 +139,30 @@ targets are the requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 119,686 lookups in 63,822 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
-| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 15.58 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
-| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 15.80 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
-| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 47, mean 30.8 cycles over 31 batches | `make test-top-update_rate_mix` |
-| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 42, mean 30.3 cycles over 29 batches | `make test-top-update_rate_mix_latency` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 116,083 lookups in 61,904 cycles on two lanes at 15 in 16, 0 off 24 cycles | `make test-top-update_rate_mix` |
+| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 15.11 cycles per command (commits not counted) | `make test-top-update_rate_mix` |
+| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 15.52 cycles per command (commits not counted) | `make test-top-update_rate_mix_latency` |
+| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 42, mean 26.8 cycles over 33 batches | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 39, mean 30.2 cycles over 29 batches | `make test-top-update_rate_mix_latency` |
 | batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 42 cycles over 64 batches | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
-| RTL lines hit by the regression | at least 90% | 2,660 of 2,678 (99.3%), commit `bcccace` | `make coverage` |
-| RTL branches hit by the regression | at least 90% | 2,859 of 2,886 (99.1%), commit `bcccace` | `make coverage` |
+| RTL lines hit by the regression | at least 90% | 2,682 of 2,688 (99.8%), commit `253ab84` | `make coverage` |
+| RTL branches hit by the regression | at least 90% | 2,873 of 2,888 (99.5%), commit `253ab84` | `make coverage` |
 | cover point bins of doc/test_plan.rst | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason, commit `bcccace` | `make coverage` |
-| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving, commit `41bb539` | `make mutants` |
+| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving, commit `253ab84` | `make mutants` |
 | CI wall time | within 100 minutes on two cores, about 30 minutes on eight | not measured in one piece on two cores, where the CPU seconds of its parts project about 75 minutes (doc/test_plan.rst, CI cost). 38 min 51 s on eight cores on commit `bcccace`, in a run that failed on a stale coverage waiver and two mutant rows, both fixed since (see known issues) | `bash .ci/run` |
 
 Further figures have no target.
 
 | figure | measured | make target |
 |---|---|---|
-| commit written to the ring with its batch, some behind full batches | worst 40 cycles from the batch's last lane push to the epoch flip over 52 batches | `make test-top-commit_latency` |
-| completion backpressure, write latency 1,200 cycles and B responses 200 cycles apart | longest stall with commands waiting 796 cycles (min) and 757 (default), 8 write bursts outstanding, every completion and lookup checked | `make test-top-completion_backpressure` |
-| single-command batches | 49.8 cycles per update, worst visibility 43 cycles (design review finding R6) | `make test-top-r6_single_batches` |
+| commit written to the ring with its batch, some behind full batches | worst 42 cycles from the batch's last lane push to the epoch flip over 52 batches | `make test-top-commit_latency` |
+| completion backpressure, write latency 1,200 cycles and B responses 200 cycles apart | longest stall with commands waiting 823 cycles (min) and 807 (default), 8 write bursts outstanding, every completion and lookup checked | `make test-top-completion_backpressure` |
+| single-command batches | 49.9 cycles per update, worst visibility 44 cycles (design review finding R6) | `make test-top-r6_single_batches` |
 | corrected-error interrupts from planted errors in consecutive hit counter words | one scrub interval apart at 256 (the reset value), 37 and 0 (one word per cycle) cycles | `make test-top-scrub_interval` |
-| random mix at the minimum build, filled past capacity | live-rule peak 853, 590 FULL rejects, 40 overflow placements (11 spilled from a full leaf), 128 of 128 leaves full at some time | `make test-top-random_mix` |
-| random mix at the maximum build, insert-only fill then 600 mixed commands | live-rule peak 4,161, 297 CPU seconds | `make test-top-random_mix` |
+| random mix at the minimum build, filled past capacity | live-rule peak 852, 598 FULL rejects, 39 overflow placements (13 spilled from a full leaf), 127 of 128 leaves full at some time | `make test-top-random_mix` |
+| random mix at the maximum build, insert-only fill then 600 mixed commands | live-rule peak 4,161, 140 CPU seconds | `make test-top-random_mix` |
 | Murphi models of the epoch protocol and the update pipeline | pass in 69 s and under 1 s (the update pipeline model still describes the five-stage engine) | `make model` |
 
 ## Place and route
