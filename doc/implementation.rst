@@ -534,8 +534,8 @@ shared package ``cz_acl_pkg``. Every other row was run on files of its unit
 that have changed since, so those tops have no layout result on the
 current RTL. ``cz_placement`` passed on commit ``650f5c0`` and
 ``cz_update_back`` on commit ``5765bf6``, and their files have not changed
-since. ``cz_completion_writer`` and ``cz_regs`` passed on commit
-``6e6e8e9``, the current RTL. ``cz_descriptor_reader`` and ``cz_update_front``
+since. ``cz_completion_writer``, ``cz_regs`` and ``cz_bucket_bank_group``
+passed on commit ``6e6e8e9``, the current RTL. ``cz_descriptor_reader`` and ``cz_update_front``
 have not been laid out.
 
 .. list-table::
@@ -569,13 +569,12 @@ have not been laid out.
      - pass: routed, 0 DRC, WC setup +1051.1 ps, WC hold +70.2 ps, BC setup
        +1437.1 ps, BC hold +24.2 ps
    * - ``cz_bucket_bank_group``
-     - b494288
-     - 151.7 x 151.7
-     -
-     - 8.82 GB
-     - not routed: 32 hold buffers after the clock tree and 168 more after
-       global route (no overflow), setup +116.0 ps, hold +20.2 ps. Detailed
-       routing ran out of memory halfway through its first pass.
+     - 6e6e8e9
+     - 151.5 x 151.5
+     - 0:32:09
+     - 11.92 GB
+     - pass: routed, 0 DRC, WC setup +123.4 ps, WC hold +54.6 ps, BC setup
+       +360.7 ps, BC hold +14.4 ps
    * - ``cz_overflow_group``
      - 54816d2
      - 100 x 100

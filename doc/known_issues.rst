@@ -251,11 +251,12 @@ Physical
   macros, so each bank's address register drives 20 macro pins, above the 16
   aimed at. The bank group meets 3.0 ns there at synthesis (+913.3 ps
   between flops), but it has not been placed.
-- Eight of the fifteen layout tops pass ``make pnr-check``:
+- Nine of the fifteen layout tops pass ``make pnr-check``:
   ``cz_tree_index``, ``cz_key_intake``, ``cz_priority_tree``, ``cz_regs``,
-  ``cz_bucket_control``, ``cz_completion_writer``, ``cz_placement`` and
-  ``cz_update_back``. ``cz_placement``, ``cz_update_back``,
-  ``cz_completion_writer`` and ``cz_regs`` passed on their current files,
+  ``cz_bucket_control``, ``cz_completion_writer``, ``cz_placement``,
+  ``cz_update_back`` and ``cz_bucket_bank_group``. ``cz_placement``,
+  ``cz_update_back``, ``cz_completion_writer``, ``cz_regs`` and
+  ``cz_bucket_bank_group`` passed on their current files,
   and ``cz_key_intake``, ``cz_tree_index`` and ``cz_priority_tree`` on
   files that differ from the current ones only in the shared package
   ``cz_acl_pkg``. ``cz_bucket_control`` passed on RTL from before the scrub
@@ -264,14 +265,10 @@ Physical
   Detailed routing takes 8 to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``,
   9.3 GB for ``cz_placement``), so one layout at a time fits on the build
   machine beside small builds.
-- The layout figures of ``cz_bucket_bank_group``, ``cz_overflow_group``,
+- The layout figures of ``cz_overflow_group``,
   ``cz_result_resolver``, ``cz_epoch_ctrl`` and ``cz_hit_counter_bank``
   below are from RTL older than their current files
   (Implementation, Layout results).
-- ``cz_bucket_bank_group`` has no routed layout, because its detailed
-  routing needs about 9 GB to itself and ran out of memory at 8.8 GB on the
-  shared machine (``make pnr PNR_TOP=cz_bucket_bank_group``). It meets setup
-  (+116.0 ps) and hold (+20.2 ps) after global routing with no overflow.
 - ``cz_result_resolver`` has no routed layout, because its first detailed
   routing pass reached only 10% in 17 minutes at 8.7 GB, too slowly to
   finish in the machine time available (``make pnr
