@@ -519,13 +519,12 @@ wall times vary with its load.
 
 Detailed routing takes far more memory than the earlier stages. The bucket
 bank group (18,835 cells, 14.5% of the routing resources after global
-routing) goes from 1.1 GB to about 9 GB in its first detailed routing pass,
-and the placement (25,157 cells, 20.7% of the routing resources, no
+routing) goes from 1.1 GB to 11.9 GB in detailed routing, and the placement (25,157 cells, 20.7% of the routing resources, no
 overflow) peaked at 9.3 GB with six router threads. These tops are not
 congested. The placement's router went from 7,992 violations after its
 first pass to 1,197, 929, 18 and 0 in the passes after it, so the passes
 converge once the router has the memory it needs. Give each layout about
-10 GB to itself while it routes.
+12 GB to itself while it routes.
 
 Not every row is a result on the current RTL. The source files of
 ``cz_key_intake``, ``cz_tree_index``, ``cz_priority_tree`` and

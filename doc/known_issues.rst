@@ -263,7 +263,7 @@ Physical
   credit change and needs another run.
 - ``cz_update_front`` and ``cz_descriptor_reader`` have not been laid out.
   Detailed routing takes 8 to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``,
-  9.3 GB for ``cz_placement``), so one layout at a time fits on the build
+  11.9 GB for ``cz_bucket_bank_group``), so one layout at a time fits on the build
   machine beside small builds.
 - The layout figures of ``cz_overflow_group``,
   ``cz_result_resolver``, ``cz_epoch_ctrl`` and ``cz_hit_counter_bank``
