@@ -533,8 +533,8 @@ shared package ``cz_acl_pkg``. Every other row was run on files of its unit
 that have changed since, so those tops have no layout result on the
 current RTL. ``cz_placement`` passed on commit ``650f5c0`` and
 ``cz_update_back`` on commit ``5765bf6``, and their files have not changed
-since. ``cz_completion_writer``, ``cz_regs`` and ``cz_bucket_bank_group``
-passed on commit ``6e6e8e9``, the current RTL. ``cz_descriptor_reader`` and ``cz_update_front``
+since. ``cz_completion_writer``, ``cz_regs``, ``cz_bucket_bank_group`` and
+``cz_overflow_group`` passed on commit ``6e6e8e9``, the current RTL. ``cz_descriptor_reader`` and ``cz_update_front``
 have not been laid out.
 
 .. list-table::
@@ -575,12 +575,12 @@ have not been laid out.
      - pass: routed, 0 DRC, WC setup +123.4 ps, WC hold +54.6 ps, BC setup
        +360.7 ps, BC hold +14.4 ps
    * - ``cz_overflow_group``
-     - 54816d2
-     - 100 x 100
-     -
-     -
-     - not routed: setup +609.9 ps and hold +20.0 ps after the clock tree.
-       No run has finished detailed routing.
+     - 6e6e8e9
+     - 99.6 x 99.6
+     - 0:43:35
+     - 11.26 GB
+     - pass: routed, 0 DRC, WC setup +432.4 ps, WC hold +85.8 ps, BC setup
+       +1106.3 ps, BC hold +26.1 ps
    * - ``cz_bucket_control``
      - b494288
      - 93.4 x 93.4

@@ -251,12 +251,13 @@ Physical
   macros, so each bank's address register drives 20 macro pins, above the 16
   aimed at. The bank group meets 3.0 ns there at synthesis (+913.3 ps
   between flops), but it has not been placed.
-- Nine of the fifteen layout tops pass ``make pnr-check``:
+- Ten of the fifteen layout tops pass ``make pnr-check``:
   ``cz_tree_index``, ``cz_key_intake``, ``cz_priority_tree``, ``cz_regs``,
   ``cz_bucket_control``, ``cz_completion_writer``, ``cz_placement``,
-  ``cz_update_back`` and ``cz_bucket_bank_group``. ``cz_placement``,
-  ``cz_update_back``, ``cz_completion_writer``, ``cz_regs`` and
-  ``cz_bucket_bank_group`` passed on their current files,
+  ``cz_update_back``, ``cz_bucket_bank_group`` and ``cz_overflow_group``.
+  ``cz_placement``, ``cz_update_back``, ``cz_completion_writer``,
+  ``cz_regs``, ``cz_bucket_bank_group`` and ``cz_overflow_group`` passed on
+  their current files,
   and ``cz_key_intake``, ``cz_tree_index`` and ``cz_priority_tree`` on
   files that differ from the current ones only in the shared package
   ``cz_acl_pkg``. ``cz_bucket_control`` passed on RTL from before the scrub
@@ -265,9 +266,8 @@ Physical
   Detailed routing takes 8 to 14 GB a top (13.4 GB for ``cz_epoch_ctrl``,
   11.9 GB for ``cz_bucket_bank_group``), so one layout at a time fits on the build
   machine beside small builds.
-- The layout figures of ``cz_overflow_group``,
-  ``cz_result_resolver``, ``cz_epoch_ctrl`` and ``cz_hit_counter_bank``
-  below are from RTL older than their current files
+- The layout figures of ``cz_result_resolver``, ``cz_epoch_ctrl`` and
+  ``cz_hit_counter_bank`` below are from RTL older than their current files
   (Implementation, Layout results).
 - ``cz_result_resolver`` has no routed layout, because its first detailed
   routing pass reached only 10% in 17 minutes at 8.7 GB, too slowly to
@@ -285,11 +285,6 @@ Physical
   an overflow entry's visibility bits for a clear, which is timed against
   the SDC's assumed 1,200 ps port budgets on both sides. In the whole
   design both ends are flops of the overflow array (``make synth-top``).
-- ``cz_overflow_group`` has no routed layout, because its two runs were
-  interrupted, not stopped by a flow error, the later one at 50% of its
-  first detailed routing pass with 1,740 violations (``make pnr
-  PNR_TOP=cz_overflow_group``). Its best figures are setup +609.9 ps and
-  hold +20.0 ps after the clock tree.
 - ``cz_hit_counter_bank`` (256 register files in four bands of the macro
   array) has no layout, because its one run was interrupted in global
   placement, not stopped by a flow error, and has not been repeated.

@@ -189,7 +189,7 @@ WC and BC corners.
 | `cz_epoch_ctrl` | not routed, slack after global routing | +52.3 ps | +21.2 ps | `make pnr PNR_TOP=cz_epoch_ctrl` |
 | `cz_placement` | pass, routed with 0 DRC, commit `650f5c0` | +353.0 ps, +1056.9 ps | +58.7 ps, +17.2 ps | `make pnr PNR_TOP=cz_placement`, `make pnr-check` |
 | `cz_bucket_bank_group` | pass, routed with 0 DRC, commit `6e6e8e9` | +123.4 ps, +360.7 ps | +54.6 ps, +14.4 ps | `make pnr PNR_TOP=cz_bucket_bank_group`, `make pnr-check` |
-| `cz_overflow_group` | not routed, slack after the clock tree | +609.9 ps | +20.0 ps | `make pnr PNR_TOP=cz_overflow_group` |
+| `cz_overflow_group` | pass, routed with 0 DRC, commit `6e6e8e9` | +432.4 ps, +1106.3 ps | +85.8 ps, +26.1 ps | `make pnr PNR_TOP=cz_overflow_group`, `make pnr-check` |
 | `cz_update_back` | pass, routed with 0 DRC, commit `5765bf6` | +21.7 ps, +305.9 ps | +68.5 ps, +20.6 ps | `make pnr PNR_TOP=cz_update_back`, `make pnr-check` |
 | `cz_hit_counter_bank` | not placed | | | `make pnr PNR_TOP=cz_hit_counter_bank` |
 | `cz_descriptor_reader`, `cz_update_front` | not run | | | |
@@ -213,6 +213,6 @@ the placement have been synthesized.
 
 ## Known issues
 
-[doc/known_issues.rst](doc/known_issues.rst) lists the 57 open items,
+[doc/known_issues.rst](doc/known_issues.rst) lists the 61 open items,
 grouped by function, verification and physical design, each with its reason
 and current figure.
