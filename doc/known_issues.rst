@@ -44,18 +44,10 @@ Verification
 - No run checks that a COUNTER_INDEX write while the counter port is busy is
   ignored, or that an interrupt cause raised in the cycle of its IRQ_STATUS
   clear stays set, because neither can be timed from the ports.
-
-- The two-core CI time has not been measured in one piece, because a clean
-  clone run under ``taskset -c 0,1`` on the shared build machine (load
-  average 28 to 68) reached only 12 of its 50 top-level runs in 130 minutes.
-  From the CPU seconds of its parts it is projected at about 75 minutes
-  (Test plan, CI cost).
-- The last whole CI run (``bash .ci/run`` on commit ``bcccace``, eight cores,
-  beside a layout and the whole-design timing run) took 38 min 51 s against
-  the aim of 30 minutes and failed on a stale coverage waiver and two mutant
-  rows. Commits ``a85d051`` and ``41bb539`` fixed them, and the coverage
-  report and ``make mutants`` then passed, but the whole CI has not been run
-  again in one piece (Test plan, CI cost).
+- ``bash .ci/run`` took 65 min 1 s on two cores (commit ``b041c1b``,
+  passing), within the 100 minutes a two-core machine allows but past the
+  requirements' aim of half an hour. The eight-core time was not measured
+  on this tree.
 - ``make mutants`` builds its five testbenches plain (981 CPU seconds on two
   cores) beside the coverage builds of the same benches (734 CPU seconds),
   because a mutant reuses the plain objects file by file. Sharing one build

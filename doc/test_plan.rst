@@ -1323,84 +1323,48 @@ wall time and CPU seconds of every build, run and proof, and ``make ci``
 prints both for each of its five targets, so you can find the cost of each
 part in the CI log.
 
-On eight cores, ``bash .ci/run`` on commit ``bcccace`` took 38 min 51 s on
-the shared build machine, beside a layout and the whole-design timing run.
-Coverage took 2,331 s and mutants 2,274 s, side by side. The run failed on
-a coverage waiver that no longer matched, because the bucket lane had gained
-a function, on mutant m26, whose old text occurs twice in its file away from
-its moved line, and on m10, whose run hit the wall-clock limit of that time
-(five times its baseline) on the loaded machine. Commit ``a85d051`` dropped
-the waiver, and commit ``41bb539`` moved m26 to its line and set the limit
-to ten times the baseline and at least ten minutes. The coverage report on
-that run's data then passed (lines 99.3%, branches 99.1%, 160 bins hit and
-22 waived), and ``make mutants`` on commit ``41bb539`` killed 28, with 1
-proved equivalent, 1 waived and none left unrun. The whole CI has not been
-run again in one piece.
-
-The two-core figure has not been measured in one piece. A clean clone was
-run as CI runs it (``env -i PATH="$PATH" HOME= taskset -c 0,1
-/usr/bin/time -v bash .ci/run``, with ``nproc`` reporting 2) on the shared
-8-core build machine at a load average of 28 to 68. In 130 minutes it
-finished lint, elab, formal, the unit benches and 12 of the 50 top-level
-runs that the list then held, so its wall time is not a CI figure. The
-table gives the CPU seconds of its parts. They depend far less on the
-machine's load than the wall times, which were several times the CPU time.
+The two-core figure was measured on a clean clone run as CI runs it
+(``env -i PATH="$PATH" HOME= taskset -c 0,1 /usr/bin/time -v bash
+.ci/run``, with ``nproc`` reporting 2) on the 8-core build machine, while
+layouts and gate-level checks ran pinned to the other six cores. On commit
+``253ab84`` the run took 53 min 6 s of wall time and 6,321 CPU seconds. Its
+largest process held 3.4 GiB. Every target but coverage passed, and
+coverage failed on one cover point bin that the regression no longer
+reached (a corrected error in a visibility word), for which the directed
+test ``visibility_corrected`` was added after it. On commit ``b041c1b``, with that test, the same run passed in 65 min 1 s of wall time and 7,747 CPU seconds, beside a layout on the other six cores for most of it.
 
 .. list-table::
    :header-rows: 1
 
    * - part
-     - measured
+     - wall time on two cores
      - CPU seconds
      - make target
-   * - lint
-     - Verilator and slang on three builds
-     - 78
+   * - lint, three builds
+     - 131 s
+     - 44
      - ``make lint``
-   * - elab and formal
-     - two Yosys elaborations and 12 proofs
-     - at most 1,180 (the phase took 590 s of wall time on two cores);
-       357 in a second run in which four ring fetch tasks hit their
-       time-out
-     - ``make elab formal``
-   * - coverage, unit benches
-     - 10 builds and 15 runs
-     - 1,088 and 143
-     - ``make coverage``
-   * - coverage, top-level builds
-     - minimum and default with coverage
-     - 260 and 489
-     - ``make coverage``
-   * - coverage, top-level maximum build
-     - plain, 197 MB of C++
-     - 888
-     - ``make coverage``
-   * - coverage, top-level runs
-     - 12 of 50, the first in list order whose builds were ready
-     - 526, a mean of 44; the other runs of the now 55 estimated at
-       that mean and ``random_mix_max_cobalt`` at its 297 s in ``make
-       test``, 2,663 in all
-     - ``make coverage``
-   * - mutants, baseline
-     - 5 builds and 7 runs
-     - 981 and 16
+   * - elab, two builds
+     - 136 s
+     - 63
+     - ``make elab``
+   * - formal, every proof
+     - 878 s
+     - 735
+     - ``make formal``
+   * - mutants, 5 baseline builds and 30 rows
+     - 2,723 s
+     - 1,772 (538 baseline builds, 1,143 mutant builds, 73 runs)
      - ``make mutants``
-   * - mutants, rows
-     - 12 of 30 built and run
-     - 479, so about 1,198 for all 30
-     - ``make mutants``
+   * - coverage, 10 unit-bench builds and 15 runs, 3 top-level builds and
+       75 runs, and the report
+     - 3,186 s
+     - 3,708 (top level 908 in builds and 1,873 in runs)
+     - ``make coverage``
 
-The parts measured come to 5,305 CPU seconds, and with the estimates in the
-table the whole CI takes about 9,000 CPU seconds. The five targets of
-``make ci`` run side by side, so both cores stay busy until the end, which
-gives about 75 minutes on two cores of their own. The coverage report, which
-the run did not reach, is not counted. On eight cores the same CPU time is
-about 19 minutes, and the longest single chain, the maximum build's compile
-(on two of the eight jobs) and its run, takes about 12 minutes. The eight-core
-run above, beside a layout and the whole-design timing run, took twice
-that. The top-level runs are estimated high, because
-the runs measured include the two update-rate mixes and the Table I
-placement, the heaviest runs of the list.
+The five targets run side by side at nice 10 for coverage and mutants, so
+the wall time is set by coverage, which starts its top-level runs as soon as
+each build is done.
 
 Simulation time goes to the design model, not the testbench. In
 ``random_mix_default_amber``, perf puts 75% of the samples in the 128 slot

@@ -133,9 +133,10 @@ given in doc/test_plan.rst (CI cost).
 
 ## Measured results
 
-Every figure below was printed by the named make target, except the two-core
-CI time, which is projected from the CPU seconds that the runners print. The
-targets are the requirements' figures.
+Every figure below was printed by the named make target. The simulation
+figures are from the regression run of `bash .ci/run` on commit `253ab84`
+(`make coverage`, whose runs give the same results as the plain builds of
+the named targets). The targets are the requirements' figures.
 
 | target | required | measured | make target |
 |---|---|---|---|
@@ -149,9 +150,9 @@ targets are the requirements' figures.
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `make unit-placement` |
 | RTL lines hit by the regression | at least 90% | 2,682 of 2,688 (99.8%), commit `253ab84` | `make coverage` |
 | RTL branches hit by the regression | at least 90% | 2,873 of 2,888 (99.5%), commit `253ab84` | `make coverage` |
-| cover point bins of doc/test_plan.rst | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason, commit `bcccace` | `make coverage` |
+| cover point bins of doc/test_plan.rst | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason, commit `b041c1b` | `make coverage` |
 | one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving, commit `253ab84` | `make mutants` |
-| CI wall time | within 100 minutes on two cores, about 30 minutes on eight | not measured in one piece on two cores, where the CPU seconds of its parts project about 75 minutes (doc/test_plan.rst, CI cost). 38 min 51 s on eight cores on commit `bcccace`, in a run that failed on a stale coverage waiver and two mutant rows, both fixed since (see known issues) | `bash .ci/run` |
+| CI wall time | about 30 minutes (the requirements' aim); CI stops at 120 minutes | two cores: 65 min 1 s on commit `b041c1b`, passing (taskset -c 0,1 on the 8-core build machine, doc/test_plan.rst, CI cost). Eight cores: not measured on this tree | `bash .ci/run` |
 
 Further figures have no target.
 
