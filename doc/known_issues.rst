@@ -302,13 +302,13 @@ Physical
 
 - A flat ``make synth`` of the whole design does not finish on the build
   machine, so the whole design is timed from its linked unit netlists
-  (``make synth-top``), where no path misses 3.0 ns. The ``default`` run
-  (commit ``1d61d7f``, +285.7 ps worst internal path) predates the split of
-  the hit counter bank from its RAM groups and the bounded scrub loop of
-  ``cz_bucket_control``, and the ``min`` run (commit ``b23f8aa``) predates
-  also the ECC event merge and the register and descriptor reader fixes.
-  Neither has been run on the current RTL, and the whole design has not
-  been timed at ``max``.
+  (``make synth-top``), where no path misses 3.0 ns. The ``default`` run is
+  on the release 1.0 RTL (commit ``a9a8241``, +285.7 ps worst internal
+  path). The ``min`` run (commit ``b23f8aa``) predates the split of the hit
+  counter bank from its RAM groups, the bounded scrub loop of
+  ``cz_bucket_control``, the ECC event merge and the register and
+  descriptor reader fixes, and the whole design has not been timed at
+  ``max``.
 - At the maximum build only ``cz_bucket_bank_group``, ``cz_placement`` and
   the two parts of the overflow array have been synthesized, each meeting
   3.0 ns between flops. ``cz_tree_index``, ``cz_bucket_control``,

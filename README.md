@@ -131,6 +131,20 @@ on the PATH.
 | `sw/include/` | the C register header |
 | `doc/` | the documents above |
 
+## Release 1.0
+
+Release 1.0 is the RTL of commit `106fde9`, unchanged through commit
+`a9a8241`. On that RTL every layout top passes `make pnr-check` (Place and
+route, below, gives the commit of each run, whose files differ from the
+release at most in the shared package `cz_acl_pkg`), the default build has
+no failing path in `make synth-top`, `make gate-reset` and `make gate-test`
+pass on the minimum-build netlist, and `bash .ci/run` passes. Every item of
+the [Known issues](doc/known_issues.rst) was read for data corruption and
+hangs, and none is either: each is a counting or reporting limit, a detected
+error answered with the fail action or an engine stop as the interface
+specification defines, a test or proof that reaches less than it could, or
+a physical figure.
+
 ## Measured results
 
 Every figure below was printed by the named make target on the commit given.
@@ -224,8 +238,8 @@ the placement have been synthesized.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,324,837 cells (1,199 macros), worst internal path +285.7 ps, worst path through a unit port +390.7 ps, no endpoint within 100 ps, commit `1d61d7f` (before the hit counter split and the bounded bucket scrub loop) | `make synth-top` |
-| the same at the minimum build | no path misses 3.0 ns | 820,258 cells (687 macros), worst internal path +293.7 ps, worst path through a unit port +276.0 ps, no endpoint within 100 ps, commit `b23f8aa` | `make synth-top SYNTH_BUILD=min` |
+| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,319,958 cells (1,199 macros), worst internal path +285.7 ps, worst path through a unit port +390.7 ps, no endpoint within 100 ps, commit `a9a8241` (release 1.0 RTL) | `make synth-top` |
+| the same at the minimum build | no path misses 3.0 ns | 820,258 cells (687 macros), worst internal path +293.7 ps, worst path through a unit port +276.0 ps, no endpoint within 100 ps, commit `b23f8aa` (before the hit counter split and the ECC event merge) | `make synth-top SYNTH_BUILD=min` |
 
 ## Known issues
 
