@@ -542,6 +542,45 @@ package cz_acl_pkg;
   localparam int unsigned IRQ_IDLE_VIOLATION = 5;
   localparam int unsigned IRQ_CAUSES = 6;
 
+  // Register fields under the names of the register header. A one-bit field
+  // is its bit position, a wider field has a shift and a width.
+  localparam int unsigned BUILD_TREES_SHIFT = 0;
+  localparam int unsigned BUILD_TREES_W = 4;
+  localparam int unsigned BUILD_LEAVES_LOG2_SHIFT = 4;
+  localparam int unsigned BUILD_LEAVES_LOG2_W = 4;
+  localparam int unsigned BUILD_SLOTS_SHIFT = 8;
+  localparam int unsigned BUILD_SLOTS_W = 8;
+  localparam int unsigned BUILD_OVERFLOW_SHIFT = 16;
+  localparam int unsigned BUILD_OVERFLOW_W = 9;
+
+  localparam int unsigned RING_INDEX_W = 16;
+  localparam int unsigned RING_SIZE_W = 4;
+
+  localparam int unsigned BUS_ERROR_READ = 0;
+  localparam int unsigned BUS_ERROR_WRITE = 1;
+  localparam int unsigned BUS_ERROR_RESP_SHIFT = 2;
+  localparam int unsigned BUS_ERROR_RESP_W = 2;
+  localparam int unsigned BUS_ERROR_W = 4;
+
+  localparam int unsigned COUNTER_INDEX_CLEAR = 31;
+  localparam int unsigned COUNTER_STATUS_BUSY = 0;
+  localparam int unsigned COUNTER_STATUS_DONE = 1;
+
+  localparam int unsigned ECC_LAST_MEMORY_W = 13;
+  localparam int unsigned ECC_LAST_UNCORRECTABLE = 16;
+  localparam int unsigned ECC_LAST_ADDRESS_W = 16;
+
+  localparam int unsigned ECC_INJECT_MEMORY_W = 13;
+  localparam int unsigned ECC_INJECT_DOUBLE = 16;
+  localparam int unsigned ECC_INJECT_ARMED = 31;
+  localparam int unsigned ECC_INJECT_FIRST_SHIFT = 0;
+  localparam int unsigned ECC_INJECT_FIRST_W = 10;
+  localparam int unsigned ECC_INJECT_SECOND_SHIFT = 16;
+  localparam int unsigned ECC_INJECT_SECOND_W = 10;
+
+  localparam int unsigned CUT_SELECT_TREE_W = 3;
+  localparam int unsigned CUT_SELECT_PROFILE = 8;
+
   // Protected memory classes, the top four bits of a memory ID
   typedef enum logic [3:0] {
     MEMORY_SLOT       = 4'd0,

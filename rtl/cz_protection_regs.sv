@@ -48,8 +48,17 @@ module cz_protection_regs
   logic [           31:0] inject_written;
   logic [           31:0] inject_bits_written;
 
-  assign read_ecc_inject = {inject_armed_q, 14'd0, inject_double_q, 3'd0, inject_memory_q};
-  assign read_ecc_inject_bits = {6'd0, inject_bit_second_q, 6'd0, inject_bit_first_q};
+  always_comb begin
+    read_ecc_inject = '0;
+    read_ecc_inject[ECC_INJECT_MEMORY_W-1:0] = inject_memory_q;
+    read_ecc_inject[ECC_INJECT_DOUBLE] = inject_double_q;
+    read_ecc_inject[ECC_INJECT_ARMED] = inject_armed_q;
+
+    read_ecc_inject_bits = '0;
+    read_ecc_inject_bits[ECC_INJECT_FIRST_SHIFT+:ECC_INJECT_FIRST_W] = inject_bit_first_q;
+    read_ecc_inject_bits[ECC_INJECT_SECOND_SHIFT+:ECC_INJECT_SECOND_W] = inject_bit_second_q;
+  end
+
   assign inject_written = byte_merge(read_ecc_inject, write_data, write_strobe);
   assign inject_bits_written = byte_merge(read_ecc_inject_bits, write_data, write_strobe);
 
@@ -62,15 +71,15 @@ module cz_protection_regs
       inject_bit_second_q <= '0;
     end else begin
       if (write_ecc_inject) begin
-        inject_armed_q <= inject_written[31];
-        inject_double_q <= inject_written[16];
-        inject_memory_q <= inject_written[MEMORY_ID_W-1:0];
+        inject_armed_q <= inject_written[ECC_INJECT_ARMED];
+        inject_double_q <= inject_written[ECC_INJECT_DOUBLE];
+        inject_memory_q <= inject_written[ECC_INJECT_MEMORY_W-1:0];
       end else if (inject_taken) begin
         inject_armed_q <= 1'b0;
       end
       if (write_ecc_inject_bits) begin
-        inject_bit_first_q <= inject_bits_written[CODE_BIT_W-1:0];
-        inject_bit_second_q <= inject_bits_written[16+:CODE_BIT_W];
+        inject_bit_first_q <= inject_bits_written[ECC_INJECT_FIRST_SHIFT+:ECC_INJECT_FIRST_W];
+        inject_bit_second_q <= inject_bits_written[ECC_INJECT_SECOND_SHIFT+:ECC_INJECT_SECOND_W];
       end
     end
   end
@@ -120,9 +129,9 @@ module cz_protection_regs
   assign read_scrub_interval = 32'(scrub_interval_q);
 
   // ECC event counters
-  logic                   ecc_last_uncorrectable;
-  logic [MEMORY_ID_W-1:0] ecc_last_memory;
-  logic [           15:0] ecc_last_address;
+  logic                          ecc_last_uncorrectable;
+  logic [       MEMORY_ID_W-1:0] ecc_last_memory;
+  logic [ECC_LAST_ADDRESS_W-1:0] ecc_last_address;
 
   cz_ecc_log #(
     .ECC_SOURCES(ECC_SOURCES)
@@ -141,13 +150,20 @@ module cz_protection_regs
     .uncorrectable_seen (uncorrectable_seen)
   );
 
-  assign read_ecc_last_memory = {15'd0, ecc_last_uncorrectable, 3'd0, ecc_last_memory};
+  always_comb begin
+    read_ecc_last_memory = '0;
+    read_ecc_last_memory[ECC_LAST_MEMORY_W-1:0] = ecc_last_memory;
+    read_ecc_last_memory[ECC_LAST_UNCORRECTABLE] = ecc_last_uncorrectable;
+  end
+
   assign read_ecc_last_address = 32'(ecc_last_address);
 
   // Ignore the unmapped bits of a write
   logic unused_bits;
 
-  assign unused_bits = ^{inject_written[30:17], inject_written[15:MEMORY_ID_W],
-                         inject_bits_written[31:16+CODE_BIT_W], inject_bits_written[15:CODE_BIT_W]};
+  assign unused_bits = ^{inject_written[ECC_INJECT_ARMED-1:ECC_INJECT_DOUBLE+1],
+                         inject_written[ECC_INJECT_DOUBLE-1:ECC_INJECT_MEMORY_W],
+                         inject_bits_written[31:ECC_INJECT_SECOND_SHIFT+ECC_INJECT_SECOND_W],
+                         inject_bits_written[ECC_INJECT_SECOND_SHIFT-1:ECC_INJECT_FIRST_SHIFT+ECC_INJECT_FIRST_W]};
 
 endmodule

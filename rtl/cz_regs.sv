@@ -45,21 +45,21 @@ module cz_regs
   input logic        [  LANES-1:0]      idle_violation,
 
   // Ring fetch
-  output logic        ring_enable,
-  output logic [63:0] command_base,
-  output logic [ 3:0] command_size,
-  output logic [15:0] command_tail,
-  output logic [63:0] completion_base,
-  output logic [ 3:0] completion_size,
-  output logic [15:0] completion_head,
-  output logic        error_clear,
-  input  logic [15:0] command_head,
-  input  logic [15:0] completion_tail,
-  input  logic        ring_running,
-  input  logic        ring_stopped,
-  input  logic [ 3:0] bus_error,
-  input  logic [63:0] bus_error_address,
-  input  logic        completion_written,
+  output logic                    ring_enable,
+  output logic [            63:0] command_base,
+  output logic [ RING_SIZE_W-1:0] command_size,
+  output logic [RING_INDEX_W-1:0] command_tail,
+  output logic [            63:0] completion_base,
+  output logic [ RING_SIZE_W-1:0] completion_size,
+  output logic [RING_INDEX_W-1:0] completion_head,
+  output logic                    error_clear,
+  input  logic [RING_INDEX_W-1:0] command_head,
+  input  logic [RING_INDEX_W-1:0] completion_tail,
+  input  logic                    ring_running,
+  input  logic                    ring_stopped,
+  input  logic [ BUS_ERROR_W-1:0] bus_error,
+  input  logic [            63:0] bus_error_address,
+  input  logic                    completion_written,
 
   // Lookup configuration
   output logic [ACTION_W-1:0] miss_action,
@@ -289,14 +289,14 @@ module cz_regs
   assign bank_write_error = !register_mapped(axil_write_word);
 
   // Control and ring registers
-  logic [31:0] control_q;
-  logic [63:0] command_base_q;
-  logic [ 3:0] command_size_q;
-  logic [15:0] command_tail_q;
-  logic [63:0] completion_base_q;
-  logic [ 3:0] completion_size_q;
-  logic [15:0] completion_head_q;
-  logic        ring_configurable;
+  logic [            31:0] control_q;
+  logic [            63:0] command_base_q;
+  logic [ RING_SIZE_W-1:0] command_size_q;
+  logic [RING_INDEX_W-1:0] command_tail_q;
+  logic [            63:0] completion_base_q;
+  logic [ RING_SIZE_W-1:0] completion_size_q;
+  logic [RING_INDEX_W-1:0] completion_head_q;
+  logic                    ring_configurable;
 
   // Base and size writes land only while the ring is disabled
   assign ring_configurable = !control_q[CONTROL_RING_ENABLE];
@@ -323,10 +323,10 @@ module cz_regs
         command_base_q[63:32] <= byte_merge(command_base_q[63:32], axil_write_data, axil_write_strobe);
       end
       if (write_cmd_size && ring_configurable && axil_write_strobe[0]) begin
-        command_size_q <= axil_write_data[3:0];
+        command_size_q <= axil_write_data[RING_SIZE_W-1:0];
       end
       if (write_cmd_tail) begin
-        command_tail_q <= 16'(byte_merge({16'd0, command_tail_q}, axil_write_data, axil_write_strobe));
+        command_tail_q <= RING_INDEX_W'(byte_merge(32'(command_tail_q), axil_write_data, axil_write_strobe));
       end
       if (write_cpl_base_low && ring_configurable) begin
         completion_base_q[31:0] <=
@@ -336,10 +336,10 @@ module cz_regs
         completion_base_q[63:32] <= byte_merge(completion_base_q[63:32], axil_write_data, axil_write_strobe);
       end
       if (write_cpl_size && ring_configurable && axil_write_strobe[0]) begin
-        completion_size_q <= axil_write_data[3:0];
+        completion_size_q <= axil_write_data[RING_SIZE_W-1:0];
       end
       if (write_cpl_head) begin
-        completion_head_q <= 16'(byte_merge({16'd0, completion_head_q}, axil_write_data, axil_write_strobe));
+        completion_head_q <= RING_INDEX_W'(byte_merge(32'(completion_head_q), axil_write_data, axil_write_strobe));
       end
     end
   end
@@ -362,7 +362,7 @@ module cz_regs
     if (!rst_n) begin
       error_clear <= 1'b0;
     end else begin
-      error_clear <= write_bus_error && (|bus_error_written[3:0]);
+      error_clear <= write_bus_error && (|bus_error_written[BUS_ERROR_W-1:0]);
     end
   end
 
@@ -399,11 +399,17 @@ module cz_regs
   logic                    counter_request_valid_q;
   counter_request_t        counter_request_q;
   counter_value_t          counter_value_q;
+  logic             [31:0] counter_index_value;
   logic             [31:0] counter_index_written;
   logic                    counter_start;
 
-  assign counter_index_written = byte_merge({counter_request_q.clear, 17'd0, counter_request_q.index},
-                                            axil_write_data, axil_write_strobe);
+  always_comb begin
+    counter_index_value = '0;
+    counter_index_value[COUNTER_INDEX_W-1:0] = counter_request_q.index;
+    counter_index_value[COUNTER_INDEX_CLEAR] = counter_request_q.clear;
+  end
+
+  assign counter_index_written = byte_merge(counter_index_value, axil_write_data, axil_write_strobe);
   assign counter_start = write_counter_index && write_any_byte && !counter_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -418,7 +424,7 @@ module cz_regs
         counter_done_q <= 1'b0;
         counter_request_valid_q <= 1'b1;
         counter_request_q.index <= counter_index_written[COUNTER_INDEX_W-1:0];
-        counter_request_q.clear <= counter_index_written[31];
+        counter_request_q.clear <= counter_index_written[COUNTER_INDEX_CLEAR];
       end else begin
         if (counter_request_valid_q && counter_request_ready) begin
           counter_request_valid_q <= 1'b0;
@@ -515,7 +521,7 @@ module cz_regs
       bus_error_seen_q <= '0;
       engine_fatal_seen_q <= 1'b0;
     end else begin
-      bus_error_seen_q <= bus_error[1:0];
+      bus_error_seen_q <= {bus_error[BUS_ERROR_WRITE], bus_error[BUS_ERROR_READ]};
       engine_fatal_seen_q <= engine_fatal;
     end
   end
@@ -523,7 +529,7 @@ module cz_regs
   always_comb begin
     irq_raise = '0;
     irq_raise[IRQ_COMPLETION] = completion_written;
-    irq_raise[IRQ_BUS_ERROR] = |(bus_error[1:0] & ~bus_error_seen_q);
+    irq_raise[IRQ_BUS_ERROR] = |({bus_error[BUS_ERROR_WRITE], bus_error[BUS_ERROR_READ]} & ~bus_error_seen_q);
     irq_raise[IRQ_ECC_CORRECTED] = ecc_corrected_seen;
     irq_raise[IRQ_ECC_UNCORRECTABLE] = ecc_uncorrectable_seen;
     irq_raise[IRQ_ENGINE_FATAL] = engine_fatal && !engine_fatal_seen_q;
@@ -552,9 +558,16 @@ module cz_regs
   logic        [TREE_W-1:0] cut_tree_q;
   logic                     cut_profile_q;
   cut_config_t              cut_selected_q;
+  logic        [      31:0] cut_select_value;
   logic        [      31:0] cut_select_written;
 
-  assign cut_select_written = byte_merge({23'd0, cut_profile_q, 5'd0, cut_tree_q}, axil_write_data, axil_write_strobe);
+  always_comb begin
+    cut_select_value = '0;
+    cut_select_value[CUT_SELECT_TREE_W-1:0] = cut_tree_q;
+    cut_select_value[CUT_SELECT_PROFILE] = cut_profile_q;
+  end
+
+  assign cut_select_written = byte_merge(cut_select_value, axil_write_data, axil_write_strobe);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -563,8 +576,8 @@ module cz_regs
       cut_selected_q <= '0;
     end else begin
       if (write_cut_select) begin
-        cut_tree_q <= cut_select_written[TREE_W-1:0];
-        cut_profile_q <= cut_select_written[8];
+        cut_tree_q <= cut_select_written[CUT_SELECT_TREE_W-1:0];
+        cut_profile_q <= cut_select_written[CUT_SELECT_PROFILE];
       end
       cut_selected_q <= '0;
       for (int unsigned tree = 0; tree < TREES; tree++) begin
@@ -579,6 +592,8 @@ module cz_regs
   logic [31:0] read_value;
   logic [31:0] status_value;
   logic [31:0] build_value;
+  logic [31:0] counter_status_value;
+
   always_comb begin
     status_value = '0;
     status_value[STATUS_INIT_DONE] = init_done;
@@ -590,10 +605,14 @@ module cz_regs
     status_value[STATUS_BATCH_OPEN] = batch_open;
 
     build_value = '0;
-    build_value[3:0] = 4'(TREES);
-    build_value[7:4] = 4'(LEAVES_LOG2);
-    build_value[15:8] = 8'(SLOTS);
-    build_value[24:16] = 9'(OVERFLOW);
+    build_value[BUILD_TREES_SHIFT+:BUILD_TREES_W] = BUILD_TREES_W'(TREES);
+    build_value[BUILD_LEAVES_LOG2_SHIFT+:BUILD_LEAVES_LOG2_W] = BUILD_LEAVES_LOG2_W'(LEAVES_LOG2);
+    build_value[BUILD_SLOTS_SHIFT+:BUILD_SLOTS_W] = BUILD_SLOTS_W'(SLOTS);
+    build_value[BUILD_OVERFLOW_SHIFT+:BUILD_OVERFLOW_W] = BUILD_OVERFLOW_W'(OVERFLOW);
+
+    counter_status_value = '0;
+    counter_status_value[COUNTER_STATUS_BUSY] = counter_busy_q;
+    counter_status_value[COUNTER_STATUS_DONE] = counter_done_q;
   end
 
   // Read decode
@@ -624,7 +643,7 @@ module cz_regs
       word_of(REG_FAIL_ACTION_LO):     read_value = fail_action_q[31:0];
       word_of(REG_FAIL_ACTION_HI):     read_value = fail_action_q[63:32];
       word_of(REG_COUNTER_INDEX):      read_value = '0;
-      word_of(REG_COUNTER_STATUS):     read_value = {30'd0, counter_done_q, counter_busy_q};
+      word_of(REG_COUNTER_STATUS):     read_value = counter_status_value;
       word_of(REG_COUNTER_PACKETS_LO): read_value = counter_value_q.packets[31:0];
       word_of(REG_COUNTER_PACKETS_HI): read_value = 32'(counter_value_q.packets[PACKET_COUNT_W-1:32]);
       word_of(REG_COUNTER_BYTES_LO):   read_value = counter_value_q.bytes[31:0];
@@ -636,7 +655,7 @@ module cz_regs
       word_of(REG_ECC_INJECT):         read_value = read_ecc_inject;
       word_of(REG_ECC_INJECT_BITS):    read_value = read_ecc_inject_bits;
       word_of(REG_SCRUB_INTERVAL):     read_value = read_scrub_interval;
-      word_of(REG_CUT_SELECT):         read_value = {23'd0, cut_profile_q, 5'd0, cut_tree_q};
+      word_of(REG_CUT_SELECT):         read_value = cut_select_value;
       word_of(REG_CUT_COUNT):          read_value = 32'(cut_selected_q.count);
       word_of(REG_IRQ_STATUS):         read_value = 32'(irq_status_q);
       word_of(REG_IRQ_ENABLE):         read_value = 32'(irq_enable_q);
@@ -659,8 +678,9 @@ module cz_regs
   // changes on a read
   logic unused_bits;
 
-  assign unused_bits = ^{axil_read_valid, counter_index_written[30:COUNTER_INDEX_W], cut_select_written[31:9],
-                         cut_select_written[7:TREE_W], bus_error_written[31:4],
-                         irq_status_written[31:IRQ_CAUSES]};
+  assign unused_bits = ^{axil_read_valid, counter_index_written[COUNTER_INDEX_CLEAR-1:COUNTER_INDEX_W],
+                         cut_select_written[31:CUT_SELECT_PROFILE+1],
+                         cut_select_written[CUT_SELECT_PROFILE-1:CUT_SELECT_TREE_W],
+                         bus_error_written[31:BUS_ERROR_W], irq_status_written[31:IRQ_CAUSES]};
 
 endmodule

@@ -42,6 +42,10 @@ module tb_regs_header;
     return 32'((64'd1 << width) - 1);
   endfunction
 
+  function automatic logic [31:0] field_mask(input int unsigned shift, input int unsigned width);
+    return low_mask(width) << shift;
+  endfunction
+
   // Compare one header entry with its package value
   function automatic void check(input string name, input logic [31:0] expected);
     int unsigned value;
@@ -103,11 +107,15 @@ module tb_regs_header;
     check("CZ_ACL_CUT_POSITIONS", CUT_BITS_MAX);
     check("CZ_ACL_BLOCK_ID", BLOCK_ID);
 
-    // BUILD fields hold TREES, log2 LEAVES, SLOTS and OVERFLOW at their maximum
-    check("CZ_ACL_BUILD_TREES_MASK", low_mask($clog2(TREES_MAX + 1)));
-    check("CZ_ACL_BUILD_LEAVES_LOG2_MASK", low_mask(4) << 4);
-    check("CZ_ACL_BUILD_SLOTS_MASK", low_mask(8) << 8);
-    check("CZ_ACL_BUILD_OVERFLOW_MASK", low_mask($clog2(OVERFLOW_MAX + 1)) << 16);
+    check("CZ_ACL_BUILD_TREES_SHIFT", BUILD_TREES_SHIFT);
+    check("CZ_ACL_BUILD_TREES_MASK", field_mask(BUILD_TREES_SHIFT, BUILD_TREES_W));
+    check("CZ_ACL_BUILD_LEAVES_LOG2_SHIFT", BUILD_LEAVES_LOG2_SHIFT);
+    check("CZ_ACL_BUILD_LEAVES_LOG2_MASK",
+          field_mask(BUILD_LEAVES_LOG2_SHIFT, BUILD_LEAVES_LOG2_W));
+    check("CZ_ACL_BUILD_SLOTS_SHIFT", BUILD_SLOTS_SHIFT);
+    check("CZ_ACL_BUILD_SLOTS_MASK", field_mask(BUILD_SLOTS_SHIFT, BUILD_SLOTS_W));
+    check("CZ_ACL_BUILD_OVERFLOW_SHIFT", BUILD_OVERFLOW_SHIFT);
+    check("CZ_ACL_BUILD_OVERFLOW_MASK", field_mask(BUILD_OVERFLOW_SHIFT, BUILD_OVERFLOW_W));
 
     check("CZ_ACL_CONTROL_RING_ENABLE", 32'd1 << CONTROL_RING_ENABLE);
     check("CZ_ACL_CONTROL_SCRUB_ENABLE", 32'd1 << CONTROL_SCRUB_ENABLE);
@@ -120,15 +128,32 @@ module tb_regs_header;
     check("CZ_ACL_STATUS_BATCH_OPEN", 32'd1 << STATUS_BATCH_OPEN);
     check("CZ_ACL_EPOCH_MASK", low_mask(EPOCH_W));
     check("CZ_ACL_LIVE_RULES_MASK", low_mask(RULE_ID_W + 1));
+    check("CZ_ACL_RING_INDEX_MASK", low_mask(RING_INDEX_W));
+    check("CZ_ACL_RING_SIZE_MASK", low_mask(RING_SIZE_W));
     check("CZ_ACL_CMD_BASE_ALIGN", DESCRIPTOR_BYTES);
     check("CZ_ACL_CPL_BASE_ALIGN", COMPLETION_BYTES);
+    check("CZ_ACL_BUS_ERROR_READ", 32'd1 << BUS_ERROR_READ);
+    check("CZ_ACL_BUS_ERROR_WRITE", 32'd1 << BUS_ERROR_WRITE);
+    check("CZ_ACL_BUS_ERROR_RESP_SHIFT", BUS_ERROR_RESP_SHIFT);
+    check("CZ_ACL_BUS_ERROR_RESP_MASK", field_mask(BUS_ERROR_RESP_SHIFT, BUS_ERROR_RESP_W));
+    check("CZ_ACL_BUS_ERROR_MASK", low_mask(BUS_ERROR_W));
     check("CZ_ACL_COUNTER_INDEX_MASK", low_mask(COUNTER_INDEX_W));
+    check("CZ_ACL_COUNTER_INDEX_CLEAR", 32'd1 << COUNTER_INDEX_CLEAR);
+    check("CZ_ACL_COUNTER_STATUS_BUSY", 32'd1 << COUNTER_STATUS_BUSY);
+    check("CZ_ACL_COUNTER_STATUS_DONE", 32'd1 << COUNTER_STATUS_DONE);
     check("CZ_ACL_COUNTER_PACKETS_HI_MASK", low_mask(PACKET_COUNT_W - 32));
     check("CZ_ACL_COUNTER_BYTES_HI_MASK", low_mask(BYTE_COUNT_W - 32));
-    check("CZ_ACL_ECC_LAST_MEMORY_MASK", low_mask(MEMORY_ID_W));
-    check("CZ_ACL_ECC_INJECT_MEMORY_MASK", low_mask(MEMORY_ID_W));
-    check("CZ_ACL_ECC_INJECT_FIRST_MASK", low_mask(CODE_BIT_W));
-    check("CZ_ACL_ECC_INJECT_SECOND_MASK", low_mask(CODE_BIT_W) << 16);
+    check("CZ_ACL_ECC_LAST_MEMORY_MASK", low_mask(ECC_LAST_MEMORY_W));
+    check("CZ_ACL_ECC_LAST_UNCORRECTABLE", 32'd1 << ECC_LAST_UNCORRECTABLE);
+    check("CZ_ACL_ECC_LAST_ADDRESS_MASK", low_mask(ECC_LAST_ADDRESS_W));
+    check("CZ_ACL_ECC_INJECT_MEMORY_MASK", low_mask(ECC_INJECT_MEMORY_W));
+    check("CZ_ACL_ECC_INJECT_DOUBLE", 32'd1 << ECC_INJECT_DOUBLE);
+    check("CZ_ACL_ECC_INJECT_ARMED", 32'd1 << ECC_INJECT_ARMED);
+    check("CZ_ACL_ECC_INJECT_FIRST_SHIFT", ECC_INJECT_FIRST_SHIFT);
+    check("CZ_ACL_ECC_INJECT_FIRST_MASK", field_mask(ECC_INJECT_FIRST_SHIFT, ECC_INJECT_FIRST_W));
+    check("CZ_ACL_ECC_INJECT_SECOND_SHIFT", ECC_INJECT_SECOND_SHIFT);
+    check("CZ_ACL_ECC_INJECT_SECOND_MASK",
+          field_mask(ECC_INJECT_SECOND_SHIFT, ECC_INJECT_SECOND_W));
     check("CZ_ACL_SCRUB_INTERVAL_MASK", low_mask(SCRUB_INTERVAL_W));
     check("CZ_ACL_SCRUB_INTERVAL_RESET", 32'(SCRUB_INTERVAL_RESET));
 
@@ -150,7 +175,8 @@ module tb_regs_header;
     check("CZ_ACL_MEMORY_ID(CZ_ACL_MEMORY_DESCRIPTOR, 0, 0, 0)",
           32'(memory_id(MEMORY_DESCRIPTOR, 0, 0, 0)));
 
-    check("CZ_ACL_CUT_SELECT_TREE_MASK", low_mask(TREE_W));
+    check("CZ_ACL_CUT_SELECT_TREE_MASK", low_mask(CUT_SELECT_TREE_W));
+    check("CZ_ACL_CUT_SELECT_PROFILE", 32'd1 << CUT_SELECT_PROFILE);
     check("CZ_ACL_CUT_COUNT_MASK", low_mask(CUT_COUNT_W));
     check("CZ_ACL_CUT_POSITION_MASK", low_mask(CUT_POSITION_W));
     check("CZ_ACL_IRQ_COMPLETION", 32'd1 << IRQ_COMPLETION);
@@ -212,6 +238,54 @@ module tb_regs_header;
     check("sizeof(struct cz_acl_descriptor)", DESCRIPTOR_BYTES);
     check("sizeof(struct cz_acl_tree_cut_descriptor)", DESCRIPTOR_BYTES);
     check("sizeof(struct cz_acl_completion)", COMPLETION_BYTES);
+  endtask
+
+  // Check one rule of the register field layout in the package
+  function automatic void check_layout(input string rule, input logic holds);
+    if (!holds) begin
+      $display("FAIL register layout: %s", rule);
+      failures++;
+    end
+  endfunction
+
+  // Register fields must hold the values they carry and must not overlap
+  task automatic check_field_layout();
+    ecc_event_t event_example;
+    command_t command_example;
+
+    check_layout("BUILD trees holds TREES_MAX", BUILD_TREES_W >= $clog2(TREES_MAX + 1));
+    check_layout("BUILD leaves_log2 holds log2 LEAVES_MAX",
+                 BUILD_LEAVES_LOG2_W >= $clog2($clog2(LEAVES_MAX) + 1));
+    check_layout("BUILD slots holds SLOTS_MAX", BUILD_SLOTS_W >= $clog2(SLOTS_MAX + 1));
+    check_layout("BUILD overflow holds OVERFLOW_MAX",
+                 BUILD_OVERFLOW_W >= $clog2(OVERFLOW_MAX + 1));
+    check_layout("BUILD fields in order",
+                 BUILD_TREES_SHIFT + BUILD_TREES_W <= BUILD_LEAVES_LOG2_SHIFT &&
+                 BUILD_LEAVES_LOG2_SHIFT + BUILD_LEAVES_LOG2_W <= BUILD_SLOTS_SHIFT &&
+                 BUILD_SLOTS_SHIFT + BUILD_SLOTS_W <= BUILD_OVERFLOW_SHIFT &&
+                 BUILD_OVERFLOW_SHIFT + BUILD_OVERFLOW_W <= 32);
+    check_layout("ring index is the descriptor ring index",
+                 RING_INDEX_W == $bits(command_example.ring_index));
+    check_layout("ring size holds 15", RING_SIZE_W >= 4);
+    check_layout("BUS_ERROR fields in order",
+                 BUS_ERROR_READ < BUS_ERROR_WRITE && BUS_ERROR_WRITE < BUS_ERROR_RESP_SHIFT &&
+                 BUS_ERROR_RESP_SHIFT + BUS_ERROR_RESP_W == BUS_ERROR_W);
+    check_layout("COUNTER_INDEX clear above the index",
+                 COUNTER_INDEX_W <= COUNTER_INDEX_CLEAR && COUNTER_INDEX_CLEAR < 32);
+    check_layout("COUNTER_STATUS bits differ", COUNTER_STATUS_BUSY != COUNTER_STATUS_DONE);
+    check_layout("ECC_LAST_MEMORY holds a memory ID",
+                 ECC_LAST_MEMORY_W == MEMORY_ID_W && ECC_LAST_MEMORY_W <= ECC_LAST_UNCORRECTABLE);
+    check_layout("ECC_LAST_ADDRESS holds an event address",
+                 ECC_LAST_ADDRESS_W == $bits(event_example.address));
+    check_layout("ECC_INJECT holds a memory ID",
+                 ECC_INJECT_MEMORY_W == MEMORY_ID_W && ECC_INJECT_MEMORY_W <= ECC_INJECT_DOUBLE &&
+                 ECC_INJECT_DOUBLE < ECC_INJECT_ARMED);
+    check_layout("ECC_INJECT_BITS hold code bit indices",
+                 ECC_INJECT_FIRST_W == CODE_BIT_W && ECC_INJECT_SECOND_W == CODE_BIT_W &&
+                 ECC_INJECT_FIRST_SHIFT + ECC_INJECT_FIRST_W <= ECC_INJECT_SECOND_SHIFT &&
+                 ECC_INJECT_SECOND_SHIFT + ECC_INJECT_SECOND_W <= 32);
+    check_layout("CUT_SELECT holds a tree",
+                 CUT_SELECT_TREE_W == TREE_W && CUT_SELECT_TREE_W <= CUT_SELECT_PROFILE);
   endtask
 
   // Rule descriptor built by C against the package layout
@@ -335,6 +409,9 @@ module tb_regs_header;
       failures++;
     end
     $display("regs_header: %0d constants checked", checked);
+
+    $display("regs_header: checking the register field layout");
+    check_field_layout();
 
     $display("regs_header: checking %0d descriptors and completions", CASES);
     for (int unsigned case_index = 0; case_index < CASES; case_index++) begin
