@@ -312,7 +312,7 @@ step      event
 0         reset
 1 and 2   initialization sweep of both leaves and both action entries
 3         the sweeps end
-4         ``init_done`` (the bucket match registers its lanes' flags), the
+4         ``top_all_init_done`` (the bucket match registers its lanes' flags), the
           first lane write, overflow write or action write
 5         the lane write and the action write leave their queues
 6         commit, with every queue empty

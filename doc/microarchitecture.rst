@@ -16,8 +16,11 @@ Every unit runs on ``clk`` and takes the synchronized reset ``rst_n`` of the
 top level, which asserts asynchronously and releases two cycles after the
 port reset. Control state is reset. Data registers that are only read under
 a valid bit carry no reset. A signal that crosses units is named
-``source_destination_meaning``. A suffix ``_sK`` marks a value that belongs to
-the lookup at stage K.
+``source_destination_meaning``. The source or destination ``top`` is logic of
+the top level itself (the lookup input register, the write multiplexer and
+the joins of the units' done and empty flags), and the destination ``all``
+means several units (``regs_all_scrub_tick``). A suffix ``_sK`` marks a value
+that belongs to the lookup at stage K.
 
 Lookup pipeline
 ---------------
@@ -660,7 +663,8 @@ states the first two limits (Memory protection, Error counts), and Known
 issues lists the third.
 
 After reset every unit sweeps its own RAMs with zero payload and raises
-``init_done`` when finished. The top level ANDs them into the status bit.
+``init_done`` when finished. The top level ANDs them into
+``top_all_init_done``, which is STATUS.init_done.
 A unit scrubs its RAMs only while ``scrub_enable`` is set, in cycles the
 lookups and writes leave free, and drops a write-back if a write to that word
 was queued after the scrub read.

@@ -124,14 +124,13 @@ module cz_acl_top
   end
 
   // Shared state between units
-  logic        [    EPOCH_W-1:0]      epoch_active;
-  logic                               init_done;
-  logic                               bucket_init_done_all;
-  logic        [      TREES-1:0]      bucket_init_done;
-  logic        [      LANES-1:0]      resolver_init_done;
-  logic                               counters_init_done;
-  logic                               engine_init_done;
-  logic                               epoch_init_done;
+  logic        [    EPOCH_W-1:0]      epoch_all_active;
+  logic                               top_all_init_done;
+  logic        [      TREES-1:0]      match_top_init_done;
+  logic        [      LANES-1:0]      resolver_top_init_done;
+  logic                               counters_top_init_done;
+  logic                               engine_top_init_done;
+  logic                               epoch_top_init_done;
   cut_config_t [      TREES-1:0][1:0] engine_index_cut;
   logic        [           63:0]      regs_resolver_miss_action;
   logic        [           63:0]      regs_resolver_fail_action;
@@ -141,36 +140,35 @@ module cz_acl_top
   logic        [ECC_SOURCES-1:0]      all_regs_inject_taken;
   ecc_event_t  [ECC_SOURCES-1:0]      all_regs_ecc_event;
 
-  assign bucket_init_done_all = &bucket_init_done;
-  assign init_done = bucket_init_done_all && (&resolver_init_done) && counters_init_done &&
-                     engine_init_done && epoch_init_done;
+  assign top_all_init_done = (&match_top_init_done) && (&resolver_top_init_done) && counters_top_init_done &&
+                             engine_top_init_done && epoch_top_init_done;
 
   // Lookup input register, stage 0
-  logic    [LANES-1:0] lookup_valid_s1;
-  lookup_t [LANES-1:0] lookup_s1;
+  logic    [LANES-1:0] top_intake_valid_s1;
+  lookup_t [LANES-1:0] top_intake_lookup_s1;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      lookup_valid_s1 <= '0;
+      top_intake_valid_s1 <= '0;
     end else begin
-      lookup_valid_s1 <= parser_acl_valid & {LANES{acl_parser_ready}};
+      top_intake_valid_s1 <= parser_acl_valid & {LANES{acl_parser_ready}};
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (parser_acl_valid[lane] && acl_parser_ready) begin
-        lookup_s1[lane].profile <= parser_acl_profile[lane];
-        lookup_s1[lane].parity <= epoch_active[0];
-        lookup_s1[lane].bypass <= !init_done;
-        lookup_s1[lane].length <= parser_acl_length[lane];
-        lookup_s1[lane].tag <= parser_acl_tag[lane];
-        lookup_s1[lane].key <= parser_acl_key[lane];
+        top_intake_lookup_s1[lane].profile <= parser_acl_profile[lane];
+        top_intake_lookup_s1[lane].parity <= epoch_all_active[0];
+        top_intake_lookup_s1[lane].bypass <= !top_all_init_done;
+        top_intake_lookup_s1[lane].length <= parser_acl_length[lane];
+        top_intake_lookup_s1[lane].tag <= parser_acl_tag[lane];
+        top_intake_lookup_s1[lane].key <= parser_acl_key[lane];
       end
     end
   end
 
-  assign acl_action_epoch = epoch_active;
+  assign acl_action_epoch = epoch_all_active;
 
   // Per-lane front end
   logic    [LANES-1:0]                        intake_index_valid_s2;
@@ -184,8 +182,8 @@ module cz_acl_top
     cz_key_intake u_key_intake (
       .clk           (clk),
       .rst_n         (rst_sync_n),
-      .in_valid_s1   (lookup_valid_s1[lane]),
-      .in_lookup_s1  (lookup_s1[lane]),
+      .in_valid_s1   (top_intake_valid_s1[lane]),
+      .in_lookup_s1  (top_intake_lookup_s1[lane]),
       .out_valid_s2  (intake_index_valid_s2[lane]),
       .out_lookup_s2 (intake_index_lookup_s2[lane]),
       .idle_violation(intake_regs_idle_violation[lane])
@@ -211,32 +209,32 @@ module cz_acl_top
   tree_write_t               engine_match_write;
   logic          [TREES-1:0] epoch_match_push;
   tree_write_t               epoch_match_write;
-  logic          [TREES-1:0] match_push;
-  tree_write_t               match_write;
-  logic          [TREES-1:0] match_push_full;
-  logic          [TREES-1:0] match_queues_empty;
+  logic          [TREES-1:0] top_match_push;
+  tree_write_t               top_encode_write;
+  logic          [TREES-1:0] match_all_push_full;
+  logic          [TREES-1:0] match_top_queues_empty;
   logic                      engine_resolver_push;
   action_write_t             engine_resolver_write;
-  logic          [LANES-1:0] resolver_push_full;
-  logic          [LANES-1:0] resolver_queue_empty;
-  logic                      queues_empty;
+  logic          [LANES-1:0] resolver_engine_push_full;
+  logic          [LANES-1:0] resolver_top_queue_empty;
+  logic                      top_epoch_queues_empty;
 
   // The epoch controller owns the queues only while the engine is held off
-  assign match_push = (|epoch_match_push) ? epoch_match_push : engine_match_push;
-  assign match_write = (|epoch_match_push) ? epoch_match_write : engine_match_write;
-  assign queues_empty = (&match_queues_empty) && (&resolver_queue_empty);
+  assign top_match_push = (|epoch_match_push) ? epoch_match_push : engine_match_push;
+  assign top_encode_write = (|epoch_match_push) ? epoch_match_write : engine_match_write;
+  assign top_epoch_queues_empty = (&match_top_queues_empty) && (&resolver_top_queue_empty);
 
   // Encode table writes once for both lane copies
-  tree_code_write_t   match_code_write;
-  action_code_write_t engine_resolver_code_write;
+  tree_code_write_t   encode_match_write;
+  action_code_write_t encode_resolver_write;
 
   cz_write_encode #(
     .SLOTS(SLOTS)
   ) u_write_encode (
-    .tree_write       (match_write),
-    .tree_code_write  (match_code_write),
+    .tree_write       (top_encode_write),
+    .tree_code_write  (encode_match_write),
     .action_write     (engine_resolver_write),
-    .action_code_write(engine_resolver_code_write)
+    .action_code_write(encode_resolver_write)
   );
 
   // Bucket match, one per tree
@@ -245,10 +243,10 @@ module cz_acl_top
   logic       [TREES-1:0][LANES-1:0] match_resolver_error;
 
   for (genvar tree = 0; tree < TREES; tree++) begin : g_tree
-    logic [LANES-1:0][LEAF_W-1:0] leaf_s3;
+    logic [LANES-1:0][LEAF_W-1:0] index_match_tree_leaf_s3;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_leaf
-      assign leaf_s3[lane] = index_match_leaf_s3[lane][tree];
+      assign index_match_tree_leaf_s3[lane] = index_match_leaf_s3[lane][tree];
     end
 
     cz_bucket_match #(
@@ -260,17 +258,17 @@ module cz_acl_top
       .rst_n        (rst_sync_n),
       .in_valid_s3  (index_match_valid_s3),
       .in_lookup_s3 (index_match_lookup_s3),
-      .in_leaf_s3   (leaf_s3),
+      .in_leaf_s3   (index_match_tree_leaf_s3),
       .out_valid    (match_resolver_valid[tree]),
       .out_candidate(match_resolver_candidate[tree]),
       .out_error    (match_resolver_error[tree]),
-      .push         (match_push[tree]),
-      .push_write   (match_code_write),
-      .push_full    (match_push_full[tree]),
-      .queues_empty (match_queues_empty[tree]),
+      .push         (top_match_push[tree]),
+      .push_write   (encode_match_write),
+      .push_full    (match_all_push_full[tree]),
+      .queues_empty (match_top_queues_empty[tree]),
       .scrub_enable (regs_all_scrub_enable),
       .scrub_tick   (regs_all_scrub_tick),
-      .init_done    (bucket_init_done[tree]),
+      .init_done    (match_top_init_done[tree]),
       .inject       (regs_all_inject),
       .inject_taken (all_regs_inject_taken[ECC_SOURCE_BUCKET+tree]),
       .ecc_event    (all_regs_ecc_event[ECC_SOURCE_BUCKET+tree])
@@ -306,15 +304,15 @@ module cz_acl_top
   logic [LANES-1:0][       LENGTH_W-1:0] resolver_counters_length;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_back
-    logic       [TREES-1:0] bucket_valid;
-    candidate_t [TREES-1:0] bucket_candidate;
-    logic       [TREES-1:0] bucket_error;
-    result_t                result;
+    logic       [TREES-1:0] match_resolver_lane_valid;
+    candidate_t [TREES-1:0] match_resolver_lane_candidate;
+    logic       [TREES-1:0] match_resolver_lane_error;
+    result_t                resolver_action_result;
 
     for (genvar tree = 0; tree < TREES; tree++) begin : g_tree_result
-      assign bucket_valid[tree] = match_resolver_valid[tree][lane];
-      assign bucket_candidate[tree] = match_resolver_candidate[tree][lane];
-      assign bucket_error[tree] = match_resolver_error[tree][lane];
+      assign match_resolver_lane_valid[tree] = match_resolver_valid[tree][lane];
+      assign match_resolver_lane_candidate[tree] = match_resolver_candidate[tree][lane];
+      assign match_resolver_lane_error[tree] = match_resolver_error[tree][lane];
     end
 
     cz_result_resolver #(
@@ -325,35 +323,35 @@ module cz_acl_top
       .action_memory     (memory_id(MEMORY_ACTION, lane, 0, 0)),
       .in_valid_s3       (index_match_valid_s3[lane]),
       .in_lookup_s3      (index_match_lookup_s3[lane]),
-      .bucket_valid      (bucket_valid),
-      .bucket_candidate  (bucket_candidate),
-      .bucket_error      (bucket_error),
+      .bucket_valid      (match_resolver_lane_valid),
+      .bucket_candidate  (match_resolver_lane_candidate),
+      .bucket_error      (match_resolver_lane_error),
       .overflow_valid    (overflow_resolver_valid[lane]),
       .overflow_candidate(overflow_resolver_candidate[lane]),
       .miss_action       (regs_resolver_miss_action),
       .fail_action       (regs_resolver_fail_action),
       .push              (engine_resolver_push),
-      .push_write        (engine_resolver_code_write),
-      .push_full         (resolver_push_full[lane]),
-      .queue_empty       (resolver_queue_empty[lane]),
+      .push_write        (encode_resolver_write),
+      .push_full         (resolver_engine_push_full[lane]),
+      .queue_empty       (resolver_top_queue_empty[lane]),
       .scrub_enable      (regs_all_scrub_enable),
       .scrub_tick        (regs_all_scrub_tick),
-      .init_done         (resolver_init_done[lane]),
+      .init_done         (resolver_top_init_done[lane]),
       .counter_valid     (resolver_counters_valid[lane]),
       .counter_index     (resolver_counters_index[lane]),
       .counter_length    (resolver_counters_length[lane]),
       .out_valid         (acl_action_valid[lane]),
-      .out_result        (result),
+      .out_result        (resolver_action_result),
       .inject            (regs_all_inject),
       .inject_taken      (all_regs_inject_taken[ECC_SOURCE_RESOLVER+lane]),
       .ecc_event         (all_regs_ecc_event[ECC_SOURCE_RESOLVER+lane])
     );
 
-    assign acl_action_tag[lane] = result.tag;
-    assign acl_action_hit[lane] = result.hit;
-    assign acl_action_rule_id[lane] = result.rule_id;
-    assign acl_action_action[lane] = result.action;
-    assign acl_action_error[lane] = result.error;
+    assign acl_action_tag[lane] = resolver_action_result.tag;
+    assign acl_action_hit[lane] = resolver_action_result.hit;
+    assign acl_action_rule_id[lane] = resolver_action_result.rule_id;
+    assign acl_action_action[lane] = resolver_action_result.action;
+    assign acl_action_error[lane] = resolver_action_result.error;
   end
 
   // Hit counters
@@ -376,7 +374,7 @@ module cz_acl_top
     .response      (counters_regs_response),
     .scrub_enable  (regs_all_scrub_enable),
     .scrub_tick    (regs_all_scrub_tick),
-    .init_done     (counters_init_done),
+    .init_done     (counters_top_init_done),
     .inject        (regs_all_inject),
     .inject_taken  (all_regs_inject_taken[ECC_SOURCE_COUNTERS]),
     .ecc_event     (all_regs_ecc_event[ECC_SOURCE_COUNTERS])
@@ -423,7 +421,7 @@ module cz_acl_top
   ) u_update_engine (
     .clk                      (clk),
     .rst_n                    (rst_sync_n),
-    .init_done                (init_done),
+    .init_done                (top_all_init_done),
     .command_valid            (fetch_engine_valid),
     .command                  (fetch_engine_command),
     .command_ready            (engine_fetch_ready),
@@ -433,10 +431,10 @@ module cz_acl_top
     .cut                      (engine_index_cut),
     .match_push               (engine_match_push),
     .match_write              (engine_match_write),
-    .match_push_full          (match_push_full),
+    .match_push_full          (match_all_push_full),
     .resolver_push            (engine_resolver_push),
     .resolver_write           (engine_resolver_write),
-    .resolver_push_full       (|resolver_push_full),
+    .resolver_push_full       (|resolver_engine_push_full),
     .overflow_write_valid     (engine_overflow_write_valid),
     .overflow_write           (engine_overflow_write),
     .overflow_visibility      (overflow_all_visibility),
@@ -452,7 +450,7 @@ module cz_acl_top
     .log_record               (engine_epoch_log_record),
     .commit_request           (engine_epoch_commit_request),
     .commit_done              (epoch_engine_commit_done),
-    .epoch                    (epoch_active),
+    .epoch                    (epoch_all_active),
     .epoch_busy               (epoch_engine_busy),
     .epoch_idle               (epoch_engine_idle),
     .release_valid            (epoch_engine_release_valid),
@@ -465,7 +463,7 @@ module cz_acl_top
     .engine_fatal             (engine_regs_fatal),
     .batch_open               (engine_regs_batch_open),
     .live_rules               (engine_regs_live_rules),
-    .engine_init_done         (engine_init_done),
+    .engine_init_done         (engine_top_init_done),
     .scrub_enable             (regs_all_scrub_enable),
     .scrub_tick               (regs_all_scrub_tick),
     .inject                   (regs_all_inject),
@@ -481,10 +479,10 @@ module cz_acl_top
   ) u_epoch_ctrl (
     .clk                      (clk),
     .rst_n                    (rst_sync_n),
-    .epoch                    (epoch_active),
+    .epoch                    (epoch_all_active),
     .commit_request           (engine_epoch_commit_request),
     .commit_done              (epoch_engine_commit_done),
-    .queues_empty             (queues_empty),
+    .queues_empty             (top_epoch_queues_empty),
     .busy                     (epoch_engine_busy),
     .idle                     (epoch_engine_idle),
     .shadow_read              (engine_epoch_shadow_read),
@@ -499,7 +497,7 @@ module cz_acl_top
     .log_record               (engine_epoch_log_record),
     .match_push               (epoch_match_push),
     .match_write              (epoch_match_write),
-    .match_push_full          (match_push_full),
+    .match_push_full          (match_all_push_full),
     .overflow_write_valid     (epoch_overflow_write_valid),
     .overflow_write           (epoch_overflow_write),
     .overflow_visibility      (overflow_all_visibility),
@@ -510,7 +508,7 @@ module cz_acl_top
     .engine_idle              (engine_regs_idle),
     .fatal                    (epoch_engine_fatal),
     .shadow_read_uncorrectable(epoch_engine_shadow_read_uncorrectable),
-    .init_done                (epoch_init_done),
+    .init_done                (epoch_top_init_done),
     .scrub_enable             (regs_all_scrub_enable),
     .scrub_tick               (regs_all_scrub_tick),
     .inject                   (regs_all_inject),
@@ -521,26 +519,26 @@ module cz_acl_top
   assign epoch_regs_idle = epoch_engine_idle;
 
   // Ring fetch and registers
-  logic        regs_fetch_ring_enable;
-  logic [63:0] regs_fetch_command_base;
-  logic [ 3:0] regs_fetch_command_size;
-  logic [15:0] regs_fetch_command_tail;
-  logic [63:0] regs_fetch_completion_base;
-  logic [ 3:0] regs_fetch_completion_size;
-  logic [15:0] regs_fetch_completion_head;
-  logic        regs_fetch_error_clear;
-  logic [15:0] fetch_regs_command_head;
-  logic [15:0] fetch_regs_completion_tail;
-  logic        fetch_regs_running;
-  logic        fetch_regs_stopped;
-  logic [ 3:0] fetch_regs_error;
-  logic [63:0] fetch_regs_error_address;
-  logic        fetch_regs_completion_written;
+  logic                    regs_fetch_ring_enable;
+  logic [            63:0] regs_fetch_command_base;
+  logic [ RING_SIZE_W-1:0] regs_fetch_command_size;
+  logic [RING_INDEX_W-1:0] regs_fetch_command_tail;
+  logic [            63:0] regs_fetch_completion_base;
+  logic [ RING_SIZE_W-1:0] regs_fetch_completion_size;
+  logic [RING_INDEX_W-1:0] regs_fetch_completion_head;
+  logic                    regs_fetch_error_clear;
+  logic [RING_INDEX_W-1:0] fetch_regs_command_head;
+  logic [RING_INDEX_W-1:0] fetch_regs_completion_tail;
+  logic                    fetch_regs_running;
+  logic                    fetch_regs_stopped;
+  logic [ BUS_ERROR_W-1:0] fetch_regs_error;
+  logic [            63:0] fetch_regs_error_address;
+  logic                    fetch_regs_completion_written;
 
   cz_ring_fetch u_ring_fetch (
     .clk               (clk),
     .rst_n             (rst_sync_n),
-    .init_done         (init_done),
+    .init_done         (top_all_init_done),
     .ring_enable       (regs_fetch_ring_enable),
     .command_base      (regs_fetch_command_base),
     .command_size      (regs_fetch_command_size),
@@ -624,8 +622,8 @@ module cz_acl_top
     .s_axil_rresp          (s_axil_rresp),
     .s_axil_rvalid         (s_axil_rvalid),
     .s_axil_rready         (s_axil_rready),
-    .init_done             (init_done),
-    .epoch                 (epoch_active),
+    .init_done             (top_all_init_done),
+    .epoch                 (epoch_all_active),
     .live_rules            (engine_regs_live_rules),
     .engine_idle           (engine_regs_idle),
     .engine_fatal          (engine_regs_fatal),

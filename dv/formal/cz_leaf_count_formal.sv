@@ -66,8 +66,8 @@ module cz_leaf_count_formal
   end
 
   // Engine and epoch controller
-  logic                                            engine_init_done;
-  logic                                            epoch_init_done;
+  logic                                            engine_top_init_done;
+  logic                                            epoch_top_init_done;
   logic                                            command_ready;
   logic                                            completion_valid;
   completion_t                                     completion;
@@ -112,7 +112,7 @@ module cz_leaf_count_formal
   ) u_engine (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .init_done                (engine_init_done && epoch_init_done),
+    .init_done                (engine_top_init_done && epoch_top_init_done),
     .command_valid            (command_valid),
     .command                  (command),
     .command_ready            (command_ready),
@@ -154,7 +154,7 @@ module cz_leaf_count_formal
     .engine_fatal             (engine_fatal),
     .batch_open               (batch_open),
     .live_rules               (),
-    .engine_init_done         (engine_init_done),
+    .engine_init_done         (engine_top_init_done),
     .scrub_enable             (scrub_enable),
     .scrub_tick               (scrub_tick),
     .inject                   ('0),
@@ -201,7 +201,7 @@ module cz_leaf_count_formal
     .engine_idle              (engine_idle),
     .fatal                    (epoch_fatal),
     .shadow_read_uncorrectable(shadow_read_uncorrectable),
-    .init_done                (epoch_init_done),
+    .init_done                (epoch_top_init_done),
     .scrub_enable             (scrub_enable),
     .scrub_tick               (scrub_tick),
     .inject                   ('0),
@@ -252,7 +252,7 @@ module cz_leaf_count_formal
                                 u_engine.u_placement.g_counter[tree].release_q != '0;
   end
 
-  assign quiet = engine_init_done && epoch_init_done && engine_idle && epoch_idle && !epoch_busy &&
+  assign quiet = engine_top_init_done && epoch_top_init_done && engine_idle && epoch_idle && !epoch_busy &&
                  !release_valid && counter_busy == '0 && !u_engine.u_front.directory_write_q;
 
   // State read from the RAMs

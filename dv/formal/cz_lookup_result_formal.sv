@@ -181,16 +181,16 @@ module cz_lookup_result_formal
   end
 
   // Lookup path as the top level wires it
-  logic                                init_done;
-  logic [TREES-1:0]                    bucket_init_done;
-  logic [LANES-1:0]                    resolver_init_done;
+  logic                                top_all_init_done;
+  logic [TREES-1:0]                    match_top_init_done;
+  logic [LANES-1:0]                    resolver_top_init_done;
   logic [TREES-1:0]                    push_full;
-  logic [TREES-1:0]                    queues_empty;
+  logic [TREES-1:0]                    match_top_queues_empty;
   logic [LANES-1:0]                    action_full;
   logic [LANES-1:0]                    action_empty;
   logic [LANES-1:0][KEY_W-1:0]         lookup_key;
-  logic [LANES-1:0]                    lookup_valid_s1;
-  lookup_t [LANES-1:0]                 lookup_s1;
+  logic [LANES-1:0]                    top_intake_valid_s1;
+  lookup_t [LANES-1:0]                 top_intake_lookup_s1;
   logic [LANES-1:0]                    valid_s2;
   lookup_t [LANES-1:0]                 lookup_s2;
   logic [LANES-1:0]                    valid_s3;
@@ -199,7 +199,7 @@ module cz_lookup_result_formal
   logic [LANES-1:0]                    result_valid;
   result_t [LANES-1:0]                 result;
 
-  assign init_done = &bucket_init_done && &resolver_init_done;
+  assign top_all_init_done = &match_top_init_done && &resolver_top_init_done;
 
   always_comb begin
     lookup_key = '0;
@@ -214,21 +214,21 @@ module cz_lookup_result_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_valid_s1 <= '0;
+      top_intake_valid_s1 <= '0;
     end else begin
-      lookup_valid_s1 <= lookup_valid;
+      top_intake_valid_s1 <= lookup_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (lookup_valid[lane]) begin
-        lookup_s1[lane].profile <= lookup_profile[lane];
-        lookup_s1[lane].parity <= parity_q;
-        lookup_s1[lane].bypass <= !init_done;
-        lookup_s1[lane].length <= '0;
-        lookup_s1[lane].tag <= '0;
-        lookup_s1[lane].key <= lookup_key[lane];
+        top_intake_lookup_s1[lane].profile <= lookup_profile[lane];
+        top_intake_lookup_s1[lane].parity <= parity_q;
+        top_intake_lookup_s1[lane].bypass <= !top_all_init_done;
+        top_intake_lookup_s1[lane].length <= '0;
+        top_intake_lookup_s1[lane].tag <= '0;
+        top_intake_lookup_s1[lane].key <= lookup_key[lane];
       end
     end
   end
@@ -237,8 +237,8 @@ module cz_lookup_result_formal
     cz_key_intake u_key_intake (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_valid_s1   (lookup_valid_s1[lane]),
-      .in_lookup_s1  (lookup_s1[lane]),
+      .in_valid_s1   (top_intake_valid_s1[lane]),
+      .in_lookup_s1  (top_intake_lookup_s1[lane]),
       .out_valid_s2  (valid_s2[lane]),
       .out_lookup_s2 (lookup_s2[lane]),
       .idle_violation()
@@ -326,10 +326,10 @@ module cz_lookup_result_formal
       .push         (tree_push[tree]),
       .push_write   (tree_code_write),
       .push_full    (push_full[tree]),
-      .queues_empty (queues_empty[tree]),
+      .queues_empty (match_top_queues_empty[tree]),
       .scrub_enable (scrub_enable),
       .scrub_tick   (scrub_tick),
-      .init_done    (bucket_init_done[tree]),
+      .init_done    (match_top_init_done[tree]),
       .inject       ('0),
       .inject_taken (),
       .ecc_event    ()
@@ -387,7 +387,7 @@ module cz_lookup_result_formal
       .queue_empty       (action_empty[lane]),
       .scrub_enable      (scrub_enable),
       .scrub_tick        (scrub_tick),
-      .init_done         (resolver_init_done[lane]),
+      .init_done         (resolver_top_init_done[lane]),
       .counter_valid     (),
       .counter_index     (),
       .counter_length    (),
@@ -446,7 +446,7 @@ module cz_lookup_result_formal
 
   always_comb begin
     // Writes out of reset and after initialization
-    assume (!any_push || (rst_n && init_done));
+    assume (!any_push || (rst_n && top_all_init_done));
 
     if (rst_n) begin
       // Writes into a queue with room, inside the build
@@ -462,7 +462,7 @@ module cz_lookup_result_formal
       // A commit finds the queues empty and the last drain over, and no write
       // goes with it
       if (commit) begin
-        assume (&queues_empty && &action_empty && drain_q == '0 && !any_push);
+        assume (&match_top_queues_empty && &action_empty && drain_q == '0 && !any_push);
       end
 
       // Nothing visible to a live parity changes: its visibility bits, the
@@ -623,7 +623,7 @@ module cz_lookup_result_formal
         end
       end
 
-      expected_hit[lane] = init_done && best.valid;
+      expected_hit[lane] = top_all_init_done && best.valid;
       expected_rule_id[lane] = expected_hit[lane] ? best.rule_id : '0;
       expected_action[lane] = action_q[best.action_index];
     end

@@ -40,9 +40,10 @@ bind cz_acl_top cz_lookup_result_checker #(
   .TREES(TREES), .LEAVES(LEAVES), .SLOTS(SLOTS), .OVERFLOW(OVERFLOW)
 ) u_lookup_result_checker (
   .clk, .rst_n(rst_sync_n), .acl_parser_ready, .parser_acl_valid, .parser_acl_key, .parser_acl_profile,
-  .epoch_active, .init_done, .cut(engine_index_cut), .miss_action(regs_resolver_miss_action),
+  .epoch_active(epoch_all_active), .init_done(top_all_init_done), .cut(engine_index_cut),
+  .miss_action(regs_resolver_miss_action),
   .acl_action_valid, .acl_action_hit, .acl_action_rule_id, .acl_action_action, .acl_action_error,
-  .match_push, .match_write,
+  .match_push(top_match_push), .match_write(top_encode_write),
   .overflow_write_valid(epoch_overflow_write_valid || engine_overflow_write_valid),
   .overflow_write(epoch_overflow_write_valid ? epoch_overflow_write : engine_overflow_write),
   .action_push(engine_resolver_push), .action_write(engine_resolver_write));
@@ -52,7 +53,7 @@ bind cz_epoch_free_list cz_free_list_checker #(.ACTION_DEPTH(ACTION_DEPTH)) u_fr
   .prefetch_used(prefetch_used_q));
 
 bind cz_acl_top cz_leaf_count_checker #(.TREES(TREES), .LEAVES(LEAVES), .SLOTS(SLOTS)) u_leaf_count_checker (
-  .clk, .rst_n(rst_sync_n), .epoch(epoch_active), .init_done, .engine_idle(engine_regs_idle),
+  .clk, .rst_n(rst_sync_n), .epoch(epoch_all_active), .init_done(top_all_init_done), .engine_idle(engine_regs_idle),
   .epoch_idle(epoch_engine_idle), .batch_open(engine_regs_batch_open),
   .fatal(engine_regs_fatal || epoch_engine_fatal), .engine_allowed(u_epoch_ctrl.engine_allowed),
   .engine_shadow_write(engine_epoch_shadow_write), .engine_shadow_leaf(engine_epoch_shadow_leaf),
