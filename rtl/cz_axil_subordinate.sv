@@ -37,6 +37,7 @@ module cz_axil_subordinate #(
   output logic [STROBE_W-1:0] write_strobe,
   input  logic                write_error,
   output logic                read_valid,
+  output logic                read_pending,
   output logic [  WORD_W-1:0] read_word,
   input  logic [  DATA_W-1:0] read_data,
   input  logic                read_error
@@ -131,6 +132,7 @@ module cz_axil_subordinate #(
   assign s_axil_arready = port_open_q && !read_address_held_q;
   assign read_address_taken = s_axil_arvalid && s_axil_arready;
   assign read_valid = read_address_held_q && !s_axil_rvalid;
+  assign read_pending = read_address_taken || read_address_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

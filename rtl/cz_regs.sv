@@ -161,6 +161,7 @@ module cz_regs
   logic [               3:0] axil_write_strobe;
   logic                      bank_write_error;
   logic                      axil_read_valid;
+  logic                      axil_read_pending;
   logic [WORD_ADDRESS_W-1:0] axil_read_word;
   logic [              31:0] bank_read_data;
   logic                      bank_read_error;
@@ -196,6 +197,7 @@ module cz_regs
     .write_strobe  (axil_write_strobe),
     .write_error   (bank_write_error),
     .read_valid    (axil_read_valid),
+    .read_pending  (axil_read_pending),
     .read_word     (axil_read_word),
     .read_data     (bank_read_data),
     .read_error    (bank_read_error)
@@ -554,7 +556,9 @@ module cz_regs
     end
   end
 
-  // Cut readback of the selected tree and profile
+  // Cut readback of the selected tree and profile. The copy loads from the AR
+  // handshake up to the read cycle, so a read still sees the cut sets of the
+  // cycle before its read cycle.
   logic        [TREE_W-1:0] cut_tree_q;
   logic                     cut_profile_q;
   cut_config_t              cut_selected_q;
@@ -579,10 +583,12 @@ module cz_regs
         cut_tree_q <= cut_select_written[CUT_SELECT_TREE_W-1:0];
         cut_profile_q <= cut_select_written[CUT_SELECT_PROFILE];
       end
-      cut_selected_q <= '0;
-      for (int unsigned tree = 0; tree < TREES; tree++) begin
-        if (cut_tree_q == TREE_W'(tree)) begin
-          cut_selected_q <= cut[tree][cut_profile_q];
+      if (axil_read_pending) begin
+        cut_selected_q <= '0;
+        for (int unsigned tree = 0; tree < TREES; tree++) begin
+          if (cut_tree_q == TREE_W'(tree)) begin
+            cut_selected_q <= cut[tree][cut_profile_q];
+          end
         end
       end
     end
