@@ -8,17 +8,17 @@ module cz_completion_writer
   input logic rst_n,
 
   // Ring registers
-  input  logic [63:0] completion_base,
-  input  logic [ 3:0] completion_size,
-  input  logic [15:0] completion_head,
-  input  logic        error_clear,
-  output logic [15:0] completion_tail,
-  output logic        completion_written,
+  input  logic [RING_ADDRESS_W-1:0] completion_base,
+  input  logic [   RING_SIZE_W-1:0] completion_size,
+  input  logic [  RING_INDEX_W-1:0] completion_head,
+  input  logic                      error_clear,
+  output logic [  RING_INDEX_W-1:0] completion_tail,
+  output logic                      completion_written,
 
   // Address of the burst waiting for the next response, for BUS_ERROR_ADDR,
   // and the drain after a write error
-  output logic [63:0] write_error_address,
-  output logic        write_draining,
+  output logic [RING_ADDRESS_W-1:0] write_error_address,
+  output logic                      write_draining,
 
   // Update engine
   input  logic        completion_valid,
@@ -26,26 +26,28 @@ module cz_completion_writer
   output logic        completion_ready,
 
   // AXI4 manager, write channels
-  output logic [ 63:0] m_axi_awaddr,
-  output logic [  7:0] m_axi_awlen,
-  output logic [  2:0] m_axi_awsize,
-  output logic [  1:0] m_axi_awburst,
-  output logic [  3:0] m_axi_awcache,
-  output logic [  2:0] m_axi_awprot,
-  output logic         m_axi_awvalid,
-  input  logic         m_axi_awready,
-  output logic [127:0] m_axi_wdata,
-  output logic [ 15:0] m_axi_wstrb,
-  output logic         m_axi_wlast,
-  output logic         m_axi_wvalid,
-  input  logic         m_axi_wready,
-  input  logic [  1:0] m_axi_bresp,
-  input  logic         m_axi_bvalid,
-  output logic         m_axi_bready
+  output logic [RING_ADDRESS_W-1:0] m_axi_awaddr,
+  output logic [               7:0] m_axi_awlen,
+  output logic [               2:0] m_axi_awsize,
+  output logic [               1:0] m_axi_awburst,
+  output logic [               3:0] m_axi_awcache,
+  output logic [               2:0] m_axi_awprot,
+  output logic                      m_axi_awvalid,
+  input  logic                      m_axi_awready,
+  output logic [        BEAT_W-1:0] m_axi_wdata,
+  output logic [    BEAT_BYTES-1:0] m_axi_wstrb,
+  output logic                      m_axi_wlast,
+  output logic                      m_axi_wvalid,
+  input  logic                      m_axi_wready,
+  input  logic [               1:0] m_axi_bresp,
+  input  logic                      m_axi_bvalid,
+  output logic                      m_axi_bready
 );
 
   localparam int unsigned COMPLETION_SHIFT = $clog2(COMPLETION_BYTES);
   localparam int unsigned PAGE_RECORDS = PAGE_BYTES / COMPLETION_BYTES;
+  localparam int unsigned PAGE_OFFSET_W = $clog2(PAGE_RECORDS);
+  localparam int unsigned PAGE_COUNT_W = PAGE_OFFSET_W + 1;
 
   // Completion write limits, in records and bursts
   localparam int unsigned BURST_RECORDS = 8;
@@ -55,8 +57,19 @@ module cz_completion_writer
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_BUFFER + 1);
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_BURSTS + 1);
 
+  localparam int unsigned AXI_BEATS_MAX = 2 ** $bits(m_axi_awlen);
+
+  // Check the limits against each other and the AXI length field. Half the
+  // bursts must leave room for at least one, or a short burst never goes out.
+  if (BURST_RECORDS > RECORD_BUFFER || WRITE_BURSTS < 2) begin : g_write_limits
+    $error("a write burst must fit the record buffer, and at least two bursts must be open");
+  end
+  if (BURST_RECORDS > PAGE_RECORDS || BURST_RECORDS > AXI_BEATS_MAX) begin : g_burst_length
+    $error("a write burst must fit one page and one AXI burst");
+  end
+
   typedef struct packed {
-    logic [63:0]                address;
+    logic [RING_ADDRESS_W-1:0]  address;
     logic [BURST_RECORDS_W-1:0] records;
   } write_burst_t;
 
@@ -88,15 +101,15 @@ module cz_completion_writer
 
   // Completion ring space. Records taken count against the host's head, so
   // records still buffered or in flight hold their place in the ring.
-  logic [15:0] take_index_q;
-  logic [15:0] take_index_next;
-  logic [15:0] ring_occupancy_next;
-  logic        ring_full_q;
-  logic [15:0] completion_tail_q;
-  logic        write_failed_q;
-  logic        completion_drop;
-  logic        record_push;
-  logic        records_full;
+  logic [RING_INDEX_W-1:0] take_index_q;
+  logic [RING_INDEX_W-1:0] take_index_next;
+  logic [RING_INDEX_W-1:0] ring_occupancy_next;
+  logic                    ring_full_q;
+  logic [RING_INDEX_W-1:0] completion_tail_q;
+  logic                    write_failed_q;
+  logic                    completion_drop;
+  logic                    record_push;
+  logic                    records_full;
 
   // After a write error the engine's completions are taken and dropped, so
   // the engine never hangs on a stopped ring
@@ -113,7 +126,7 @@ module cz_completion_writer
       if (error_clear && write_failed_q) begin
         take_index_next = completion_tail_q;
       end else if (record_push) begin
-        take_index_next = take_index_q + 16'd1;
+        take_index_next = take_index_q + RING_INDEX_W'(1);
       end
     end
   end
@@ -129,7 +142,7 @@ module cz_completion_writer
       ring_full_q <= 1'b0;
     end else begin
       take_index_q <= take_index_next;
-      ring_full_q <= {1'b0, ring_occupancy_next} >= (17'd1 << completion_size);
+      ring_full_q <= {1'b0, ring_occupancy_next} >= ((RING_INDEX_W + 1)'(1) << completion_size);
     end
   end
 
@@ -156,26 +169,26 @@ module cz_completion_writer
 
   // Limit each write burst by the records buffered, the ring end, the 4 KB
   // page and the burst length
-  logic [               15:0] write_index_q;
-  logic [               63:0] write_address;
-  logic [               16:0] records_to_end;
-  logic [                8:0] records_to_page;
+  logic [   RING_INDEX_W-1:0] write_index_q;
+  logic [ RING_ADDRESS_W-1:0] write_address;
+  logic [     RING_INDEX_W:0] records_to_end;
+  logic [   PAGE_COUNT_W-1:0] records_to_page;
   logic [BURST_RECORDS_W-1:0] write_records;
 
   assign write_address = completion_base +
-                         64'({ring_offset(write_index_q, completion_size), {COMPLETION_SHIFT{1'b0}}});
+                         RING_ADDRESS_W'({ring_offset(write_index_q, completion_size), {COMPLETION_SHIFT{1'b0}}});
   assign records_to_end = ring_remaining(write_index_q, completion_size);
-  assign records_to_page = 9'(PAGE_RECORDS) - {1'b0, write_address[COMPLETION_SHIFT+:8]};
+  assign records_to_page = PAGE_COUNT_W'(PAGE_RECORDS) - PAGE_COUNT_W'(write_address[COMPLETION_SHIFT+:PAGE_OFFSET_W]);
 
   always_comb begin
     write_records = BURST_RECORDS_W'(BURST_RECORDS);
     if (records_count < RECORD_COUNT_W'(BURST_RECORDS)) begin
       write_records = BURST_RECORDS_W'(records_count);
     end
-    if (records_to_end < 17'(write_records)) begin
+    if (records_to_end < (RING_INDEX_W + 1)'(write_records)) begin
       write_records = BURST_RECORDS_W'(records_to_end);
     end
-    if (records_to_page < 9'(write_records)) begin
+    if (records_to_page < PAGE_COUNT_W'(write_records)) begin
       write_records = BURST_RECORDS_W'(records_to_page);
     end
   end
@@ -185,7 +198,7 @@ module cz_completion_writer
   // slow, so the bursts grow with the latency.
   logic                               write_issue;
   logic                               awvalid_q;
-  logic         [               63:0] awaddr_q;
+  logic         [ RING_ADDRESS_W-1:0] awaddr_q;
   logic         [                7:0] awlen_q;
   logic                               wvalid_q;
   logic         [BURST_RECORDS_W-1:0] beats_left_q;
@@ -282,7 +295,7 @@ module cz_completion_writer
         write_failed_q <= 1'b0;
         write_index_q <= completion_tail_q;
       end else if (write_issue) begin
-        write_index_q <= write_index_q + 16'(write_records);
+        write_index_q <= write_index_q + RING_INDEX_W'(write_records);
       end
 
       // The drain ends once every burst has answered and no record is left
@@ -293,7 +306,7 @@ module cz_completion_writer
       end
 
       if (record_written) begin
-        completion_tail_q <= completion_tail_q + 16'(write_burst_head.records);
+        completion_tail_q <= completion_tail_q + RING_INDEX_W'(write_burst_head.records);
       end
       completion_written <= record_written;
     end

@@ -33,12 +33,18 @@ module cz_descriptor_buffer
 );
 
   localparam int unsigned CHECK_W = secded_check_bits(WIDTH);
+  localparam int unsigned EVENT_ADDRESS_W = $bits(ecc_event.address);
 
   // The RAM answers two cycles after a read, so a head queue of four
   // entries keeps one descriptor per cycle flowing to the engine
   localparam int unsigned HEAD_DEPTH = 4;
   localparam int unsigned HEAD_POINTER_W = $clog2(HEAD_DEPTH);
   localparam int unsigned HEAD_COUNT_W = HEAD_POINTER_W + 1;
+
+  // Check that the pointers wrap at the ends of the RAM and the head queue
+  if (DEPTH != 2 ** POINTER_W || HEAD_DEPTH != 2 ** HEAD_POINTER_W) begin : g_depths
+    $error("the buffer and head queue depths must be powers of two");
+  end
 
   typedef struct packed {
     logic             uncorrectable;
@@ -183,7 +189,7 @@ module cz_descriptor_buffer
       ecc_event.corrected <= ram_read_valid && ram_read_corrected;
       ecc_event.uncorrectable <= ram_read_valid && ram_read_uncorrectable;
       ecc_event.memory <= MEMORY;
-      ecc_event.address <= 16'(read_address_q);
+      ecc_event.address <= EVENT_ADDRESS_W'(read_address_q);
     end
   end
 

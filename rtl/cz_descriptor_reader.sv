@@ -9,22 +9,22 @@ module cz_descriptor_reader
   input logic init_done,
 
   // Ring registers
-  input  logic        ring_enable,
-  input  logic [63:0] command_base,
-  input  logic [ 3:0] command_size,
-  input  logic [15:0] command_tail,
-  input  logic        error_clear,
-  output logic [15:0] command_head,
-  output logic        running,
-  output logic        stopped,
-  output logic [ 3:0] error,
-  output logic [63:0] error_address,
+  input  logic                      ring_enable,
+  input  logic [RING_ADDRESS_W-1:0] command_base,
+  input  logic [   RING_SIZE_W-1:0] command_size,
+  input  logic [  RING_INDEX_W-1:0] command_tail,
+  input  logic                      error_clear,
+  output logic [  RING_INDEX_W-1:0] command_head,
+  output logic                      running,
+  output logic                      stopped,
+  output logic [  RING_ERROR_W-1:0] error,
+  output logic [RING_ADDRESS_W-1:0] error_address,
 
   // Write responses, watched for errors, and the address of the burst the
   // completion writer has waiting for the next response
-  input logic [ 1:0] m_axi_bresp,
-  input logic        m_axi_bvalid,
-  input logic [63:0] write_error_address,
+  input logic [               1:0] m_axi_bresp,
+  input logic                      m_axi_bvalid,
+  input logic [RING_ADDRESS_W-1:0] write_error_address,
 
   // Update engine
   output logic     command_valid,
@@ -32,19 +32,19 @@ module cz_descriptor_reader
   input  logic     command_ready,
 
   // AXI4 manager, read channels
-  output logic [ 63:0] m_axi_araddr,
-  output logic [  7:0] m_axi_arlen,
-  output logic [  2:0] m_axi_arsize,
-  output logic [  1:0] m_axi_arburst,
-  output logic [  3:0] m_axi_arcache,
-  output logic [  2:0] m_axi_arprot,
-  output logic         m_axi_arvalid,
-  input  logic         m_axi_arready,
-  input  logic [127:0] m_axi_rdata,
-  input  logic [  1:0] m_axi_rresp,
-  input  logic         m_axi_rlast,
-  input  logic         m_axi_rvalid,
-  output logic         m_axi_rready,
+  output logic [RING_ADDRESS_W-1:0] m_axi_araddr,
+  output logic [               7:0] m_axi_arlen,
+  output logic [               2:0] m_axi_arsize,
+  output logic [               1:0] m_axi_arburst,
+  output logic [               3:0] m_axi_arcache,
+  output logic [               2:0] m_axi_arprot,
+  output logic                      m_axi_arvalid,
+  input  logic                      m_axi_arready,
+  input  logic [        BEAT_W-1:0] m_axi_rdata,
+  input  logic [               1:0] m_axi_rresp,
+  input  logic                      m_axi_rlast,
+  input  logic                      m_axi_rvalid,
+  output logic                      m_axi_rready,
 
   input  ecc_inject_t inject,
   output logic        inject_taken,
@@ -54,6 +54,8 @@ module cz_descriptor_reader
   localparam int unsigned BEAT_INDEX_W = $clog2(DESCRIPTOR_BEATS);
   localparam int unsigned DESCRIPTOR_SHIFT = $clog2(DESCRIPTOR_BYTES);
   localparam int unsigned PAGE_DESCRIPTORS = PAGE_BYTES / DESCRIPTOR_BYTES;
+  localparam int unsigned PAGE_OFFSET_W = $clog2(PAGE_DESCRIPTORS);
+  localparam int unsigned PAGE_COUNT_W = PAGE_OFFSET_W + 1;
 
   // Descriptor fetch limits, in descriptors. The buffer holds four times the
   // descriptors that may be in flight, so after a long engine stall it keeps
@@ -64,6 +66,16 @@ module cz_descriptor_reader
   localparam int unsigned BURST_DESCRIPTORS_W = $clog2(BURST_DESCRIPTORS + 1);
   localparam int unsigned OPEN_COUNT_W = $clog2(OPEN_DESCRIPTORS + 1);
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DESCRIPTORS + 1);
+
+  localparam int unsigned AXI_BEATS_MAX = 2 ** $bits(m_axi_arlen);
+
+  // Check the limits against each other and the AXI length field
+  if (BURST_DESCRIPTORS > OPEN_DESCRIPTORS || OPEN_DESCRIPTORS > BUFFER_DESCRIPTORS) begin : g_fetch_limits
+    $error("a read burst must fit the descriptors in flight, and those the buffer");
+  end
+  if (BURST_DESCRIPTORS > PAGE_DESCRIPTORS || BURST_DESCRIPTORS * DESCRIPTOR_BEATS > AXI_BEATS_MAX) begin : g_burst_length
+    $error("a read burst must fit one page and one AXI burst");
+  end
 
   // Descriptor word offsets
   localparam int unsigned WORD_HEADER = 0;
@@ -89,7 +101,7 @@ module cz_descriptor_reader
 
   // Parse a descriptor; reserved bits depend on the layout of the opcode
   function automatic command_t parse_descriptor(input kept_words_t words, input logic tail_reserved,
-                                                input logic uncorrectable, input logic [15:0] ring_index);
+                                                input logic uncorrectable, input logic [RING_INDEX_W-1:0] ring_index);
     command_t parsed;
     logic     tree_cut;
     logic     remove;
@@ -184,14 +196,14 @@ module cz_descriptor_reader
   logic                      command_valid_q;
   logic                      stopped_q;
   logic                      restart_blocked_q;
-  logic [               3:0] error_q;
-  logic [              63:0] error_address_q;
+  logic [  RING_ERROR_W-1:0] error_q;
+  logic [RING_ADDRESS_W-1:0] error_address_q;
   logic [  OPEN_COUNT_W-1:0] requested_q;
   logic                      buffer_empty;
   logic                      buffer_drained;
   logic                      start;
   logic                      stop;
-  logic [              63:0] read_error_address;
+  logic [RING_ADDRESS_W-1:0] read_error_address;
 
   // Fetch starts afresh from CMD_HEAD once every earlier burst has drained,
   // the buffer is emptied and the command on offer has been taken. A stop
@@ -251,11 +263,11 @@ module cz_descriptor_reader
 
   // Limit each read burst by the tail, the ring end, the 4 KB page and the
   // burst length
-  logic [                   15:0] fetch_index_q;
-  logic [                   15:0] descriptors_waiting;
-  logic [                   16:0] descriptors_to_end;
-  logic [                   63:0] read_address;
-  logic [                    5:0] descriptors_to_page;
+  logic [       RING_INDEX_W-1:0] fetch_index_q;
+  logic [       RING_INDEX_W-1:0] descriptors_waiting;
+  logic [         RING_INDEX_W:0] descriptors_to_end;
+  logic [     RING_ADDRESS_W-1:0] read_address;
+  logic [       PAGE_COUNT_W-1:0] descriptors_to_page;
   logic [BURST_DESCRIPTORS_W-1:0] read_descriptors;
   logic [     BUFFER_COUNT_W-1:0] buffer_count;
   logic [       BUFFER_COUNT_W:0] buffer_claimed;
@@ -264,29 +276,29 @@ module cz_descriptor_reader
   assign descriptors_to_end = ring_remaining(fetch_index_q, command_size);
   // The register file keeps the base aligned
   assign read_address = command_base +
-                        64'({ring_offset(fetch_index_q, command_size), {DESCRIPTOR_SHIFT{1'b0}}});
-  assign descriptors_to_page = 6'(PAGE_DESCRIPTORS) - {1'b0, read_address[DESCRIPTOR_SHIFT+:5]};
+                        RING_ADDRESS_W'({ring_offset(fetch_index_q, command_size), {DESCRIPTOR_SHIFT{1'b0}}});
+  assign descriptors_to_page = PAGE_COUNT_W'(PAGE_DESCRIPTORS) - PAGE_COUNT_W'(read_address[DESCRIPTOR_SHIFT+:PAGE_OFFSET_W]);
 
   always_comb begin
     read_descriptors = BURST_DESCRIPTORS_W'(BURST_DESCRIPTORS);
-    if (descriptors_waiting < 16'(BURST_DESCRIPTORS)) begin
+    if (descriptors_waiting < RING_INDEX_W'(BURST_DESCRIPTORS)) begin
       read_descriptors = BURST_DESCRIPTORS_W'(descriptors_waiting);
     end
-    if (descriptors_to_end < 17'(read_descriptors)) begin
+    if (descriptors_to_end < (RING_INDEX_W + 1)'(read_descriptors)) begin
       read_descriptors = BURST_DESCRIPTORS_W'(descriptors_to_end);
     end
-    if (descriptors_to_page < 6'(read_descriptors)) begin
+    if (descriptors_to_page < PAGE_COUNT_W'(read_descriptors)) begin
       read_descriptors = BURST_DESCRIPTORS_W'(descriptors_to_page);
     end
   end
 
   // Issue a read burst only when the buffer has room for all of it and the
   // descriptors in flight stay within the fabric limit
-  logic                  read_issue;
-  logic                  arvalid_q;
-  logic [          63:0] araddr_q;
-  logic [           7:0] arlen_q;
-  logic [OPEN_COUNT_W:0] open_claimed;
+  logic                      read_issue;
+  logic                      arvalid_q;
+  logic [RING_ADDRESS_W-1:0] araddr_q;
+  logic [               7:0] arlen_q;
+  logic [    OPEN_COUNT_W:0] open_claimed;
 
   assign buffer_claimed = (BUFFER_COUNT_W + 1)'(requested_q) + {1'b0, buffer_count} +
                           (BUFFER_COUNT_W + 1)'(read_descriptors);
@@ -304,7 +316,7 @@ module cz_descriptor_reader
       if (start) begin
         fetch_index_q <= command_head;
       end else if (read_issue) begin
-        fetch_index_q <= fetch_index_q + 16'(read_descriptors);
+        fetch_index_q <= fetch_index_q + RING_INDEX_W'(read_descriptors);
       end
       if (read_issue) begin
         arvalid_q <= 1'b1;
@@ -331,17 +343,17 @@ module cz_descriptor_reader
 
   // Addresses of the read bursts in flight, for BUS_ERROR_ADDR. Every burst
   // carries at least one requested descriptor, so the queue cannot overflow.
-  logic                      read_burst_push;
-  logic                      read_burst_pop;
-  logic                      read_bursts_empty;
-  logic                      read_bursts_full;
-  logic [  OPEN_COUNT_W-1:0] read_bursts_count;
+  logic                    read_burst_push;
+  logic                    read_burst_pop;
+  logic                    read_bursts_empty;
+  logic                    read_bursts_full;
+  logic [OPEN_COUNT_W-1:0] read_bursts_count;
 
   assign read_burst_push = read_issue;
   assign read_burst_pop = read_last;
 
   cz_update_fifo #(
-    .WIDTH(64),
+    .WIDTH(RING_ADDRESS_W),
     .DEPTH(OPEN_DESCRIPTORS)
   ) u_read_bursts (
     .clk      (clk),
@@ -382,8 +394,7 @@ module cz_descriptor_reader
       beat_q <= '0;
       tail_reserved_q <= 1'b0;
     end else begin
-      requested_q <= requested_q + OPEN_COUNT_W'(read_issue ? read_descriptors : '0) -
-                     OPEN_COUNT_W'(descriptor_done);
+      requested_q <= requested_q + OPEN_COUNT_W'(read_issue ? read_descriptors : '0) - OPEN_COUNT_W'(descriptor_done);
       if (read_beat) begin
         beat_q <= beat_q + 1'b1;
       end
@@ -439,9 +450,9 @@ module cz_descriptor_reader
   );
 
   // Command register toward the engine
-  command_t        command_q;
-  logic     [15:0] command_head_q;
-  logic     [15:0] load_index_q;
+  command_t                    command_q;
+  logic     [RING_INDEX_W-1:0] command_head_q;
+  logic     [RING_INDEX_W-1:0] load_index_q;
 
   assign descriptor_load = running_q && !stop && !buffer_empty && (!command_valid_q || command_ready);
 
@@ -457,12 +468,12 @@ module cz_descriptor_reader
         command_valid_q <= 1'b0;
       end
       if (command_taken) begin
-        command_head_q <= command_head_q + 16'd1;
+        command_head_q <= command_head_q + RING_INDEX_W'(1);
       end
       if (start) begin
         load_index_q <= command_head;
       end else if (descriptor_load) begin
-        load_index_q <= load_index_q + 16'd1;
+        load_index_q <= load_index_q + RING_INDEX_W'(1);
       end
     end
   end

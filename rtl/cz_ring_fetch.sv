@@ -2,27 +2,28 @@
 
 module cz_ring_fetch
   import cz_acl_pkg::*;
+  import cz_ring_pkg::*;
 (
   input logic clk,
   input logic rst_n,
   input logic init_done,
 
   // Ring registers
-  input  logic        ring_enable,
-  input  logic [63:0] command_base,
-  input  logic [ 3:0] command_size,
-  input  logic [15:0] command_tail,
-  input  logic [63:0] completion_base,
-  input  logic [ 3:0] completion_size,
-  input  logic [15:0] completion_head,
-  input  logic        error_clear,
-  output logic [15:0] command_head,
-  output logic [15:0] completion_tail,
-  output logic        running,
-  output logic        stopped,
-  output logic [ 3:0] error,
-  output logic [63:0] error_address,
-  output logic        completion_written,
+  input  logic                      ring_enable,
+  input  logic [RING_ADDRESS_W-1:0] command_base,
+  input  logic [   RING_SIZE_W-1:0] command_size,
+  input  logic [  RING_INDEX_W-1:0] command_tail,
+  input  logic [RING_ADDRESS_W-1:0] completion_base,
+  input  logic [   RING_SIZE_W-1:0] completion_size,
+  input  logic [  RING_INDEX_W-1:0] completion_head,
+  input  logic                      error_clear,
+  output logic [  RING_INDEX_W-1:0] command_head,
+  output logic [  RING_INDEX_W-1:0] completion_tail,
+  output logic                      running,
+  output logic                      stopped,
+  output logic [  RING_ERROR_W-1:0] error,
+  output logic [RING_ADDRESS_W-1:0] error_address,
+  output logic                      completion_written,
 
   // Update engine
   output logic        command_valid,
@@ -33,44 +34,44 @@ module cz_ring_fetch
   output logic        completion_ready,
 
   // AXI4 manager
-  output logic [ 63:0] m_axi_awaddr,
-  output logic [  7:0] m_axi_awlen,
-  output logic [  2:0] m_axi_awsize,
-  output logic [  1:0] m_axi_awburst,
-  output logic [  3:0] m_axi_awcache,
-  output logic [  2:0] m_axi_awprot,
-  output logic         m_axi_awvalid,
-  input  logic         m_axi_awready,
-  output logic [127:0] m_axi_wdata,
-  output logic [ 15:0] m_axi_wstrb,
-  output logic         m_axi_wlast,
-  output logic         m_axi_wvalid,
-  input  logic         m_axi_wready,
-  input  logic [  1:0] m_axi_bresp,
-  input  logic         m_axi_bvalid,
-  output logic         m_axi_bready,
-  output logic [ 63:0] m_axi_araddr,
-  output logic [  7:0] m_axi_arlen,
-  output logic [  2:0] m_axi_arsize,
-  output logic [  1:0] m_axi_arburst,
-  output logic [  3:0] m_axi_arcache,
-  output logic [  2:0] m_axi_arprot,
-  output logic         m_axi_arvalid,
-  input  logic         m_axi_arready,
-  input  logic [127:0] m_axi_rdata,
-  input  logic [  1:0] m_axi_rresp,
-  input  logic         m_axi_rlast,
-  input  logic         m_axi_rvalid,
-  output logic         m_axi_rready,
+  output logic [RING_ADDRESS_W-1:0] m_axi_awaddr,
+  output logic [               7:0] m_axi_awlen,
+  output logic [               2:0] m_axi_awsize,
+  output logic [               1:0] m_axi_awburst,
+  output logic [               3:0] m_axi_awcache,
+  output logic [               2:0] m_axi_awprot,
+  output logic                      m_axi_awvalid,
+  input  logic                      m_axi_awready,
+  output logic [        BEAT_W-1:0] m_axi_wdata,
+  output logic [    BEAT_BYTES-1:0] m_axi_wstrb,
+  output logic                      m_axi_wlast,
+  output logic                      m_axi_wvalid,
+  input  logic                      m_axi_wready,
+  input  logic [               1:0] m_axi_bresp,
+  input  logic                      m_axi_bvalid,
+  output logic                      m_axi_bready,
+  output logic [RING_ADDRESS_W-1:0] m_axi_araddr,
+  output logic [               7:0] m_axi_arlen,
+  output logic [               2:0] m_axi_arsize,
+  output logic [               1:0] m_axi_arburst,
+  output logic [               3:0] m_axi_arcache,
+  output logic [               2:0] m_axi_arprot,
+  output logic                      m_axi_arvalid,
+  input  logic                      m_axi_arready,
+  input  logic [        BEAT_W-1:0] m_axi_rdata,
+  input  logic [               1:0] m_axi_rresp,
+  input  logic                      m_axi_rlast,
+  input  logic                      m_axi_rvalid,
+  output logic                      m_axi_rready,
 
   input  ecc_inject_t inject,
   output logic        inject_taken,
   output ecc_event_t  ecc_event
 );
 
-  logic [63:0] write_error_address;
-  logic        write_draining;
-  logic        reader_bvalid;
+  logic [RING_ADDRESS_W-1:0] write_error_address;
+  logic                      write_draining;
+  logic                      reader_bvalid;
 
   // Command ring, read channels and the descriptor buffer. The reader also
   // watches the B channel, because a write error stops the ring. It does not

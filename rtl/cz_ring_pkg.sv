@@ -6,6 +6,12 @@ package cz_ring_pkg;
   localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
   localparam int unsigned PAGE_BYTES = 4096;
 
+  // Ring register widths
+  localparam int unsigned RING_ADDRESS_W = 64;
+  localparam int unsigned RING_INDEX_W = 16;
+  localparam int unsigned RING_SIZE_W = 4;
+  localparam int unsigned RING_ERROR_W = 4;
+
   // Fixed AXI attributes: INCR bursts of full beats, normal non-cacheable
   // non-bufferable, so a completion's B response means the record is in memory
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -14,17 +20,19 @@ package cz_ring_pkg;
   localparam logic [2:0] PROT_DATA = 3'b000;
 
   // Ring offset of a free-running index, masked to 2^size entries
-  function automatic logic [15:0] ring_offset(input logic [15:0] index, input logic [3:0] size);
-    logic [15:0] mask;
-    for (int unsigned bit_index = 0; bit_index < 16; bit_index++) begin
+  function automatic logic [RING_INDEX_W-1:0] ring_offset(input logic [RING_INDEX_W-1:0] index,
+                                                          input logic [RING_SIZE_W-1:0] size);
+    logic [RING_INDEX_W-1:0] mask;
+    for (int unsigned bit_index = 0; bit_index < RING_INDEX_W; bit_index++) begin
       mask[bit_index] = bit_index < 32'(size);
     end
     return index & mask;
   endfunction
 
   // Entries from a ring offset to the ring end
-  function automatic logic [16:0] ring_remaining(input logic [15:0] index, input logic [3:0] size);
-    return (17'd1 << size) - {1'b0, ring_offset(index, size)};
+  function automatic logic [RING_INDEX_W:0] ring_remaining(input logic [RING_INDEX_W-1:0] index,
+                                                           input logic [RING_SIZE_W-1:0] size);
+    return ((RING_INDEX_W + 1)'(1) << size) - {1'b0, ring_offset(index, size)};
   endfunction
 
 endpackage
