@@ -171,27 +171,47 @@ module cz_descriptor_buffer
   assign head_uncorrectable = head_entry_q[head_read_q].uncorrectable;
   assign count = count_q;
 
-  // Address of each read, for the error report
+  // Carry the address of each read beside the RAM pipeline, for the error report
+  logic                      read_stage_q;
   logic [1:0][POINTER_W-1:0] read_address_pipe_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_stage_q <= 1'b0;
+    end else begin
+      read_stage_q <= read_issue;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    read_address_pipe_q <= {read_address_pipe_q[0], read_pointer_q};
+    if (read_issue) begin
+      read_address_pipe_q[0] <= read_pointer_q;
+    end
+    if (read_stage_q) begin
+      read_address_pipe_q[1] <= read_address_pipe_q[0];
+    end
   end
 
   assign read_address_q = read_address_pipe_q[1];
 
   // Report one read error per read. The buffer is not scrubbed, because an
   // entry lives only until the engine takes it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_event <= '0;
-    end else begin
-      ecc_event.corrected <= ram_read_valid && ram_read_corrected;
-      ecc_event.uncorrectable <= ram_read_valid && ram_read_uncorrectable;
-      ecc_event.memory <= MEMORY;
-      ecc_event.address <= EVENT_ADDRESS_W'(read_address_q);
-    end
+  ecc_event_t read_event;
+
+  always_comb begin
+    read_event.corrected = ram_read_valid && ram_read_corrected;
+    read_event.uncorrectable = ram_read_valid && ram_read_uncorrectable;
+    read_event.memory = MEMORY;
+    read_event.address = EVENT_ADDRESS_W'(read_address_q);
   end
+
+  cz_ecc_event_reg u_ecc_event (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_event   (read_event),
+    .location_load(ram_read_valid),
+    .ecc_event    (ecc_event)
+  );
 
   // The corrected check bits matter only to a scrubber
   /* verilator lint_off UNUSEDSIGNAL */

@@ -392,7 +392,7 @@ module cz_hit_counter_bank
     .clk          (clk),
     .rst_n        (rst_n),
     .read_event   (bank_event),
-    .location_load(1'b1),
+    .location_load(valid_p4),
     .ecc_event    (ecc_event)
   );
 

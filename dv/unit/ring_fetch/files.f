@@ -7,6 +7,7 @@ rtl/cz_secded_decode.sv
 rtl/cz_ecc_inject.sv
 rtl/cz_inject_once.sv
 rtl/cz_ecc_read_decode.sv
+rtl/cz_ecc_event_reg.sv
 rtl/cz_ecc_ram_1r1w.sv
 rtl/cz_update_fifo.sv
 rtl/cz_descriptor_buffer.sv
