@@ -116,6 +116,27 @@ module tb_ecc_ram;
     return word;
   endfunction
 
+  // Check every cycle that each wrapper takes an injection exactly on a write
+  // while the injection is armed for its own identifier
+  logic single_taken_expected;
+  logic dual_taken_expected;
+
+  assign single_taken_expected = enable && write && inject.armed && inject.memory == MEMORY_SINGLE;
+  assign dual_taken_expected = dual_write_enable && inject.armed && inject.memory == MEMORY_DUAL;
+
+  always @(posedge clk) begin
+    if (rst_n && inject_taken !== single_taken_expected) begin
+      $error("single-port inject_taken %b, expected %b (enable %b write %b armed %b)", inject_taken,
+             single_taken_expected, enable, write, inject.armed);
+      failures++;
+    end
+    if (rst_n && dual_inject_taken !== dual_taken_expected) begin
+      $error("two-port inject_taken %b, expected %b (write %b armed %b)", dual_inject_taken,
+             dual_taken_expected, dual_write_enable, inject.armed);
+      failures++;
+    end
+  end
+
   // Check bits as encoded at each write, before any injected flip
   logic [CHECK_W-1:0] written_check[int unsigned];
 
@@ -152,15 +173,24 @@ module tb_ecc_ram;
     inject = '0;
   endtask
 
-  // Read one word and compare data and flags
+  // Read one word and compare data and flags. An injection armed during the
+  // read must neither be taken nor change the word.
   task automatic check_single(input int unsigned word_address, input logic [DATA_W-1:0] expected,
-                              input int unsigned flips);
+                              input int unsigned flips, input logic armed_read);
     @(negedge clk);
     enable = 1'b1;
     write = 1'b0;
     address = word_address[$clog2(DEPTH)-1:0];
+    if (armed_read) begin
+      inject.armed = 1'b1;
+      inject.memory = MEMORY_SINGLE;
+      inject.double_bit = 1'b1;
+      inject.bit_first = CODE_BIT_W'($urandom_range(CODE_W - 1));
+      inject.bit_second = CODE_BIT_W'((32'(inject.bit_first) + 1) % CODE_W);
+    end
     @(negedge clk);
     enable = 1'b0;
+    inject = '0;
     @(negedge clk);
     if (!read_valid) begin
       $error("read data not valid two cycles after the address");
@@ -215,7 +245,7 @@ module tb_ecc_ram;
       do bit_second = $urandom_range(CODE_W - 1); while (bit_second == bit_first);
       word_address = $urandom_range(DEPTH - 1);
       write_single(word_address, data, flips, bit_first, bit_second);
-      check_single(word_address, data, flips);
+      check_single(word_address, data, flips, $urandom_range(3) == 0);
       if (round % 1000 == 999) $display("ecc_ram: %0d rounds done, %0d failures", round + 1, failures);
     end
 
@@ -233,10 +263,13 @@ module tb_ecc_ram;
       inject.bit_first = CODE_BIT_W'(position);
       @(negedge clk);
       dual_write_enable = 1'b0;
-      inject = '0;
+      inject.memory = MEMORY_DUAL;
+      inject.double_bit = 1'b1;
+      inject.bit_second = CODE_BIT_W'((position + 1) % CODE_W);
       dual_read_enable = 1'b1;
       @(negedge clk);
       dual_read_enable = 1'b0;
+      inject = '0;
       @(negedge clk);
       if (!dual_read_valid || dual_read_data !== data || !dual_read_corrected || dual_read_uncorrectable) begin
         $error("two-port bit %0d: valid %b corrected %b uncorrectable %b data ok %b", position,
