@@ -20,6 +20,13 @@ unchanged, the row follows it there. Rows m21 and m22 moved in this way from
 and only its line number changed from 396 to 384 when the RAM groups moved
 out of ``cz_hit_counter_bank``.
 
+Row m08 keeps its fault on the new text of the injection flag in
+``cz_ecc_inject`` (``assign inject_taken = write && inject_armed;``, line
+24). Once the flip mask no longer depended on ``inject_taken``, the fault
+changed only the flag, and ``ecc_ram_first`` passed with it. The bench now
+checks ``inject_taken`` of both wrappers in every cycle and arms injections
+during reads, and it kills m08 at the first armed read.
+
 The bounded scrub visit added lines to ``cz_bucket_control`` above rows m04,
 m05 and m32, so their line numbers are now 186, 533 and 151, with the old and
 new text unchanged.
