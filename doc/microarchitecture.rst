@@ -597,7 +597,10 @@ encoder each at their owner, in front of the wrapper or RAM groups. Each instanc
 with ``memory_id()``, strapped on its ``memory`` port rather than set by a
 parameter, so that every RAM of one shape shares one simulation model. The register block broadcasts ``ecc_inject_t``. The
 instance whose identifier matches flips the chosen code-word bits on its next
-write and raises ``inject_taken``, which disarms the injection. The bucket
+write and raises ``inject_taken``, which disarms the injection. The flip mask
+is built from the armed request and the memory match alone, because a RAM
+ignores its write data when it does not write, so no write enable reaches
+the write-data pins. Only ``inject_taken`` waits for the write. The bucket
 lanes, the epoch controller, the placement, the rule directory, the result
 resolver and the descriptor reader register ``inject_taken`` with ``cz_inject_once`` and report
 it one cycle after the write, masking the still armed injection in that
@@ -605,7 +608,8 @@ cycle, so that the flag does not depend on their RAM port schedule.
 Each unit reports at most one ``ecc_event_t`` per cycle, registered in its
 own ``cz_ecc_event_reg``. The flags are loaded every cycle. The memory and
 address are loaded on a reported error in the bucket lane control and the
-result resolver, and every cycle in the other units.
+result resolver, on every returned read in the descriptor buffer, on every
+stage 4 operation in a hit counter bank, and every cycle in the other units.
 
 The bucket match and the hit counters take two reports a cycle, one from
 each lane, but pass one a cycle to the register block. They merge them in
