@@ -362,8 +362,8 @@ neighbour unit has a flop at the port. Each figure is from ``make synth
 SYNTH_TOP=<top> SYNTH_BUILD=<build>`` on the commit given. At ``max`` only
 the bucket bank group, the overflow array's two parts and the placement have
 a result (Known issues). Only the rows of ``cz_result_resolver`` at
-``min``, ``cz_ring_fetch``, ``cz_descriptor_reader`` and ``cz_placement``
-at ``min`` are on the current files of their unit. The other units have
+``min``, ``cz_descriptor_reader`` and ``cz_placement`` at ``min`` are on
+the current files of their unit. The other units have
 changed since their row, some only in the shared package ``cz_acl_pkg``,
 and their current figures at ``default`` are those of ``make synth-top``
 on commit ``d21929e`` (Top-level timing).
@@ -389,7 +389,7 @@ cz_epoch_ctrl            default  4335fa7   14,573 (28)               1,468     
 cz_regs                  default  4d1d36e   6,382                     865          +2207.5 ps      +1223.6 ps
 cz_ring_fetch            any      7eabd61   57,258 (13)                            +1406.4 ps      +392.7 ps
 cz_completion_writer     any      42c7d94   12,751                    2,262        +1883.1 ps      +741.7 ps
-cz_descriptor_reader     any      7eabd61   44,939 (13)               7,723        +1406.8 ps      +367.0 ps
+cz_descriptor_reader     any      940d033   44,881 (13)               7,724        +1646.8 ps      +561.1 ps
 cz_placement             min      151e17e   25,472                                 +2107.0 ps      +965.4 ps
 cz_placement             default  49d4f2b   49,752 (16)               841          +2060.3 ps      +897.1 ps
 cz_placement             max      49d4f2b   137,035 (256)             1,926        +1115.7 ps      +105.4 ps
@@ -433,7 +433,14 @@ per port was read from each netlist with OpenSTA.
 The descriptor buffer holds 128 descriptors on 13 ``fakeregfile_128x64``.
 The descriptor reader and the result resolver register ``inject_taken`` with
 ``cz_inject_once``, so neither has a feedthrough from a RAM write enable to
-its port. The resolver's worst internal path at ``min`` (+293.7 ps) runs
+its port. Every SECDED wrapper and the hit counter bank build the injection
+mask from the armed request and the memory match alone, so no write enable
+reaches the write-data pins of a RAM. That removed the reader's worst input
+path of the survey below, from ``m_axi_rvalid`` to the buffer's write-data
+pins (+276.0 ps). The reader's worst input path now runs from
+``command_tail`` through the burst limit to ``requested_q`` (+561.1 ps),
+and its worst internal path from ``fetch_index_q`` to ``requested_q``
+(+1646.8 ps). The resolver's worst internal path at ``min`` (+293.7 ps) runs
 from its write queue through the action RAM write enable net, which
 synthesis drives from one ``HB1xp67`` to 30 loads.
 
