@@ -758,11 +758,13 @@ module tb_bucket_match;
 
   // Plant single-bit errors in several banks of one leaf of one lane, with
   // lookups and writes off, and let the scrubber visit the leaf once. Every
-  // error must be gone at the end of that visit, and each is reported by
-  // exactly one scrub read. With stuck set, the highest planted bit is stuck:
-  // the scrubber must still leave the leaf after BANKS + 1 reads, having
-  // corrected the other words.
-  task automatic scrub_leaf(int unsigned banks, bit stuck);
+  // error must be gone at the end of that visit. A word is written back once
+  // per visit, and the visit ends at the first read that finds no corrected
+  // word left to write back. With stuck set, the bit of the highest planted
+  // bank is stuck, or of the lowest with stuck_lowest set. The stuck word
+  // reads corrected on every read, and the other words must still be written
+  // back within the visit.
+  task automatic scrub_leaf(int unsigned banks, bit stuck, bit stuck_lowest);
     int unsigned           lane;
     int unsigned           leaf;
     int unsigned           next_leaf;
@@ -822,21 +824,27 @@ module tb_bucket_match;
       else model.slot_error[lane][leaf][bank] = WORD_SINGLE;
       expected_reports[bank] = 1;
     end
+    // One read per write-back and a last clean read. Each read reports its
+    // lowest corrected bank, so a stuck word is reported by every read from
+    // its own write-back on.
     expected_reads = banks + 1;
     expected_write_backs = banks;
     if (stuck) begin
       stuck_lane = lane;
-      stuck_bank = planted[banks-1];
+      stuck_bank = stuck_lowest ? planted[0] : planted[banks-1];
       stuck_leaf = leaf;
       stuck_bit = flipped_bit[stuck_bank];
       stuck_value = !original[stuck_bank][stuck_bit];
       stuck_on = 1'b1;
-      expected_reads = BANKS + 1;
-      expected_write_backs = BANKS;
-      expected_reports[stuck_bank] = BANKS + 1 - (banks - 1);
+      if (stuck_lowest) begin
+        expected_reports = '{default: 0};
+        expected_reports[stuck_bank] = expected_reads;
+      end else begin
+        expected_reports[stuck_bank] = 2;
+      end
     end
-    $display("tb_bucket_match: cycle %0d planted %0d single-bit errors in leaf %0d of lane %0d%s", cycle, banks,
-             leaf, lane, stuck ? $sformatf(", bank %0d stuck", stuck_bank) : "");
+    $display("tb_bucket_match: cycle %0d planted %0d single-bit errors in banks %p of leaf %0d of lane %0d%s", cycle,
+             banks, planted, leaf, lane, stuck ? $sformatf(", bank %0d stuck", stuck_bank) : "");
 
     // Scrub at every tick until the lane reads the next leaf
     reported = '{default: 0};
@@ -874,26 +882,28 @@ module tb_bucket_match;
     end
     $display("tb_bucket_match: cycle %0d visit of leaf %0d took %0d scrub reads and %0d write-backs, expected %0d and %0d",
              cycle, leaf, reads, write_backs, expected_reads, expected_write_backs);
-    if (reads != expected_reads || write_backs != expected_write_backs) begin
-      $fatal(1, "tb_bucket_match: FAIL, visit of leaf %0d took %0d reads and %0d write-backs, expected %0d and %0d",
-             leaf, reads, write_backs, expected_reads, expected_write_backs);
-    end
-    for (int index = 0; index < BANKS; index++) begin
-      if (reported[index] != expected_reports[index]) begin
-        $fatal(1, "tb_bucket_match: FAIL, bank %0d of leaf %0d reported %0d times, expected %0d", index, leaf,
-               reported[index], expected_reports[index]);
-      end
-    end
 
-    // Every planted word but the stuck one must hold its original code word
+    // Check that every planted word but the stuck one holds its original code word
     foreach (planted[index]) begin
       bank = planted[index];
       step();
       fetch_code(lane, bank, leaf, code);
       if (stuck && bank == stuck_bank) continue;
       if (code != original[bank]) begin
-        $fatal(1, "tb_bucket_match: FAIL, bank %0d of leaf %0d lane %0d still differs from its code word after the visit",
-               bank, leaf, lane);
+        $fatal(1, "tb_bucket_match: FAIL, seed %0d cycle %0d bank %0d of leaf %0d lane %0d: expected its code word written back within the visit, seen 0x%0h, expected 0x%0h",
+               seed, cycle, bank, leaf, lane, code, original[bank]);
+      end
+    end
+
+    // Check the length of the visit and its reports
+    if (reads != expected_reads || write_backs != expected_write_backs) begin
+      $fatal(1, "tb_bucket_match: FAIL, seed %0d visit of leaf %0d took %0d reads and %0d write-backs, expected %0d and %0d",
+             seed, leaf, reads, write_backs, expected_reads, expected_write_backs);
+    end
+    for (int index = 0; index < BANKS; index++) begin
+      if (reported[index] != expected_reports[index]) begin
+        $fatal(1, "tb_bucket_match: FAIL, seed %0d bank %0d of leaf %0d reported %0d times, expected %0d", seed, index,
+               leaf, reported[index], expected_reports[index]);
       end
     end
 
@@ -1024,8 +1034,9 @@ module tb_bucket_match;
     // Errors in several banks of one leaf, corrected within one visit
     if (!$value$plusargs("scrub_leaf=%d", scrub_leaf_banks)) scrub_leaf_banks = 0;
     if (scrub_leaf_banks > 0) begin
-      scrub_leaf(scrub_leaf_banks, 1'b0);
-      if ($test$plusargs("scrub_stuck")) scrub_leaf(scrub_leaf_banks, 1'b1);
+      scrub_leaf(scrub_leaf_banks, 1'b0, 1'b0);
+      if ($test$plusargs("scrub_stuck")) scrub_leaf(scrub_leaf_banks, 1'b1, 1'b0);
+      if ($test$plusargs("stuck_lowest")) scrub_leaf(scrub_leaf_banks, 1'b1, 1'b1);
       traffic_on = 1'b1;
       writes_on = 1'b1;
       scrub_interval = 0;
