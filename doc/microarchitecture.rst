@@ -146,29 +146,35 @@ lookup valid reaches only the enable and address registers. A bypass lookup
 reads no RAM, so it does not hold off the sweep.
 
 The scrubber visits one leaf at a time. It reads the whole leaf, writes back
-one corrected word per read, and reads the leaf again after each write-back
-until a read finds no corrected word. Each group keeps the lowest corrected
-word of its banks, and the lane control writes back the one of the lowest
-corrected bank of the leaf, so every single-bit error found in a leaf is
-written back within that visit unless its write-back is dropped. Scrub reads
+one corrected word per read, and reads the leaf again after each write-back.
+The lane control keeps a mask of the banks taken in the visit
+(``scrub_taken_q``, BANKS bits with BANKS = SLOTS + 1). A read picks the
+lowest corrected bank outside the mask and adds it to the mask, and the visit
+ends at the first read that finds no corrected bank outside it. Each group
+keeps the corrected word of its lowest corrected bank outside the mask, which
+it receives as ``hold_skip_s6``, and the lane control writes back the word of
+the bank it picked. Every single-bit error found in a leaf is therefore
+written back once within that visit unless its write-back is dropped. Scrub reads
 are paced by ``scrub_tick`` as described under Memories and protection, and
 every read of a visit takes a credit. Each lane control reports one ECC
 event per read, uncorrectable before corrected, and the bucket match merges
 the two lanes' reports in ``cz_ecc_event_merge`` (see Memories and
 protection).
 
-A visit is bounded so that the walk cannot stay on one leaf. The lane control
-counts the write-backs of the visit in ``scrub_write_backs_q``, which is
-log2(BANKS + 1) bits wide, rounded up, with BANKS = SLOTS + 1. A write-back
-that is dropped because a write was pushed after its read counts like one
-that was written. After BANKS write-backs the next read is the last of the
-visit, and the walk moves to the next leaf whatever that read finds. A visit
-therefore takes at most BANKS + 1 reads and BANKS write-backs (10 and 9 at
-the minimum build). The bound ends the visit of a word with a stuck bit,
-which reads corrected again after every write-back, and of a leaf whose
-write-backs keep being dropped under continuous table writes. Because the
-lowest corrected bank is written back first, a stuck bit holds back the
-write-backs of the higher banks of its leaf (Known issues).
+A visit is bounded so that the walk cannot stay on one leaf. A bank enters
+the mask when it is picked, so a write-back that is dropped because a write
+was pushed after its read counts like one that was written, and the bank is
+not picked again in that visit. Each read but the last adds one bank to the
+mask, so a visit takes at most BANKS + 1 reads and BANKS write-backs (10 and
+9 at the minimum build). A word with a stuck bit reads corrected after its
+write-back too, but it is in the mask by then, so it takes one write-back and
+the banks above it in the same leaf are still written back in that visit.
+A leaf whose write-backs keep being dropped under continuous table writes
+leaves its errors to the next pass.
+
+The mask adds one AND gate ahead of the lowest-bit select, at stage 7 in the
+lane control and at stage 6 in each group, and it comes straight from a flop
+in both. The scrub pick therefore keeps its stages.
 
 An injection is taken by the write that lands in the RAM, and the lane
 reports ``inject_taken`` in the next cycle. In that cycle the injection is
@@ -647,8 +653,8 @@ second cycle. A count of log2(LEAVES) + 8 bits holds
 LEAVES x 256 - 1 reports and so fills in no fewer than 2 x LEAVES x 256 - 2
 cycles. Every report of a pass is held when W is below LEAVES, that is with
 fewer write-backs in the lane than it has leaves. The worst case is a lane in
-which every visit reaches the bound, through stuck bits or dropped
-write-backs. Then W is LEAVES x BANKS and a pass takes
+which every visit reaches the bound, with a stuck bit or a dropped
+write-back in every bank of each leaf. Then W is LEAVES x BANKS and a pass takes
 LEAVES x (SLOTS + 2) x 256 cycles, (SLOTS + 2) / 2 times the span the count
 holds (5 times at the minimum build), so the count can fill before the
 scrubber returns to a word.

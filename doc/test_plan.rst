@@ -737,6 +737,24 @@ after the cycle that sets ring_enable again, and checks that the ring stays
 stopped with no read burst until BUS_ERROR is cleared and ring_enable is set
 once more, and that it fetches after that.
 
+The bucket match unit bench (``dv/unit/bucket_match``) plants single-bit
+errors in several banks of one leaf through a backdoor, with lookups and
+writes off, and lets the scrubber visit the leaf once. Every planted word
+that is not stuck must hold its original code word when the scrubber reaches
+the next leaf, and the visit must take one read per planted word plus one.
+
+==============================================  ==============================================
+run                                             planted errors
+==============================================  ==============================================
+``bucket_match_scrub_leaf_three_banks``         three banks
+``bucket_match_scrub_leaf_all_banks``           every bank, then every bank with the highest
+                                                stuck (SLOTS 8, and SLOTS 32 in the
+                                                ``_slots32`` run)
+``bucket_match_scrub_leaf_stuck_lowest``        two banks, then two banks with the lower one
+                                                stuck, so that the higher one must still be
+                                                written back in the visit
+==============================================  ==============================================
+
 IRQ cause races
 ~~~~~~~~~~~~~~~
 

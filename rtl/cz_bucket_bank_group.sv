@@ -27,8 +27,10 @@ module cz_bucket_bank_group
   input slot_code_t             write_code_low_s3,
   input slot_code_t             write_code_high_s3,
 
-  // Scrub read code words to keep for the write-back
-  input logic hold_capture_s6,
+  // Scrub read code words to keep for the write-back, and the banks already
+  // taken in this visit
+  input logic             hold_capture_s6,
+  input logic [BANKS-1:0] hold_skip_s6,
 
   // Lookup at the compare stage
   input logic                    in_valid_s7,
@@ -139,12 +141,15 @@ module cz_bucket_bank_group
     end
   end
 
-  // Keep the lowest corrected code word of a scrub read. The lane writes it
-  // back only when this group holds the lowest corrected bank of the leaf.
+  // Keep the lowest corrected code word of a scrub read among the banks the
+  // visit has not taken. The lane writes it back only when this group holds
+  // the lowest such bank of the leaf.
+  logic       [BANKS-1:0] hold_corrected;
   logic       [BANKS-1:0] corrected_first;
   slot_code_t             hold_code;
 
-  assign corrected_first = read_corrected & (~read_corrected + 1'b1);
+  assign hold_corrected = read_corrected & ~hold_skip_s6;
+  assign corrected_first = hold_corrected & (~hold_corrected + 1'b1);
 
   always_comb begin
     hold_code = '0;
@@ -154,7 +159,7 @@ module cz_bucket_bank_group
   end
 
   always_ff @(posedge clk) begin
-    if (hold_capture_s6 && |read_corrected) begin
+    if (hold_capture_s6 && |hold_corrected) begin
       hold_code_q <= hold_code;
     end
   end

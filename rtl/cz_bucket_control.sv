@@ -55,6 +55,7 @@ module cz_bucket_control
   output slot_code_t                 write_code_low_s3,
   output slot_code_t                 write_code_high_s3,
   output logic                       hold_capture_s6,
+  output logic       [    SLOTS-1:0] hold_skip_s6,
 
   // Lookup and key copies for the slot compare
   output logic                                lookup_valid_s7,
@@ -80,7 +81,6 @@ module cz_bucket_control
   localparam int unsigned VISIBILITY_CODE_W = VISIBILITY_W + VISIBILITY_CHECK_W;
   localparam int unsigned VISIBILITY_BANK = SLOTS;
   localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned WRITE_BACK_COUNT_W = $clog2(BANKS + 1);
   localparam int unsigned TREE_LATENCY = STAGE_RESOLVE - STAGE_BUCKET_REDUCE;
   localparam logic [ADDRESS_W-1:0] LAST_LEAF = ADDRESS_W'(LEAVES - 1);
 
@@ -121,20 +121,20 @@ module cz_bucket_control
 
   // Pending work of the port, from registered state only. The sweep comes
   // first, then the queue head, then the scrub write-back.
-  logic                                  init_done_q;
-  logic         [         ADDRESS_W-1:0] walk_leaf_q;
-  scrub_state_e                          scrub_state_q;
-  logic                                  scrub_stale_q;
-  logic         [WRITE_BACK_COUNT_W-1:0] scrub_write_backs_q;
-  logic                                  scrub_ready;
-  logic         [            BANK_W-1:0] hold_bank_q;
-  logic                                  queue_pending;
-  logic                                  write_back_pending;
-  logic                                  write_pending;
-  logic                                  scrub_pending;
-  logic         [         ADDRESS_W-1:0] write_address;
-  logic         [             BANKS-1:0] bank_write_pending;
-  logic         [             SLOTS-1:0] queue_select_high;
+  logic                         init_done_q;
+  logic         [ADDRESS_W-1:0] walk_leaf_q;
+  scrub_state_e                 scrub_state_q;
+  logic                         scrub_stale_q;
+  logic         [    BANKS-1:0] scrub_taken_q;
+  logic                         scrub_ready;
+  logic         [   BANK_W-1:0] hold_bank_q;
+  logic                         queue_pending;
+  logic                         write_back_pending;
+  logic                         write_pending;
+  logic                         scrub_pending;
+  logic         [ADDRESS_W-1:0] write_address;
+  logic         [    BANKS-1:0] bank_write_pending;
+  logic         [    SLOTS-1:0] queue_select_high;
 
   assign queue_pending = init_done_q && !queue_empty;
   assign write_back_pending = init_done_q && queue_empty && scrub_state_q == SCRUB_WRITE_BACK &&
@@ -359,6 +359,7 @@ module cz_bucket_control
   end
 
   assign hold_capture_s6 = scrub_read_s6;
+  assign hold_skip_s6 = scrub_taken_q[SLOTS-1:0];
 
   // Register the visibility word and the lookup for the compare stage
   logic                 scrub_read_s7;
@@ -477,14 +478,17 @@ module cz_bucket_control
     .ecc_event    (ecc_event)
   );
 
-  // Pick the lowest corrected bank of a scrub read for the write-back. Its
-  // group or the visibility RAM has kept the corrected word.
+  // Pick the lowest corrected bank of a scrub read that this visit has not
+  // taken yet. Its group or the visibility RAM has kept the corrected word,
+  // because the groups skip the same banks when they keep one.
+  logic [ BANKS-1:0] corrected_new;
   logic [ BANKS-1:0] corrected_first;
   logic [BANK_W-1:0] hold_bank;
-  logic              scrub_corrected_s7;
+  logic              scrub_pick_s7;
 
-  assign corrected_first = all_corrected_s7 & (~all_corrected_s7 + 1'b1);
-  assign scrub_corrected_s7 = scrub_read_s7 && |all_corrected_s7;
+  assign corrected_new = all_corrected_s7 & ~scrub_taken_q;
+  assign corrected_first = corrected_new & (~corrected_new + 1'b1);
+  assign scrub_pick_s7 = scrub_read_s7 && |corrected_new;
 
   always_comb begin
     hold_bank = '0;
@@ -494,7 +498,7 @@ module cz_bucket_control
   end
 
   always_ff @(posedge clk) begin
-    if (scrub_corrected_s7) begin
+    if (scrub_pick_s7) begin
       hold_bank_q <= hold_bank;
     end
   end
@@ -502,18 +506,17 @@ module cz_bucket_control
   // Sweep after reset, then scrub. Both walk the leaves with one counter.
   // A write-back is dropped when anything was pushed since its read, because
   // the queued write may carry newer contents for that word. The leaf is read
-  // again after every write-back until it reads clean. A dropped write-back
-  // counts like a written one, so after BANKS of either the next read is the
-  // last, which ends the visit on a stuck bit or under continuous writes.
+  // again after every write-back until a read finds no corrected bank that
+  // the visit has not taken. A bank is taken when it is picked, so a dropped
+  // write-back counts like a written one, and each visit ends within BANKS + 1
+  // reads, on a stuck bit or under continuous writes.
   logic scrub_done_s7;
-  logic scrub_last_read;
   logic scrub_leave;
   logic scrub_advance;
 
   assign scrub_done_s7 = scrub_state_q == SCRUB_READ && scrub_read_s7;
-  assign scrub_last_read = scrub_write_backs_q == WRITE_BACK_COUNT_W'(BANKS);
   assign scrub_leave = scrub_state_q == SCRUB_WRITE_BACK && (scrub_write || scrub_stale_q);
-  assign scrub_advance = scrub_done_s7 && (!(|all_corrected_s7) || scrub_last_read);
+  assign scrub_advance = scrub_done_s7 && !(|corrected_new);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -521,7 +524,7 @@ module cz_bucket_control
       walk_leaf_q <= '0;
       scrub_state_q <= SCRUB_IDLE;
       scrub_stale_q <= 1'b0;
-      scrub_write_backs_q <= '0;
+      scrub_taken_q <= '0;
     end else begin
       if (sweep_write && walk_leaf_q == LAST_LEAF) begin
         init_done_q <= 1'b1;
@@ -546,16 +549,16 @@ module cz_bucket_control
           if (scrub_done_s7) begin
             if (scrub_advance) begin
               scrub_state_q <= SCRUB_IDLE;
-              scrub_write_backs_q <= '0;
+              scrub_taken_q <= '0;
             end else begin
               scrub_state_q <= SCRUB_WRITE_BACK;
+              scrub_taken_q <= scrub_taken_q | corrected_first;
             end
           end
         end
         SCRUB_WRITE_BACK: begin
           if (scrub_leave) begin
             scrub_state_q <= SCRUB_IDLE;
-            scrub_write_backs_q <= scrub_write_backs_q + 1'b1;
           end
         end
         default: begin

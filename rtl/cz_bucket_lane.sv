@@ -69,6 +69,7 @@ module cz_bucket_lane
   slot_code_t                                 write_code_low_s3;
   slot_code_t                                 write_code_high_s3;
   logic                                       hold_capture_s6;
+  logic        [       SLOTS-1:0]             hold_skip_s6;
   logic                                       lookup_valid_s7;
   logic                                       lookup_read_s7;
   logic                                       lookup_parity_s7;
@@ -117,6 +118,7 @@ module cz_bucket_lane
     .write_code_low_s3    (write_code_low_s3),
     .write_code_high_s3   (write_code_high_s3),
     .hold_capture_s6      (hold_capture_s6),
+    .hold_skip_s6         (hold_skip_s6),
     .lookup_valid_s7      (lookup_valid_s7),
     .lookup_read_s7       (lookup_read_s7),
     .lookup_parity_s7     (lookup_parity_s7),
@@ -163,6 +165,7 @@ module cz_bucket_lane
       .write_code_low_s3   (write_code_low_s3),
       .write_code_high_s3  (write_code_high_s3),
       .hold_capture_s6     (hold_capture_s6),
+      .hold_skip_s6        (hold_skip_s6[FIRST+:GROUP_BANKS]),
       .in_valid_s7         (lookup_valid_s7),
       .in_read_s7          (lookup_read_s7),
       .in_parity_s7        (lookup_parity_s7),
