@@ -346,6 +346,15 @@ package cz_acl_pkg;
   // STAGE_RESOLVE for every legal build.
   localparam int unsigned RESOLVE_LEVELS_MAX = 4;
 
+  // Bucket lane and overflow array partitioning. A visibility word holds one
+  // plane per epoch parity, an IPv6 rule takes a slot pair, and a bank group
+  // and a key copy serve whole pairs.
+  localparam int unsigned EPOCH_PARITIES = 2;
+  localparam int unsigned PAIR_SLOTS = KEY_W / HALF_W;
+  localparam int unsigned BANK_GROUP_SLOTS = 2;
+  localparam int unsigned KEY_COPY_SLOTS = 8;
+  localparam int unsigned OVERFLOW_GROUP_ENTRIES = 8;
+
   // Cycles after a flip until no lookup of the old parity can read a RAM
   // or an overflow bit. The flip is seen by lookups presented in its cycle.
   localparam int unsigned DRAIN_CYCLES = STAGE_ACTION_READ + 2;

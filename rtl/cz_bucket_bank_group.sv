@@ -4,9 +4,9 @@ module cz_bucket_bank_group
   import cz_acl_pkg::*;
 #(
   parameter  int unsigned LEAVES       = LEAVES_DEFAULT,
-  parameter  int unsigned BANKS        = 2,
+  parameter  int unsigned BANKS        = BANK_GROUP_SLOTS,
   localparam int unsigned ADDRESS_W    = $clog2(LEAVES),
-  localparam int unsigned VISIBILITY_W = 2 * BANKS
+  localparam int unsigned VISIBILITY_W = EPOCH_PARITIES * BANKS
 ) (
   input logic clk,
   input logic rst_n,

@@ -3,8 +3,8 @@
 module cz_bucket_compare
   import cz_acl_pkg::*;
 #(
-  parameter  int unsigned SLOTS        = 2,
-  localparam int unsigned VISIBILITY_W = 2 * SLOTS
+  parameter  int unsigned SLOTS        = BANK_GROUP_SLOTS,
+  localparam int unsigned VISIBILITY_W = EPOCH_PARITIES * SLOTS
 ) (
   input logic clk,
 
@@ -29,6 +29,11 @@ module cz_bucket_compare
   localparam logic [HALF_W-1:0] FIELD_V4_HALF0 = FIELD_V4[HALF_W-1:0];
   localparam logic [HALF_W-1:0] FIELD_V6_HALF0 = FIELD_V6[HALF_W-1:0];
   localparam logic [HALF_W-1:0] FIELD_V6_HALF1 = FIELD_V6[KEY_W-1:HALF_W];
+
+  // The lookup parity bit picks one of two planes, and pairs are whole
+  if (EPOCH_PARITIES != 2 || SLOTS % PAIR_SLOTS != 0) begin : g_planes
+    $error("the compare takes two visibility planes and whole slot pairs");
+  end
 
   logic       [SLOTS-1:0] slot_match;
   logic       [SLOTS-1:0] slot_visible;

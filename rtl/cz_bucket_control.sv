@@ -6,9 +6,9 @@ module cz_bucket_control
   parameter  int unsigned LEAVES       = LEAVES_DEFAULT,
   parameter  int unsigned SLOTS        = SLOTS_DEFAULT,
   localparam int unsigned ADDRESS_W    = $clog2(LEAVES),
-  localparam int unsigned VISIBILITY_W = 2 * SLOTS,
-  localparam int unsigned KEY_COPIES   = (SLOTS + 7) / 8,
-  localparam int unsigned GROUPS       = SLOTS / 2,
+  localparam int unsigned VISIBILITY_W = EPOCH_PARITIES * SLOTS,
+  localparam int unsigned KEY_COPIES   = (SLOTS + KEY_COPY_SLOTS - 1) / KEY_COPY_SLOTS,
+  localparam int unsigned GROUPS       = SLOTS / BANK_GROUP_SLOTS,
   localparam int unsigned BANKS        = SLOTS + 1
 ) (
   input logic clk,
@@ -453,6 +453,12 @@ module cz_bucket_control
   logic       [MEMORY_ID_W-1:0] event_memory;
   ecc_event_t                   read_event;
 
+  localparam int unsigned EVENT_ADDRESS_W = $bits(read_event.address);
+
+  if (ADDRESS_W > EVENT_ADDRESS_W) begin : g_event_address
+    $error("a leaf address does not fit the ECC event address");
+  end
+
   assign all_corrected_s7 = {visibility_corrected_s7, slot_corrected_s7};
   assign all_uncorrectable_s7 = {visibility_uncorrectable_s7, slot_uncorrectable_s7};
   assign event_source = |all_uncorrectable_s7 ? all_uncorrectable_s7 : all_corrected_s7;
@@ -468,7 +474,7 @@ module cz_bucket_control
   assign read_event.corrected = !(|all_uncorrectable_s7) && |all_corrected_s7;
   assign read_event.uncorrectable = |all_uncorrectable_s7;
   assign read_event.memory = event_memory;
-  assign read_event.address = 16'(leaf_s7);
+  assign read_event.address = EVENT_ADDRESS_W'(leaf_s7);
 
   cz_ecc_event_reg u_ecc_event (
     .clk          (clk),

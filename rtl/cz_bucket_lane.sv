@@ -40,11 +40,19 @@ module cz_bucket_lane
 );
 
   localparam int unsigned ADDRESS_W = $clog2(LEAVES);
-  localparam int unsigned VISIBILITY_W = 2 * SLOTS;
-  localparam int unsigned GROUP_BANKS = 2;
+  localparam int unsigned VISIBILITY_W = EPOCH_PARITIES * SLOTS;
+  localparam int unsigned GROUP_BANKS = BANK_GROUP_SLOTS;
   localparam int unsigned GROUPS = SLOTS / GROUP_BANKS;
-  localparam int unsigned SLOTS_PER_KEY_COPY = 8;
+  localparam int unsigned SLOTS_PER_KEY_COPY = KEY_COPY_SLOTS;
   localparam int unsigned KEY_COPIES = (SLOTS + SLOTS_PER_KEY_COPY - 1) / SLOTS_PER_KEY_COPY;
+
+  // Keep each slot pair in one group and each group on one key copy
+  if (GROUP_BANKS % PAIR_SLOTS != 0 || SLOTS % GROUP_BANKS != 0) begin : g_group_pairs
+    $error("a bank group must hold whole slot pairs and SLOTS whole bank groups");
+  end
+  if (SLOTS_PER_KEY_COPY % GROUP_BANKS != 0) begin : g_key_copy_groups
+    $error("a key copy must serve whole bank groups");
+  end
 
   // Strap the memory identifiers, so that every lane shares one control netlist
   typedef logic [SLOTS:0][MEMORY_ID_W-1:0] memory_table_t;
@@ -139,8 +147,8 @@ module cz_bucket_lane
     localparam int unsigned FIRST = group * GROUP_BANKS;
     localparam int unsigned COPY = FIRST / SLOTS_PER_KEY_COPY;
 
-    logic [  GROUP_BANKS-1:0][MEMORY_ID_W-1:0] bank_memory;
-    logic [2*GROUP_BANKS-1:0]                  group_visibility_s7;
+    logic [               GROUP_BANKS-1:0][MEMORY_ID_W-1:0] bank_memory;
+    logic [EPOCH_PARITIES*GROUP_BANKS-1:0]                  group_visibility_s7;
 
     for (genvar bank = 0; bank < GROUP_BANKS; bank++) begin : g_memory
       assign bank_memory[bank] = memory_id(MEMORY_SLOT, LANE, TREE, FIRST + bank);

@@ -37,11 +37,11 @@ module cz_bucket_match
 
   // Structural limits. The top level checks the specification's ranges, and
   // the lookup proof builds buckets below them.
-  if (SLOTS < 2 || SLOTS > SLOTS_MAX || (SLOTS & (SLOTS - 1)) != 0) begin : g_slots
-    $error("SLOTS must be a power of two from 2 to 32");
+  if (SLOTS < BANK_GROUP_SLOTS || SLOTS > SLOTS_MAX || (SLOTS & (SLOTS - 1)) != 0) begin : g_slots
+    $error("SLOTS must be a power of two from %0d to %0d", BANK_GROUP_SLOTS, SLOTS_MAX);
   end
   if (LEAVES < 2 || LEAVES > LEAVES_MAX || (LEAVES & (LEAVES - 1)) != 0) begin : g_leaves
-    $error("LEAVES must be a power of two from 2 to 4096");
+    $error("LEAVES must be a power of two from 2 to %0d", LEAVES_MAX);
   end
 
   logic       [LANES-1:0] lane_queue_full;
@@ -105,7 +105,7 @@ module cz_bucket_match
   // log2(LEAVES) + 8 bits holds every report of a pass of up to 2 x LEAVES
   // scrub reads at the reset SCRUB_INTERVAL.
   cz_ecc_event_merge #(
-    .WAIT_W($clog2(LEAVES) + 8)
+    .WAIT_W($clog2(LEAVES) + $clog2(SCRUB_INTERVAL_RESET))
   ) u_event_merge (
     .clk       (clk),
     .rst_n     (rst_n),

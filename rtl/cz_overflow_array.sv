@@ -4,7 +4,7 @@ module cz_overflow_array
   import cz_acl_pkg::*;
 #(
   parameter int unsigned OVERFLOW      = OVERFLOW_DEFAULT,
-  parameter int unsigned GROUP_ENTRIES = 8
+  parameter int unsigned GROUP_ENTRIES = OVERFLOW_GROUP_ENTRIES
 ) (
   input logic clk,
   input logic rst_n,
@@ -16,9 +16,9 @@ module cz_overflow_array
   output candidate_t [LANES-1:0] out_candidate,
 
   // Entry writes
-  input  logic                                write_valid,
-  input  overflow_write_t                     write,
-  output logic            [OVERFLOW-1:0][1:0] visibility
+  input  logic                                               write_valid,
+  input  overflow_write_t                                    write,
+  output logic            [OVERFLOW-1:0][EPOCH_PARITIES-1:0] visibility
 );
 
   // Entries are matched and reduced in groups, eight in every shipped build,

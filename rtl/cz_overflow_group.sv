@@ -3,7 +3,7 @@
 module cz_overflow_group
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned ENTRIES = 8
+  parameter int unsigned ENTRIES = OVERFLOW_GROUP_ENTRIES
 ) (
   input logic clk,
   input logic rst_n,
@@ -21,14 +21,14 @@ module cz_overflow_group
   output candidate_t [LANES-1:0] out_candidate,
 
   // Entry writes
-  input  logic                               write_valid,
-  input  overflow_write_t                    write,
-  output logic            [ENTRIES-1:0][1:0] visibility
+  input  logic                                              write_valid,
+  input  overflow_write_t                                   write,
+  output logic            [ENTRIES-1:0][EPOCH_PARITIES-1:0] visibility
 );
 
   localparam int unsigned LEVELS = $clog2(ENTRIES);
 
-  if (ENTRIES < 2 || ENTRIES % 2 != 0) begin : g_alignment
+  if (ENTRIES < PAIR_SLOTS || ENTRIES % PAIR_SLOTS != 0) begin : g_alignment
     $error("an overflow group holds whole aligned pairs");
   end
 
@@ -44,11 +44,11 @@ module cz_overflow_group
     logic [PORT_W-1:0] destination;
   } port_pair_t;
 
-  slot_word_t [ENTRIES-1:0]      entry_word_q;
-  logic       [ENTRIES-1:0][1:0] entry_visibility_q;
+  slot_word_t [ENTRIES-1:0]                     entry_word_q;
+  logic       [ENTRIES-1:0][EPOCH_PARITIES-1:0] entry_visibility_q;
 
   // Entry writes
-  logic       [ENTRY_W-1:0]      write_offset;
+  logic       [ENTRY_W-1:0]                     write_offset;
 
   assign write_offset = write.entry - first_entry;
 
