@@ -6783,6 +6783,7 @@ endclass
 
 `include "cz_engine_tests.svh"
 `include "cz_host_tests.svh"
+`include "cz_hazard_tests.svh"
 
 // Test selected by +CZ_TEST
 function automatic cz_test create_test(string name, cz_tb_env env);
@@ -6867,6 +6868,8 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "irq_race_engine_fatal": begin cz_test_fatal_race test = new(env, name); return test; end
     "irq_race_idle_violation": begin cz_test_idle_race test = new(env, name, 1'b0); return test; end
     "idle_violations_clear": begin cz_test_idle_race test = new(env, name, 1'b1); return test; end
+    "hazard_busy_early": begin cz_test_hazard_busy_early test = new(env, name); return test; end
+    "hazard_no_drain": begin cz_test_hazard_no_drain test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction

@@ -1,0 +1,582 @@
+// Epoch hazard tests
+
+// Keys aimed at chosen rule versions. Every aimed lookup is logged with its
+// cycle and lane, and whether it was aimed at the focus set.
+class cz_hazard_keys extends cz_key_source;
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     lane;
+    bit              focused;
+  } aim_t;
+
+  rule_t       focus[$];
+  rule_t       others[$];
+  int unsigned aim_percent = 90;
+  int unsigned focus_percent = 60;
+  aim_t        aims[$];
+
+  virtual function void make(int unsigned lane, output logic [KEY_W-1:0] key, output logic profile);
+    rule_t rule;
+    bit    aim;
+    bit    on_focus;
+    bit    ipv6;
+    aim = cz_tb_log::chance(aim_percent);
+    on_focus = cz_tb_log::chance(focus_percent);
+    if (focus.size() == 0) on_focus = 0;
+    if (others.size() == 0) on_focus = 1;
+    if (!aim || focus.size() + others.size() == 0) begin
+      key = cz_tb_stimulus::random_bits();
+      ipv6 = cz_tb_log::chance(25);
+      profile = ipv6 ? PROFILE_IPV6 : PROFILE_IPV4;
+      return;
+    end
+    if (on_focus) rule = focus[$urandom % focus.size()];
+    else rule = others[$urandom % others.size()];
+    key = cz_tb_stimulus::key_for_rule(rule);
+    profile = rule.profile;
+    aims.push_back('{cycle: cz_tb_log::cycle, lane: lane, focused: on_focus});
+  endfunction
+
+  // Focused lookups of one lane presented in cycles first to last
+  function int unsigned focused_between(int unsigned lane, longint unsigned first, longint unsigned last);
+    int unsigned count;
+    count = 0;
+    foreach (aims[index]) begin
+      if (aims[index].focused && aims[index].lane == lane && aims[index].cycle >= first &&
+          aims[index].cycle <= last) count++;
+    end
+    return count;
+  endfunction
+endclass
+
+class cz_hazard_test extends cz_test;
+  cz_hazard_keys keys;
+  int unsigned   next_vrf = 1;
+  int unsigned   load[4] = '{100, 50, 20, 5};
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+    keys = new();
+  endfunction
+
+  // Give a rule a VRF of its own, so that a key aimed at it matches no other rule
+  function void tag(ref rule_t rule);
+    cz_tb_stimulus::set_prefix(rule, V4_VRF_LSB, V4_VRF_W, V4_VRF_W);
+    rule.value[V4_VRF_LSB+:V4_VRF_W] = V4_VRF_W'(next_vrf);
+    next_vrf = next_vrf % 4095 + 1;
+  endfunction
+
+  // Cycle in which acl_action_epoch first showed the epoch of a commit's record
+  function longint unsigned flip_cycle(int unsigned index);
+    int unsigned epoch;
+    epoch = env.host.received[index].epoch;
+    if (!env.host.epoch_shown.exists(epoch)) begin
+      cz_tb_log::error($sformatf("commit %0d: epoch %0d never shown on acl_action_epoch", index, epoch));
+      return 0;
+    end
+    return env.host.epoch_shown[epoch];
+  endfunction
+
+  // The last beat of a command's descriptor was taken on the memory port no
+  // later than a cycle
+  function bit arrived_by(int unsigned index, longint unsigned cycle);
+    longint unsigned beat;
+    beat = ((env.host.command_base + DESCRIPTOR_BYTES * (index % env.host.command_entries())) >> 4) +
+           DESCRIPTOR_BEATS - 1;
+    if (!env.memory.read_cycle.exists(beat)) begin
+      cz_tb_log::error($sformatf("descriptor of command %0d never read", index));
+      return 0;
+    end
+    return env.memory.read_cycle[beat] <= cycle;
+  endfunction
+
+  function bit status_ok(int unsigned index);
+    return env.host.received.exists(index) && env.host.received[index].status == STATUS_OK;
+  endfunction
+
+  // Vary the lookup load and the idle phase of the lanes with the round
+  function void set_traffic(int unsigned round);
+    env.lookups.load_percent = load[round % 4];
+    env.lookups.adversarial = (round / 4) % 2;
+  endfunction
+endclass
+
+// A batch whose last command deletes or modifies a rule of one leaf, its
+// commit, and at once a batch whose first command, or the first after one
+// or two commands elsewhere, works on the same leaf. Every rule of the hot
+// set can take one leaf of tree 0 or one leaf of tree 1, so the least-filled
+// choice reads both leaf counters. A cleanup write that lands after the
+// controller reports idle changes a slot, a result or a later placement.
+class cz_test_hazard_busy_early extends cz_hazard_test;
+  localparam int unsigned GROUPS = 4;
+  localparam int unsigned LEADS = 3;
+  localparam logic [7:0] HOT_TOP = 8'hB4;
+  localparam logic [7:0] HOT_SECOND = 8'h6C;
+
+  // Destination bytes of the other leaves. The top six bits differ from
+  // each other and from the hot bytes, so each pair selects leaves of its own.
+  logic [7:0]  filler_top[GROUPS] = '{8'h10, 8'h24, 8'h48, 8'h8C};
+  logic [7:0]  filler_second[GROUPS] = '{8'hC0, 8'h30, 8'h54, 8'hA8};
+
+  int unsigned hot_ids[$];
+  int unsigned filler_ids[GROUPS][$];
+  rule_t       present[int unsigned];
+  location_t   placed_at[int unsigned];
+  rule_t       history[$];
+  int unsigned next_id;
+  int unsigned low_water;
+  int unsigned high_water;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function rule_t two_leaf_rule(int unsigned rule_id, logic [7:0] top, logic [7:0] second, bit own_vrf);
+    rule_t       rule;
+    logic [15:0] priority_level;
+    priority_level = $urandom;
+    rule = env.stimulus.tree0_rule(rule_id, top, priority_level);
+    cz_tb_stimulus::set_prefix(rule, V4_DST_ADDR_LSB, V4_DST_ADDR_W, 16);
+    rule.value[V4_DST_ADDR_LSB+16+:8] = second;
+    if (own_vrf) tag(rule);
+    return rule;
+  endfunction
+
+  function void remember_version(rule_t rule);
+    history.push_back(rule);
+    if (history.size() > 4 * env.slots) void'(history.pop_front());
+  endfunction
+
+  function command_t hot_insert(ref rule_t versions[$]);
+    rule_t rule;
+    rule = two_leaf_rule(next_id, HOT_TOP, HOT_SECOND, 1'b1);
+    next_id++;
+    hot_ids.push_back(rule.rule_id);
+    present[rule.rule_id] = rule;
+    versions.push_back(rule);
+    remember_version(rule);
+    return env.insert(rule);
+  endfunction
+
+  function command_t hot_delete(int unsigned rule_id, ref rule_t versions[$]);
+    foreach (hot_ids[position]) begin
+      if (hot_ids[position] == rule_id) begin
+        hot_ids.delete(position);
+        break;
+      end
+    end
+    versions.push_back(present[rule_id]);
+    present.delete(rule_id);
+    env.stimulus.forget(rule_id);
+    return cz_tb_stimulus::delete_command(rule_id);
+  endfunction
+
+  // A new version under the same ID with its own VRF, so a key aimed at the
+  // old version must miss once the modify is committed
+  function command_t hot_modify(int unsigned rule_id, ref rule_t versions[$]);
+    rule_t rule;
+    rule = two_leaf_rule(rule_id, HOT_TOP, HOT_SECOND, 1'b1);
+    versions.push_back(present[rule_id]);
+    versions.push_back(rule);
+    present[rule_id] = rule;
+    remember_version(rule);
+    return env.modify(rule);
+  endfunction
+
+  function command_t filler_command();
+    int unsigned group;
+    int unsigned live;
+    bit          insert;
+    group = $urandom % GROUPS;
+    live = filler_ids[group].size();
+    insert = cz_tb_log::chance(50);
+    if (live == 0) insert = 1;
+    if (live >= env.slots / 2) insert = 0;
+    if (insert) begin
+      rule_t rule;
+      rule = two_leaf_rule(next_id, filler_top[group], filler_second[group], 1'b0);
+      next_id++;
+      filler_ids[group].push_back(rule.rule_id);
+      return env.insert(rule);
+    end else begin
+      int unsigned position;
+      int unsigned rule_id;
+      position = $urandom % live;
+      rule_id = filler_ids[group][position];
+      filler_ids[group].delete(position);
+      env.stimulus.forget(rule_id);
+      return cz_tb_stimulus::delete_command(rule_id);
+    end
+  endfunction
+
+  function longint unsigned leaf_key(location_t location);
+    return (longint'(location.tree) << 16) | location.leaf;
+  endfunction
+
+  static function bit listed(int unsigned rule_id, int unsigned rule_ids[$]);
+    foreach (rule_ids[position]) begin
+      if (rule_ids[position] == rule_id) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Hot rules placed in one of the given leaves, the used ones left out
+  function void hot_in(bit leaves[longint unsigned], int unsigned used[$], output int unsigned found[$]);
+    found.delete();
+    foreach (hot_ids[position]) begin
+      int unsigned rule_id;
+      rule_id = hot_ids[position];
+      if (!placed_at.exists(rule_id) || placed_at[rule_id].overflow) continue;
+      if (!leaves.exists(leaf_key(placed_at[rule_id]))) continue;
+      if (listed(rule_id, used)) continue;
+      found.push_back(rule_id);
+    end
+  endfunction
+
+  // Leaves a command touched, from its record and the record that placed
+  // the rule before it. Also moves placed_at on.
+  function void touched(int unsigned index, output bit leaves[longint unsigned]);
+    command_t    command;
+    completion_t record;
+    int unsigned rule_id;
+    leaves.delete();
+    command = env.host.sent[index];
+    rule_id = command.rule.rule_id;
+    if (!status_ok(index)) return;
+    record = env.host.received[index];
+    case (command.opcode)
+      OPCODE_INSERT: begin
+        if (!record.location.overflow) leaves[leaf_key(record.location)] = 1;
+        placed_at[rule_id] = record.location;
+      end
+      OPCODE_MODIFY: begin
+        if (placed_at.exists(rule_id) && !placed_at[rule_id].overflow) leaves[leaf_key(placed_at[rule_id])] = 1;
+        if (!record.location.overflow) leaves[leaf_key(record.location)] = 1;
+        placed_at[rule_id] = record.location;
+      end
+      OPCODE_DELETE: begin
+        if (!record.location.overflow) leaves[leaf_key(record.location)] = 1;
+        placed_at.delete(rule_id);
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  function void take_records(int unsigned first, int unsigned last);
+    bit leaves[longint unsigned];
+    for (int unsigned index = first; index < last; index++) touched(index, leaves);
+  endfunction
+
+  virtual task run();
+    command_t        commands[$];
+    int unsigned     rounds;
+    int unsigned     met[LEADS];
+    int unsigned     met_total;
+    int unsigned     shared_leaf;
+    int unsigned     waiting;
+    int unsigned     focused[LANES];
+    int unsigned     first;
+    rule_t           versions[$];
+
+    rounds = plusarg("CZ_ROUNDS", 160);
+    low_water = env.slots / 2;
+    high_water = env.slots + env.slots / 2;
+    met = '{default: 0};
+    focused = '{default: 0};
+    shared_leaf = 0;
+    waiting = 0;
+    next_id = 1;
+
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.source = keys;
+    env.lookups.enabled = 1;
+
+    // Seed the hot leaves and the other leaves
+    first = env.host.tail;
+    repeat (low_water + 2) commands.push_back(hot_insert(versions));
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      repeat (2) begin
+        rule_t rule;
+        rule = two_leaf_rule(next_id, filler_top[group], filler_second[group], 1'b0);
+        next_id++;
+        filler_ids[group].push_back(rule.rule_id);
+        commands.push_back(env.insert(rule));
+      end
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "hot and other leaves");
+    take_records(first, env.host.tail);
+    keys.others = history;
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned     ahead;
+      int unsigned     lead;
+      int unsigned     victim;
+      int unsigned     a_last;
+      int unsigned     a_commit;
+      int unsigned     b_hot;
+      int unsigned     b_commit;
+      int unsigned     used[$];
+      int unsigned     candidates[$];
+      bit              victim_leaves[longint unsigned];
+      bit              leaves_a[longint unsigned];
+      bit              leaves_b[longint unsigned];
+      bit              share;
+      bit              arrived;
+      longint unsigned flip_a;
+      longint unsigned flip_b;
+      bit              ignore[longint unsigned];
+
+      commands.delete();
+      versions.delete();
+      first = env.host.tail;
+
+      // Batch A: other leaves, then a delete or modify of a hot rule last
+      ahead = $urandom % 7;
+      repeat (ahead) commands.push_back(filler_command());
+      victim = hot_ids[$urandom % hot_ids.size()];
+      used.push_back(victim);
+      if (placed_at.exists(victim) && !placed_at[victim].overflow) victim_leaves[leaf_key(placed_at[victim])] = 1;
+      a_last = first + commands.size();
+      if (hot_ids.size() > low_water) commands.push_back(hot_delete(victim, versions));
+      else commands.push_back(hot_modify(victim, versions));
+      a_commit = first + commands.size();
+      commands.push_back(cz_tb_stimulus::commit_command());
+
+      // Batch B: up to two commands elsewhere, then one on the victim's leaf
+      lead = 0;
+      if (cz_tb_log::chance(40)) lead = cz_tb_log::range(1, LEADS - 1);
+      repeat (lead) commands.push_back(filler_command());
+      b_hot = first + commands.size();
+      hot_in(victim_leaves, used, candidates);
+      if (candidates.size() == 0 || (hot_ids.size() < high_water && cz_tb_log::chance(40))) begin
+        commands.push_back(hot_insert(versions));
+      end else begin
+        int unsigned rule_id;
+        rule_id = candidates[$urandom % candidates.size()];
+        used.push_back(rule_id);
+        if (hot_ids.size() > low_water && cz_tb_log::chance(50)) commands.push_back(hot_delete(rule_id, versions));
+        else commands.push_back(hot_modify(rule_id, versions));
+      end
+      if (cz_tb_log::chance(50) && hot_ids.size() < high_water) commands.push_back(hot_insert(versions));
+      b_commit = first + commands.size();
+      commands.push_back(cz_tb_stimulus::commit_command());
+
+      keys.focus = versions;
+      keys.others = history;
+      keys.aims.delete();
+      set_traffic(round);
+      env.run(commands, "cleanup then the same leaf");
+      env.wait_cycles(LOOKUP_LATENCY + $urandom % 32);
+
+      // Condition at the ports: the command on the victim's leaf had arrived
+      // when the commit ahead flipped, so it waited for the whole cleanup
+      for (int unsigned index = first; index < a_last; index++) touched(index, ignore);
+      touched(a_last, leaves_a);
+      for (int unsigned index = a_last + 1; index < b_hot; index++) touched(index, ignore);
+      touched(b_hot, leaves_b);
+      take_records(b_hot + 1, env.host.tail);
+      share = 0;
+      foreach (leaves_b[leaf]) begin
+        if (leaves_a.exists(leaf)) share = 1;
+      end
+      flip_a = flip_cycle(a_commit);
+      flip_b = flip_cycle(b_commit);
+      arrived = arrived_by(b_hot, flip_a);
+      if (share) shared_leaf++;
+      if (arrived) waiting++;
+      if (share && arrived && status_ok(a_commit)) met[lead]++;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        focused[lane] += keys.focused_between(lane, flip_a - LOOKUP_LATENCY, flip_b + LOOKUP_LATENCY);
+      end
+      if (round % 16 == 15) begin
+        cz_tb_log::info($sformatf("round %0d of %0d: %0d hot rules, rounds met with 0, 1, 2 commands ahead %0d %0d %0d",
+                                  round + 1, rounds, hot_ids.size(), met[0], met[1], met[2]));
+      end
+    end
+    env.lookups.adversarial = 0;
+    env.lookups.load_percent = 100;
+
+    met_total = met[0] + met[1] + met[2];
+    cz_tb_log::info($sformatf("measured %0d of %0d rounds with a command on a leaf that the last command before the commit touched, %0d with it waiting in the block at the flip",
+                              shared_leaf, rounds, waiting));
+    cz_tb_log::info($sformatf("measured %0d rounds met the condition: %0d as the first command of the next batch, %0d and %0d behind one and two others",
+                              met_total, met[0], met[1], met[2]));
+    cz_tb_log::info($sformatf("measured lookups aimed at the rules of each round from the first flip to the second, lane 0 %0d, lane 1 %0d",
+                              focused[0], focused[1]));
+    if (met[0] == 0) cz_tb_log::error("no round had the next batch's first command on the cleaned leaf, waiting at the flip");
+    if (focused[0] == 0 || focused[1] == 0) cz_tb_log::error("a lane had no lookup aimed at the rules of a round around its flips");
+    finish_checks();
+  endtask
+endclass
+
+// An empty commit, taken while lookups aimed at the next rule are in
+// flight, and right behind it an insert that goes to the overflow and its
+// commit. Even rounds spill a rule from a full leaf of tree 0, odd rounds
+// insert a rule that no tree can take. Each round's batch ahead deletes the
+// previous rule, so the empty commit waits for that cleanup while the insert
+// is fetched.
+class cz_test_hazard_no_drain extends cz_hazard_test;
+  localparam logic [7:0] SPILL_TOP = 8'hE8;
+
+  rule_t       fill[$];
+  int unsigned next_id;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Above every rule of the full leaf, so a spilled rule wins its keys once visible
+  function rule_t next_rule(int unsigned round);
+    rule_t       rule;
+    logic [15:0] priority_level;
+    priority_level = 16'h8000 | 16'($urandom % 16'h8000);
+    if (round % 2 == 0) rule = env.stimulus.tree0_rule(next_id, SPILL_TOP, priority_level);
+    else rule = env.stimulus.overflow_rule(next_id, priority_level);
+    tag(rule);
+    next_id++;
+    return rule;
+  endfunction
+
+  virtual task run();
+    command_t    commands[$];
+    int unsigned rounds;
+    int unsigned met;
+    int unsigned met_both;
+    int unsigned waiting;
+    int unsigned spilled;
+    int unsigned late[LANES];
+    int unsigned earlier[LANES];
+    int unsigned later[LANES];
+    rule_t       previous;
+    bit          have_previous;
+
+    rounds = plusarg("CZ_ROUNDS", 160);
+    met = 0;
+    met_both = 0;
+    waiting = 0;
+    spilled = 0;
+    late = '{default: 0};
+    earlier = '{default: 0};
+    later = '{default: 0};
+    have_previous = 0;
+    next_id = 1;
+
+    env.bring_up();
+    env.default_cuts();
+    env.lookups.source = keys;
+    env.lookups.enabled = 1;
+    keys.focus_percent = 70;
+
+    // Fill the one leaf of tree 0 that the spilled rules are eligible for
+    for (int unsigned slot = 0; slot < env.slots; slot++) begin
+      rule_t rule;
+      rule = env.stimulus.tree0_rule(next_id, SPILL_TOP, 16'h1000 + 16'(slot));
+      next_id++;
+      fill.push_back(rule);
+      commands.push_back(env.insert(rule));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "fill the spill leaf");
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      rule_t           rule;
+      command_t        tail_commands[$];
+      int unsigned     empty_commit;
+      int unsigned     insert;
+      int unsigned     closing;
+      int unsigned     in_flight[LANES];
+      longint unsigned flip_empty;
+      longint unsigned flip_closing;
+      bit              arrived;
+      bit              separate;
+
+      commands.delete();
+      rule = next_rule(round);
+      keys.focus.delete();
+      keys.focus.push_back(rule);
+      keys.others = fill;
+      if (have_previous) keys.others.push_back(previous);
+      keys.aims.delete();
+      set_traffic(round);
+
+      // Batch ahead: delete the previous rule, with deletes of absent IDs for timing
+      if (have_previous) begin
+        env.stimulus.forget(previous.rule_id);
+        commands.push_back(cz_tb_stimulus::delete_command(previous.rule_id));
+      end
+      repeat ($urandom % 3) commands.push_back(cz_tb_stimulus::delete_command(30000 + $urandom % 2000));
+      commands.push_back(cz_tb_stimulus::commit_command());
+
+      // Empty commit, the insert and its commit, written with the batch
+      // ahead or after it has completed
+      empty_commit = env.host.tail + commands.size();
+      tail_commands.push_back(cz_tb_stimulus::commit_command());
+      tail_commands.push_back(env.insert(rule));
+      tail_commands.push_back(cz_tb_stimulus::commit_command());
+      separate = cz_tb_log::chance(25);
+      if (separate) begin
+        env.run(commands, "batch ahead of the empty commit");
+        env.wait_cycles($urandom % 32);
+        empty_commit = env.host.tail;
+        commands = tail_commands;
+      end else begin
+        foreach (tail_commands[index]) commands.push_back(tail_commands[index]);
+      end
+      insert = empty_commit + 1;
+      closing = empty_commit + 2;
+      env.run(commands, "empty commit then an overflow insert");
+      env.wait_cycles(LOOKUP_LATENCY + $urandom % 48);
+      previous = rule;
+      have_previous = 1;
+
+      // Condition at the ports: the insert had arrived when the empty commit
+      // flipped, went to the overflow, and lookups of the old epoch aimed
+      // at it were in flight
+      if (env.host.sent[empty_commit].opcode != OPCODE_COMMIT || env.host.received[empty_commit].batch_count != 0) begin
+        cz_tb_log::error($sformatf("command %0d is not an empty commit", empty_commit));
+      end
+      flip_empty = flip_cycle(empty_commit);
+      flip_closing = flip_cycle(closing);
+      arrived = arrived_by(insert, flip_empty);
+      if (status_ok(insert) && env.host.received[insert].location.overflow) spilled++;
+      if (arrived) waiting++;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        in_flight[lane] = keys.focused_between(lane, flip_empty - LOOKUP_LATENCY, flip_empty - 1);
+        late[lane] += keys.focused_between(lane, flip_empty - 8, flip_empty - 1);
+        earlier[lane] += keys.focused_between(lane, 0, flip_closing - 1);
+        later[lane] += keys.focused_between(lane, flip_closing, env.cycle);
+      end
+      if (arrived && status_ok(insert) && env.host.received[insert].location.overflow &&
+          in_flight[0] + in_flight[1] > 0) begin
+        met++;
+        if (in_flight[0] > 0 && in_flight[1] > 0) met_both++;
+      end
+      if (round % 16 == 15) begin
+        cz_tb_log::info($sformatf("round %0d of %0d: %0d rounds met so far, %0d on both lanes, %0d overflow entries in use",
+                                  round + 1, rounds, met, met_both, env.model.overflow_used()));
+      end
+    end
+    env.lookups.adversarial = 0;
+    env.lookups.load_percent = 100;
+
+    cz_tb_log::info($sformatf("measured %0d of %0d inserts placed in the overflow, %0d waiting in the block when the empty commit flipped",
+                              spilled, rounds, waiting));
+    cz_tb_log::info($sformatf("measured %0d rounds met the condition, %0d of them with lookups aimed at the new rule in flight on both lanes",
+                              met, met_both));
+    cz_tb_log::info($sformatf("measured lookups aimed at the new rule in the 8 cycles before the empty commit's flip, lane 0 %0d, lane 1 %0d",
+                              late[0], late[1]));
+    cz_tb_log::info($sformatf("measured lookups aimed at the new rule before its commit, lane 0 %0d, lane 1 %0d, and after it, lane 0 %0d, lane 1 %0d",
+                              earlier[0], earlier[1], later[0], later[1]));
+    if (spilled != rounds) cz_tb_log::error($sformatf("only %0d of %0d inserts went to the overflow", spilled, rounds));
+    if (met == 0) cz_tb_log::error("no round had the overflow insert waiting at an empty commit's flip with an aimed lookup in flight");
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (earlier[lane] == 0 || later[lane] == 0) begin
+        cz_tb_log::error($sformatf("lane %0d had no lookup aimed at a new rule before or after its commit", lane));
+      end
+    end
+    finish_checks();
+  endtask
+endclass
