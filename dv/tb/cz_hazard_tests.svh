@@ -50,13 +50,43 @@ class cz_hazard_keys extends cz_key_source;
 endclass
 
 class cz_hazard_test extends cz_test;
-  cz_hazard_keys keys;
-  int unsigned   next_vrf = 1;
-  int unsigned   load[4] = '{100, 50, 20, 5};
+  cz_hazard_keys   keys;
+  int unsigned     next_vrf = 1;
+  int unsigned     load[4] = '{100, 50, 20, 5};
+
+  // Cycles of the update engine's lane pushes and overflow writes, from the
+  // top-level probe nets, as commit_latency takes them
+  longint unsigned push_cycles[$];
+  longint unsigned overflow_write_cycles[$];
 
   function new(cz_tb_env env, string name);
     super.new(env, name);
     keys = new();
+  endfunction
+
+  task watch_engine();
+    forever begin
+      env.wait_cycles(1);
+      if (env.tb_vif.engine_push) push_cycles.push_back(env.cycle - 1);
+      if (env.tb_vif.engine_overflow_write) overflow_write_cycles.push_back(env.cycle - 1);
+    end
+  endtask
+
+  // Cycles from a flip to the first of the given cycles at or after it
+  static function int first_after(longint unsigned cycles[$], longint unsigned flip);
+    foreach (cycles[index]) begin
+      if (cycles[index] >= flip) return int'(cycles[index] - flip);
+    end
+    return -1;
+  endfunction
+
+  static function string spread(int values[$]);
+    int sorted[$];
+    if (values.size() == 0) return "none";
+    sorted = values;
+    sorted.sort();
+    return $sformatf("least %0d, median %0d, most %0d over %0d", sorted[0], sorted[sorted.size() / 2],
+                     sorted[sorted.size() - 1], sorted.size());
   endfunction
 
   // Give a rule a VRF of its own, so that a key aimed at it matches no other rule
@@ -278,6 +308,7 @@ class cz_test_hazard_busy_early extends cz_hazard_test;
     int unsigned     focused[LANES];
     int unsigned     first;
     rule_t           versions[$];
+    int              push_delay[$];
 
     rounds = plusarg("CZ_ROUNDS", 160);
     low_water = env.slots / 2;
@@ -292,6 +323,9 @@ class cz_test_hazard_busy_early extends cz_hazard_test;
     env.default_cuts();
     env.lookups.source = keys;
     env.lookups.enabled = 1;
+    fork
+      watch_engine();
+    join_none
 
     // Seed the hot leaves and the other leaves
     first = env.host.tail;
@@ -367,6 +401,7 @@ class cz_test_hazard_busy_early extends cz_hazard_test;
       keys.focus = versions;
       keys.others = history;
       keys.aims.delete();
+      push_cycles.delete();
       set_traffic(round);
       env.run(commands, "cleanup then the same leaf");
       env.wait_cycles(LOOKUP_LATENCY + $urandom % 32);
@@ -387,7 +422,10 @@ class cz_test_hazard_busy_early extends cz_hazard_test;
       arrived = arrived_by(b_hot, flip_a);
       if (share) shared_leaf++;
       if (arrived) waiting++;
-      if (share && arrived && status_ok(a_commit)) met[lead]++;
+      if (share && arrived && status_ok(a_commit)) begin
+        met[lead]++;
+        if (lead == 0) push_delay.push_back(first_after(push_cycles, flip_a));
+      end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         focused[lane] += keys.focused_between(lane, flip_a - LOOKUP_LATENCY, flip_b + LOOKUP_LATENCY);
       end
@@ -406,6 +444,8 @@ class cz_test_hazard_busy_early extends cz_hazard_test;
                               met_total, met[0], met[1], met[2]));
     cz_tb_log::info($sformatf("measured lookups aimed at the rules of each round from the first flip to the second, lane 0 %0d, lane 1 %0d",
                               focused[0], focused[1]));
+    cz_tb_log::info($sformatf("measured cycles from the flip to the next batch's first engine lane push in those rounds, %s",
+                              spread(push_delay)));
     if (met[0] == 0) cz_tb_log::error("no round had the next batch's first command on the cleaned leaf, waiting at the flip");
     if (focused[0] == 0 || focused[1] == 0) cz_tb_log::error("a lane had no lookup aimed at the rules of a round around its flips");
     finish_checks();
@@ -452,6 +492,7 @@ class cz_test_hazard_no_drain extends cz_hazard_test;
     int unsigned later[LANES];
     rule_t       previous;
     bit          have_previous;
+    int          write_delay[$];
 
     rounds = plusarg("CZ_ROUNDS", 160);
     met = 0;
@@ -469,6 +510,9 @@ class cz_test_hazard_no_drain extends cz_hazard_test;
     env.lookups.source = keys;
     env.lookups.enabled = 1;
     keys.focus_percent = 70;
+    fork
+      watch_engine();
+    join_none
 
     // Fill the one leaf of tree 0 that the spilled rules are eligible for
     for (int unsigned slot = 0; slot < env.slots; slot++) begin
@@ -500,6 +544,7 @@ class cz_test_hazard_no_drain extends cz_hazard_test;
       keys.others = fill;
       if (have_previous) keys.others.push_back(previous);
       keys.aims.delete();
+      overflow_write_cycles.delete();
       set_traffic(round);
 
       // Batch ahead: delete the previous rule, with deletes of absent IDs for timing
@@ -553,6 +598,7 @@ class cz_test_hazard_no_drain extends cz_hazard_test;
           in_flight[0] + in_flight[1] > 0) begin
         met++;
         if (in_flight[0] > 0 && in_flight[1] > 0) met_both++;
+        write_delay.push_back(first_after(overflow_write_cycles, flip_empty));
       end
       if (round % 16 == 15) begin
         cz_tb_log::info($sformatf("round %0d of %0d: %0d rounds met so far, %0d on both lanes, %0d overflow entries in use",
@@ -570,6 +616,8 @@ class cz_test_hazard_no_drain extends cz_hazard_test;
                               late[0], late[1]));
     cz_tb_log::info($sformatf("measured lookups aimed at the new rule before its commit, lane 0 %0d, lane 1 %0d, and after it, lane 0 %0d, lane 1 %0d",
                               earlier[0], earlier[1], later[0], later[1]));
+    cz_tb_log::info($sformatf("measured cycles from the empty commit's flip to the insert's overflow write in those rounds, %s",
+                              spread(write_delay)));
     if (spilled != rounds) cz_tb_log::error($sformatf("only %0d of %0d inserts went to the overflow", spilled, rounds));
     if (met == 0) cz_tb_log::error("no round had the overflow insert waiting at an empty commit's flip with an aimed lookup in flight");
     for (int unsigned lane = 0; lane < LANES; lane++) begin
