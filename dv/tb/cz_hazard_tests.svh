@@ -442,7 +442,7 @@ class cz_test_hazard_busy_early extends cz_hazard_test;
                               shared_leaf, rounds, waiting));
     cz_tb_log::info($sformatf("measured %0d rounds met the condition: %0d as the first command of the next batch, %0d and %0d behind one and two others",
                               met_total, met[0], met[1], met[2]));
-    cz_tb_log::info($sformatf("measured lookups aimed at the rules of each round from the first flip to the second, lane 0 %0d, lane 1 %0d",
+    cz_tb_log::info($sformatf("measured lookups aimed at the rules of each round from 24 cycles before its first flip to 24 after its second, lane 0 %0d, lane 1 %0d",
                               focused[0], focused[1]));
     cz_tb_log::info($sformatf("measured cycles from the flip to the next batch's first engine lane push in those rounds, %s",
                               spread(push_delay)));
@@ -542,7 +542,12 @@ class cz_test_hazard_no_drain extends cz_hazard_test;
       keys.focus.delete();
       keys.focus.push_back(rule);
       keys.others = fill;
-      if (have_previous) keys.others.push_back(previous);
+
+      // Aim half of the other lookups at the rule that the batch ahead
+      // deletes, which lookups of the epoch before its commit must still hit
+      if (have_previous) begin
+        foreach (fill[index]) keys.others.push_back(previous);
+      end
       keys.aims.delete();
       overflow_write_cycles.delete();
       set_traffic(round);
