@@ -194,13 +194,12 @@ Counterexamples
 
 Each copy run by ``make model-hazards`` fails as listed. The traces of
 ``commit_not_idle`` and ``cut_not_idle`` are the top-level tests
-``r2_commits`` and ``cut_after_empty``, and the traces of three pipeline
-copies have tests of their own (Directed tests of the pipeline copies,
-below). The traces of ``busy_early`` and ``no_drain`` have no test written
-from them (Known issues). ``cz_update_checker`` also checks the rules of the
-pipeline copies in every top-level run (``assert_interlock_write_stage``,
-``assert_count_read_matches_word``, ``assert_count_matches_word`` and
-``assert_shadow_port_once``).
+``r2_commits`` and ``cut_after_empty``, and the traces of the other five
+copies have tests of their own (Directed tests of the pipeline copies, and
+Tests of the idle and drain copies, below). ``cz_update_checker`` also
+checks the rules of the pipeline copies in every top-level run
+(``assert_interlock_write_stage``, ``assert_count_read_matches_word``,
+``assert_count_matches_word`` and ``assert_shadow_port_once``).
 
 .. list-table::
    :header-rows: 1
@@ -278,3 +277,38 @@ counterexamples) gives the figures and the planted faults.
      - A shadow write lands in the cycle after a command on another leaf of
        the same tree read the shadow RAM, which is the cycle that the
        copy's stage-6 write would have shared with the read.
+
+Tests of the idle and drain copies
+----------------------------------
+
+The traces of ``busy_early`` and ``no_drain`` end in a wrong visibility
+bit, which a lookup or a completion record at the ports shows. Each test
+below repeats its trace over many rounds, with the lookup load, the idle
+phase of the lanes and the commands around the trace varied from round to
+round, and checks every completion and lookup against the reference model.
+The ports show neither the cycle in which ``busy`` drops nor the cycle in
+which the engine takes a command. Each test therefore counts the rounds in
+which the command of the trace had arrived on the memory port by the cycle
+in which ``acl_action_epoch`` changed, so that it waited in the block for
+the whole drain and cleanup, and fails when no round met its condition.
+The Test plan (Idle and drain counterexamples) gives the figures, and why
+``hazard_no_drain`` may not show the copy's fault in this RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - test
+     - condition shown
+   * - ``busy_early``
+     - ``hazard_busy_early``
+     - The last command of a batch deletes or modifies a rule of one leaf,
+       and the first command of the next batch works on that leaf, as the
+       completion records of the two commands show. It had arrived when the
+       commit between them flipped the epoch.
+   * - ``no_drain``
+     - ``hazard_no_drain``
+     - A commit with no command ahead of it in its batch flips the epoch
+       while lookups aimed at the next rule are in flight. The insert of that
+       rule had arrived by the flip, and its record places it in the
+       overflow.

@@ -685,6 +685,13 @@ test                           builds            what it drives and checks
                                                  The rounds vary the commands ahead of the delete
                                                  (0 to 11), the lookup load (100, 50, 20 and 5%)
                                                  and the idle cycle placement.
+``hazard_busy_early``          min, default      A batch whose last command deletes or modifies a
+                                                 rule of one leaf, its commit, and at once a batch
+                                                 that works on that leaf, in many rounds (Idle and
+                                                 drain counterexamples).
+``hazard_no_drain``            min, default      An empty commit with lookups in flight, then an
+                                                 insert into the overflow and its commit, in many
+                                                 rounds (Idle and drain counterexamples).
 ``bus_error_clear_busy``       min, default      Eight rounds of about 150 commands under full
                                                  lookup load, each with one completion burst
                                                  answered with SLVERR or DECERR. BUS_ERROR is
@@ -953,6 +960,74 @@ only 4 times in the default build, 3 of them with 5 commands ahead, so the
 rounds now go up to 11. Every rule of the test takes a leaf of tree 0 or a
 leaf of tree 1, so a count that misses a release changes the least-filled
 choice of a later insert.
+
+Idle and drain counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copies ``busy_early`` and ``no_drain`` of the epoch models end in a
+visibility bit that a lookup or a later command sees wrongly (Epoch protocol
+models, Tests of the idle and drain copies). Each of the two tests below
+repeats its trace over 160 rounds (``+CZ_ROUNDS``), at a lookup load of
+100, 50, 20 and 5% in turn and with the lanes' idle cycles placed at random
+or at the window ends, and checks every completion record and lookup
+against the reference model. Every rule of a round has a VRF of its own, so
+a key aimed at it matches no other rule, and both lanes aim most of their
+lookups at the rules of the round, including deleted rules and the old
+copies of modified ones.
+
+The ports show neither the cycle in which ``busy`` drops nor the cycle in
+which the engine takes a command. A round therefore counts as met when the
+command of the trace had its descriptor's last beat taken on the memory
+port no later than the cycle in which ``acl_action_epoch`` changed, as in
+``delete_reinsert``, so that it waited in the block for the drain and the
+cleanup.
+
+=====================  ===========================================  ===========================
+test                   condition, and the run fails when none met   min, default
+=====================  ===========================================  ===========================
+``hazard_busy_early``  A batch of up to six commands on other        93 and 97 of 160 rounds
+                       leaves and, last, a delete or modify of a
+                       rule that can take one leaf of tree 0 and
+                       one of tree 1. Right behind its commit the
+                       next batch starts with an insert, delete or
+                       modify on those two leaves, in 40% of the
+                       rounds behind one or two other commands.
+                       Met when that command was first in its
+                       batch, had arrived by the flip, and its
+                       record and the record of the last command
+                       ahead name a common leaf.
+``hazard_no_drain``    A batch that deletes the previous round's     142 and 146 of 160 rounds,
+                       rule, then a commit with no command ahead     131 and 122 on both
+                       of it, an insert and a commit. The insert     lanes
+                       goes to the overflow, from a full leaf of
+                       tree 0 in even rounds and as a rule that no
+                       tree can take in odd rounds. Met when the
+                       insert had arrived by the empty commit's
+                       flip, its record shows the overflow, and a
+                       lookup aimed at the new rule was presented
+                       in the 24 cycles before the flip. Half of
+                       the other aimed lookups take the deleted
+                       rule.
+=====================  ===========================================  ===========================
+
+The figures are from one run of each list line through
+``dv/run_list.sh`` with ``JOBS=1``, the runner that ``make
+test-top-hazard_busy_early`` and ``make test-top-hazard_no_drain`` call.
+Both tests also print, from the top-level probe nets of the engine's lane
+pushes, how many cycles after the flip the engine wrote. In the rounds
+met, the first push of the next batch came 29 to 75 cycles after the flip
+(median 37) at the minimum build and 29 to 83 (median 36) at the default
+build, and the insert's overflow write came 27 or 28 cycles after the empty
+commit's flip at both builds.
+
+Note that ``hazard_no_drain`` can show the copy's fault only when the
+overflow write reaches a lookup of the old epoch. Such a lookup compares
+the overflow at its stage 3 (``STAGE_OVERFLOW_COMPARE``), at the latest 2
+cycles after the flip. The package gives the drain as 19 cycles
+(``DRAIN_CYCLES``), so without it, and with the rest of the path unchanged,
+the write would still come about 8 cycles after the flip and the test would
+pass. This is reasoned from the measured figure and was not run. Neither
+test has been run against RTL that behaves as its copy.
 
 Specification rules without stimulus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
