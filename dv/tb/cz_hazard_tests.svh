@@ -348,42 +348,42 @@ class cz_test_hazard_busy_early extends cz_hazard_test;
       int unsigned     ahead;
       int unsigned     lead;
       int unsigned     victim;
-      int unsigned     a_last;
-      int unsigned     a_commit;
-      int unsigned     b_hot;
-      int unsigned     b_commit;
+      int unsigned     victim_index;
+      int unsigned     first_commit;
+      int unsigned     follower;
+      int unsigned     second_commit;
       int unsigned     used[$];
       int unsigned     candidates[$];
       bit              victim_leaves[longint unsigned];
-      bit              leaves_a[longint unsigned];
-      bit              leaves_b[longint unsigned];
+      bit              victim_touched[longint unsigned];
+      bit              follower_touched[longint unsigned];
       bit              share;
       bit              arrived;
-      longint unsigned flip_a;
-      longint unsigned flip_b;
+      longint unsigned first_flip;
+      longint unsigned second_flip;
       bit              ignore[longint unsigned];
 
       commands.delete();
       versions.delete();
       first = env.host.tail;
 
-      // Batch A: other leaves, then a delete or modify of a hot rule last
+      // First batch: other leaves, then a delete or modify of a hot rule last
       ahead = $urandom % 7;
       repeat (ahead) commands.push_back(filler_command());
       victim = hot_ids[$urandom % hot_ids.size()];
       used.push_back(victim);
       if (placed_at.exists(victim) && !placed_at[victim].overflow) victim_leaves[leaf_key(placed_at[victim])] = 1;
-      a_last = first + commands.size();
+      victim_index = first + commands.size();
       if (hot_ids.size() > low_water) commands.push_back(hot_delete(victim, versions));
       else commands.push_back(hot_modify(victim, versions));
-      a_commit = first + commands.size();
+      first_commit = first + commands.size();
       commands.push_back(cz_tb_stimulus::commit_command());
 
-      // Batch B: up to two commands elsewhere, then one on the victim's leaf
+      // Second batch: up to two commands elsewhere, then one on the victim's leaf
       lead = 0;
       if (cz_tb_log::chance(40)) lead = cz_tb_log::range(1, LEADS - 1);
       repeat (lead) commands.push_back(filler_command());
-      b_hot = first + commands.size();
+      follower = first + commands.size();
       hot_in(victim_leaves, used, candidates);
       if (candidates.size() == 0 || (hot_ids.size() < high_water && cz_tb_log::chance(40))) begin
         commands.push_back(hot_insert(versions));
@@ -395,7 +395,7 @@ class cz_test_hazard_busy_early extends cz_hazard_test;
         else commands.push_back(hot_modify(rule_id, versions));
       end
       if (cz_tb_log::chance(50) && hot_ids.size() < high_water) commands.push_back(hot_insert(versions));
-      b_commit = first + commands.size();
+      second_commit = first + commands.size();
       commands.push_back(cz_tb_stimulus::commit_command());
 
       keys.focus = versions;
@@ -408,26 +408,26 @@ class cz_test_hazard_busy_early extends cz_hazard_test;
 
       // Condition at the ports: the command on the victim's leaf had arrived
       // when the commit ahead flipped, so it waited for the whole cleanup
-      for (int unsigned index = first; index < a_last; index++) touched(index, ignore);
-      touched(a_last, leaves_a);
-      for (int unsigned index = a_last + 1; index < b_hot; index++) touched(index, ignore);
-      touched(b_hot, leaves_b);
-      take_records(b_hot + 1, env.host.tail);
+      for (int unsigned index = first; index < victim_index; index++) touched(index, ignore);
+      touched(victim_index, victim_touched);
+      for (int unsigned index = victim_index + 1; index < follower; index++) touched(index, ignore);
+      touched(follower, follower_touched);
+      take_records(follower + 1, env.host.tail);
       share = 0;
-      foreach (leaves_b[leaf]) begin
-        if (leaves_a.exists(leaf)) share = 1;
+      foreach (follower_touched[leaf]) begin
+        if (victim_touched.exists(leaf)) share = 1;
       end
-      flip_a = flip_cycle(a_commit);
-      flip_b = flip_cycle(b_commit);
-      arrived = arrived_by(b_hot, flip_a);
+      first_flip = flip_cycle(first_commit);
+      second_flip = flip_cycle(second_commit);
+      arrived = arrived_by(follower, first_flip);
       if (share) shared_leaf++;
       if (arrived) waiting++;
-      if (share && arrived && status_ok(a_commit)) begin
+      if (share && arrived && status_ok(first_commit)) begin
         met[lead]++;
-        if (lead == 0) push_delay.push_back(first_after(push_cycles, flip_a));
+        if (lead == 0) push_delay.push_back(first_after(push_cycles, first_flip));
       end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        focused[lane] += keys.focused_between(lane, flip_a - LOOKUP_LATENCY, flip_b + LOOKUP_LATENCY);
+        focused[lane] += keys.focused_between(lane, first_flip - LOOKUP_LATENCY, second_flip + LOOKUP_LATENCY);
       end
       if (round % 16 == 15) begin
         cz_tb_log::info($sformatf("round %0d of %0d: %0d hot rules, rounds met with 0, 1, 2 commands ahead %0d %0d %0d",
