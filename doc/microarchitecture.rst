@@ -429,7 +429,8 @@ batch log (one ``batch_record_t`` per ``log_push``).
 
 The engine prefetches up to four free action indices into its own buffer
 (``cz_update_lanes``), and the epoch controller reads up to four more ahead
-of use, so up to eight entries are outside the free list at any time. They
+of use (``FREE_LIST_READ_AHEAD``), so up to eight entries are outside the free
+list at any time. They
 are still free, because only the engine takes from the list. A check that
 counts the free list after cleanup must allow for them (``ACTION_ENTRIES``
 minus live rules minus the entries held in the two buffers).

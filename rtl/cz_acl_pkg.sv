@@ -350,6 +350,11 @@ package cz_acl_pkg;
   // or an overflow bit. The flip is seen by lookups presented in its cycle.
   localparam int unsigned DRAIN_CYCLES = STAGE_ACTION_READ + 2;
 
+  // Epoch controller buffers, each a power of two
+  localparam int unsigned CLEANUP_RECORD_DEPTH = 4;
+  localparam int unsigned CLEANUP_PUSH_DEPTH = 4;
+  localparam int unsigned FREE_LIST_READ_AHEAD = 4;
+
   // Status codes
   typedef enum logic [7:0] {
     STATUS_OK             = 8'd0,

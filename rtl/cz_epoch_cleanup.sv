@@ -59,14 +59,23 @@ module cz_epoch_cleanup
   output logic [ACTION_INDEX_W-1:0] free_push_index
 );
 
-  localparam int unsigned RECORD_DEPTH = 4;
+  localparam int unsigned RECORD_DEPTH = CLEANUP_RECORD_DEPTH;
   localparam int unsigned RECORD_POINTER_W = $clog2(RECORD_DEPTH);
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
-  localparam int unsigned PUSH_DEPTH = 4;
+  localparam int unsigned PUSH_DEPTH = CLEANUP_PUSH_DEPTH;
   localparam int unsigned PUSH_POINTER_W = $clog2(PUSH_DEPTH);
   localparam int unsigned PUSH_COUNT_W = $clog2(PUSH_DEPTH + 1);
-  localparam int unsigned INFLIGHT_W = 2;
+  localparam int unsigned SHADOW_STAGES = 3;
+  localparam int unsigned INFLIGHT_W = $clog2(SHADOW_STAGES + 1);
   localparam int unsigned OVERFLOW_INDEX_W = $clog2(OVERFLOW);
+
+  // Check that both buffers wrap with their pointers
+  if (RECORD_DEPTH < 2 || RECORD_DEPTH != 1 << RECORD_POINTER_W) begin : g_record_depth
+    $error("CLEANUP_RECORD_DEPTH must be a power of two from 2");
+  end
+  if (PUSH_DEPTH < 2 || PUSH_DEPTH != 1 << PUSH_POINTER_W) begin : g_push_depth
+    $error("CLEANUP_PUSH_DEPTH must be a power of two from 2");
+  end
 
   // Pushed visibility word of one leaf
   typedef struct packed {

@@ -74,6 +74,7 @@ module cz_epoch_ctrl
   localparam int unsigned LOG_COUNT_W = $clog2(BATCH_LIMIT + 1);
   localparam int unsigned FREE_ADDRESS_W = $clog2(ACTION_DEPTH);
   localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned EVENT_ADDRESS_W = $bits(ecc_event.address);
 
   // Scrub and error report targets: shadow RAMs, then free list, then batch log
   localparam int unsigned TARGET_FREE = TREES;
@@ -86,6 +87,14 @@ module cz_epoch_ctrl
   // The sweep covers the deepest RAM, the free list
   localparam int unsigned SWEEP_W = FREE_ADDRESS_W;
   localparam logic [SWEEP_W-1:0] SWEEP_LAST = SWEEP_W'(ACTION_DEPTH - 1);
+
+  // Check that the sweep and scrub addresses reach every RAM and fit an event
+  if (ACTION_DEPTH < LEAVES || ACTION_DEPTH < BATCH_LIMIT) begin : g_sweep_depth
+    $error("ACTION_DEPTH must be at least LEAVES and BATCH_LIMIT");
+  end
+  if (SCRUB_ADDRESS_W > EVENT_ADDRESS_W) begin : g_event_address
+    $error("the free list address does not fit the ECC event address");
+  end
 
   typedef enum logic {
     STATE_SWEEP = 1'b0,
@@ -113,9 +122,9 @@ module cz_epoch_ctrl
   logic          [        TARGETS-1:0]                   target_corrected;
   logic          [        TARGETS-1:0]                   target_access;
   logic          [        TARGETS-1:0]                   target_write;
-  logic          [        TARGETS-1:0][            15:0] target_address;
-  logic          [        TARGETS-1:0][            15:0] target_address_d1_q;
-  logic          [        TARGETS-1:0][            15:0] target_address_d2_q;
+  logic          [        TARGETS-1:0][EVENT_ADDRESS_W-1:0] target_address;
+  logic          [        TARGETS-1:0][EVENT_ADDRESS_W-1:0] target_address_d1_q;
+  logic          [        TARGETS-1:0][EVENT_ADDRESS_W-1:0] target_address_d2_q;
   logic          [        TARGETS-1:0][SCRUB_DATA_W-1:0] target_read_data;
   logic          [        TARGETS-1:0][ MEMORY_ID_W-1:0] target_memory;
   logic          [        TARGETS-1:0]                   target_inject_taken;
@@ -350,7 +359,7 @@ module cz_epoch_ctrl
     assign shadow_read_data[tree] = VIS_W'(shadow_ram_read_data[tree]);
     assign target_access[tree] = other_access;
     assign target_write[tree] = ram_enable && ram_write && !scrub_write[tree];
-    assign target_address[tree] = 16'(ram_address);
+    assign target_address[tree] = EVENT_ADDRESS_W'(ram_address);
     assign target_read_data[tree] = SCRUB_DATA_W'(shadow_ram_read_data[tree]);
     assign target_memory[tree] = MEMORY;
   end
@@ -435,7 +444,7 @@ module cz_epoch_ctrl
 
   assign target_access[TARGET_FREE] = sweep || list_ram_enable;
   assign target_write[TARGET_FREE] = sweep || (list_ram_enable && list_ram_write);
-  assign target_address[TARGET_FREE] = 16'(free_ram_address);
+  assign target_address[TARGET_FREE] = EVENT_ADDRESS_W'(free_ram_address);
   assign target_read_data[TARGET_FREE] = SCRUB_DATA_W'(free_ram_read_data);
   assign target_memory[TARGET_FREE] = memory_id(MEMORY_FREE_LIST, 0, 0, 0);
 
@@ -501,7 +510,7 @@ module cz_epoch_ctrl
 
   assign target_access[TARGET_LOG] = sweep || cleanup_log_read || log_accept;
   assign target_write[TARGET_LOG] = sweep || log_accept;
-  assign target_address[TARGET_LOG] = 16'(log_ram_address);
+  assign target_address[TARGET_LOG] = EVENT_ADDRESS_W'(log_ram_address);
   assign target_read_data[TARGET_LOG] = SCRUB_DATA_W'(log_ram_read_data);
   assign target_memory[TARGET_LOG] = memory_id(MEMORY_BATCH_LOG, 0, 0, 0);
 

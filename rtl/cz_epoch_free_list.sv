@@ -31,10 +31,15 @@ module cz_epoch_free_list
   input  logic                      ram_read_uncorrectable
 );
 
-  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned PREFETCH_DEPTH = FREE_LIST_READ_AHEAD;
   localparam int unsigned PREFETCH_POINTER_W = $clog2(PREFETCH_DEPTH);
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam logic [FREE_ADDRESS_W-1:0] LAST_ADDRESS = FREE_ADDRESS_W'(ACTION_DEPTH - 1);
+
+  // Check that the read-ahead buffer wraps with its pointers
+  if (PREFETCH_DEPTH < 2 || PREFETCH_DEPTH != 1 << PREFETCH_POINTER_W) begin : g_prefetch_depth
+    $error("FREE_LIST_READ_AHEAD must be a power of two from 2");
+  end
 
   logic                                              filled_q;
   logic [    FREE_ADDRESS_W-1:0]                     head_q;

@@ -3,8 +3,9 @@
 module cz_epoch_checker
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES = TREES_DEFAULT,
-  localparam int unsigned LOG_COUNT_W = $clog2(BATCH_MAX + 1)
+  parameter  int unsigned TREES       = TREES_DEFAULT,
+  parameter  int unsigned BATCH_LIMIT = BATCH_MAX,
+  localparam int unsigned LOG_COUNT_W = $clog2(BATCH_LIMIT + 1)
 ) (
   input logic                   clk,
   input logic                   rst_n,
@@ -112,8 +113,8 @@ module cz_epoch_checker
   assert_pop_available: assert property (free_pop |-> free_available)
     else $error("free pop without an available entry");
 
-  assert_log_bound: assert property (log_push |-> log_count < LOG_COUNT_W'(BATCH_MAX))
-    else $error("batch log push past BATCH_MAX");
+  assert_log_bound: assert property (log_push |-> log_count < LOG_COUNT_W'(BATCH_LIMIT))
+    else $error("batch log push past the batch limit of %0d", BATCH_LIMIT);
 
   // Idle as the microarchitecture defines it
   assert_idle_definition: assert property (idle == (init_done && !busy && queues_empty))

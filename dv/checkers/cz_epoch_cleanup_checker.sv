@@ -1,11 +1,13 @@
 // Epoch cleanup buffer checker
 
-module cz_epoch_cleanup_checker #(
-  parameter int unsigned TREES          = 4,
-  parameter int unsigned RECORD_DEPTH   = 4,
-  parameter int unsigned RECORD_COUNT_W = 3,
-  parameter int unsigned PUSH_DEPTH     = 4,
-  parameter int unsigned PUSH_COUNT_W   = 3
+module cz_epoch_cleanup_checker
+  import cz_acl_pkg::*;
+#(
+  parameter int unsigned TREES          = TREES_DEFAULT,
+  parameter int unsigned RECORD_DEPTH   = CLEANUP_RECORD_DEPTH,
+  parameter int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1),
+  parameter int unsigned PUSH_DEPTH     = CLEANUP_PUSH_DEPTH,
+  parameter int unsigned PUSH_COUNT_W   = $clog2(PUSH_DEPTH + 1)
 ) (
   input logic                                        clk,
   input logic                                        rst_n,

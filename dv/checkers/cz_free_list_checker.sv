@@ -5,7 +5,7 @@ module cz_free_list_checker
 #(
   parameter  int unsigned ACTION_DEPTH     = ACTION_ENTRIES,
   localparam int unsigned FREE_COUNT_W     = $clog2(ACTION_DEPTH + 1),
-  localparam int unsigned PREFETCH_COUNT_W = 3
+  localparam int unsigned PREFETCH_COUNT_W = $clog2(FREE_LIST_READ_AHEAD + 1)
 ) (
   input logic                        clk,
   input logic                        rst_n,

@@ -3,12 +3,13 @@
 module cz_free_list_formal
   import cz_acl_pkg::*;
 #(
-  parameter  int unsigned ACTION_DEPTH   = 6,
-  parameter  bit          DROP_READS     = 1'b0,
-  localparam int unsigned ADDRESS_W      = $clog2(ACTION_DEPTH),
-  localparam int unsigned COUNT_W        = $clog2(ACTION_DEPTH + 1),
-  localparam int unsigned CHECK_W        = secded_check_bits(ACTION_INDEX_W),
-  localparam int unsigned PREFETCH_DEPTH = 4
+  parameter  int unsigned ACTION_DEPTH       = 6,
+  parameter  bit          DROP_READS         = 1'b0,
+  localparam int unsigned ADDRESS_W          = $clog2(ACTION_DEPTH),
+  localparam int unsigned COUNT_W            = $clog2(ACTION_DEPTH + 1),
+  localparam int unsigned CHECK_W            = secded_check_bits(ACTION_INDEX_W),
+  localparam int unsigned PREFETCH_DEPTH     = FREE_LIST_READ_AHEAD,
+  localparam int unsigned PREFETCH_POINTER_W = $clog2(PREFETCH_DEPTH)
 ) (
   input logic clk,
   input logic rst_n,
@@ -199,7 +200,7 @@ module cz_free_list_formal
   end
 
   for (genvar slot = 0; slot < PREFETCH_DEPTH; slot++) begin : g_prefetch
-    assign prefetch_live[slot] = 32'(2'(slot - 32'(u_free_list.prefetch_head_q))) < 32'(u_free_list.prefetch_used_q);
+    assign prefetch_live[slot] = 32'(PREFETCH_POINTER_W'(slot - 32'(u_free_list.prefetch_head_q))) < 32'(u_free_list.prefetch_used_q);
   end
 
   always_comb begin
@@ -280,7 +281,8 @@ module cz_free_list_formal
       assert (u_ram.u_decode.read_issued_q == u_free_list.read_pending_q[0]);
       assert (u_ram.u_decode.read_data_valid_q == u_free_list.read_pending_q[1]);
       assert (32'(u_free_list.prefetch_used_q) + 32'(reads_in_flight) <= PREFETCH_DEPTH);
-      assert (2'(u_free_list.prefetch_tail_q - u_free_list.prefetch_head_q) == 2'(u_free_list.prefetch_used_q));
+      assert (PREFETCH_POINTER_W'(u_free_list.prefetch_tail_q - u_free_list.prefetch_head_q) ==
+              PREFETCH_POINTER_W'(u_free_list.prefetch_used_q));
       if (listed_q) begin
         assert ((COUNT_W + 3)'(u_free_list.stored_q) + reads_in_flight +
                 (COUNT_W + 3)'(u_free_list.prefetch_used_q) + held_count + dropped_count ==

@@ -1,6 +1,6 @@
 // Testbench checker binds
 
-bind cz_epoch_ctrl cz_epoch_checker #(.TREES(TREES)) u_epoch_checker (
+bind cz_epoch_ctrl cz_epoch_checker #(.TREES(TREES), .BATCH_LIMIT(BATCH_LIMIT)) u_epoch_checker (
   .clk, .rst_n, .epoch, .commit_request, .commit_done, .queues_empty, .busy, .idle,
   .shadow_read, .shadow_write, .free_available, .free_pop, .log_push, .match_push,
   .match_push_full, .match_slot_write(match_write.slot_write), .overflow_write_valid,
