@@ -322,10 +322,20 @@ module cz_epoch_cleanup
       stage3_q <= '0;
     end else begin
       stage1_q.valid <= shadow_issue;
-      stage1_q.tree <= op_tree;
-      stage1_q.leaf <= op_leaf;
-      stage2_q <= stage1_q;
-      stage3_q <= stage2_q;
+      stage2_q.valid <= stage1_q.valid;
+      stage3_q.valid <= stage2_q.valid;
+      if (shadow_issue) begin
+        stage1_q.tree <= op_tree;
+        stage1_q.leaf <= op_leaf;
+      end
+      if (stage1_q.valid) begin
+        stage2_q.tree <= stage1_q.tree;
+        stage2_q.leaf <= stage1_q.leaf;
+      end
+      if (stage2_q.valid) begin
+        stage3_q.tree <= stage2_q.tree;
+        stage3_q.leaf <= stage2_q.leaf;
+      end
     end
   end
 

@@ -122,6 +122,8 @@ module cz_epoch_ctrl
   logic          [        TARGETS-1:0]                   target_corrected;
   logic          [        TARGETS-1:0]                   target_access;
   logic          [        TARGETS-1:0]                   target_write;
+  logic          [        TARGETS-1:0]                   target_read;
+  logic          [        TARGETS-1:0]                   target_read_d1_q;
   logic          [        TARGETS-1:0][EVENT_ADDRESS_W-1:0] target_address;
   logic          [        TARGETS-1:0][EVENT_ADDRESS_W-1:0] target_address_d1_q;
   logic          [        TARGETS-1:0][EVENT_ADDRESS_W-1:0] target_address_d2_q;
@@ -359,6 +361,7 @@ module cz_epoch_ctrl
     assign shadow_read_data[tree] = VIS_W'(shadow_ram_read_data[tree]);
     assign target_access[tree] = other_access;
     assign target_write[tree] = ram_enable && ram_write && !scrub_write[tree];
+    assign target_read[tree] = ram_enable && !ram_write;
     assign target_address[tree] = EVENT_ADDRESS_W'(ram_address);
     assign target_read_data[tree] = SCRUB_DATA_W'(shadow_ram_read_data[tree]);
     assign target_memory[tree] = MEMORY;
@@ -444,6 +447,7 @@ module cz_epoch_ctrl
 
   assign target_access[TARGET_FREE] = sweep || list_ram_enable;
   assign target_write[TARGET_FREE] = sweep || (list_ram_enable && list_ram_write);
+  assign target_read[TARGET_FREE] = free_ram_enable && !free_ram_write;
   assign target_address[TARGET_FREE] = EVENT_ADDRESS_W'(free_ram_address);
   assign target_read_data[TARGET_FREE] = SCRUB_DATA_W'(free_ram_read_data);
   assign target_memory[TARGET_FREE] = memory_id(MEMORY_FREE_LIST, 0, 0, 0);
@@ -510,6 +514,7 @@ module cz_epoch_ctrl
 
   assign target_access[TARGET_LOG] = sweep || cleanup_log_read || log_accept;
   assign target_write[TARGET_LOG] = sweep || log_accept;
+  assign target_read[TARGET_LOG] = log_ram_enable && !log_ram_write;
   assign target_address[TARGET_LOG] = EVENT_ADDRESS_W'(log_ram_address);
   assign target_read_data[TARGET_LOG] = SCRUB_DATA_W'(log_ram_read_data);
   assign target_memory[TARGET_LOG] = memory_id(MEMORY_BATCH_LOG, 0, 0, 0);
@@ -597,10 +602,24 @@ module cz_epoch_ctrl
     .ready     (scrub_ready)
   );
 
-  // Read addresses follow the data by two cycles
+  // Carry each read address to its data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_read_d1_q <= '0;
+    end else begin
+      target_read_d1_q <= target_read;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    target_address_d1_q <= target_address;
-    target_address_d2_q <= target_address_d1_q;
+    for (int unsigned target = 0; target < TARGETS; target++) begin
+      if (target_read[target]) begin
+        target_address_d1_q[target] <= target_address[target];
+      end
+      if (target_read_d1_q[target]) begin
+        target_address_d2_q[target] <= target_address_d1_q[target];
+      end
+    end
   end
 
   // Report one event a cycle, uncorrectable first
