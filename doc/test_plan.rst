@@ -1026,8 +1026,8 @@ the overflow at its stage 3 (``STAGE_OVERFLOW_COMPARE``), at the latest 2
 cycles after the flip. The package gives the drain as 19 cycles
 (``DRAIN_CYCLES``), so without it, and with the rest of the path unchanged,
 the write would still come about 8 cycles after the flip and the test would
-pass. This is reasoned from the measured figure and was not run. Neither
-test has been run against RTL that behaves as its copy.
+pass. The run of ``epoch_drain_skipped`` with assertions off bears this out
+(Probe results).
 
 Specification rules without stimulus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1327,7 +1327,7 @@ own file under the instance that the checker names (for example
 Probe results
 ~~~~~~~~~~~~~
 
-The table gives the result of each of the 86 rows, with the comment row
+The table gives the result of each of the 88 rows, with the comment row
 left out, from the runs below. Every run used the RTL as it was before the
 latest merge from the main line, which changed the descriptor reader, the
 bucket match unit and the hit counters, and no row has been run on the
@@ -1370,7 +1370,7 @@ switch column and the idle random mix existed), marked as the earlier run.
 The eight rows added on the main line show the result of their own runs,
 described below the table.
 
-Of the 86 rows, 85 fired a named assertion and 1 did not fire.
+Of the 88 rows, 87 fired a named assertion and 1 did not fire.
 ``read_claim_ignores_requested_open`` stopped on a third checker, and its
 fault cannot reach the assertions it names (Twins and write-side limits).
 ``make probes`` therefore ends with a failure status.
@@ -1816,6 +1816,16 @@ fault cannot reach the assertions it names (Twins and write-side limits).
      - ``free_list_scrub_min_marten``
      - ``u_update_engine.u_front.u_directory.u_rule_directory_checker.assert_write_not_scrub``
      - fired, in its own run
+   * - ``epoch_busy_drops_before_cleanup_writes``
+     - the cleanup walk ends once the log records are taken, with its writes still to come
+     - ``hazard_busy_early_min_thistle``
+     - ``u_epoch_ctrl.u_epoch_checker.assert_push_only_busy``
+     - fired, in its own run (below)
+   * - ``epoch_drain_skipped``
+     - ``drain_done`` held set, so the cleanup and the next batch skip the drain
+     - ``hazard_no_drain_min_tamarind``
+     - ``u_epoch_ctrl.u_epoch_checker.assert_drain_quiet``
+     - fired, in its own run (below)
 
 The twelve rows of ``cz_lookup_queue_checker``, ``cz_epoch_cleanup_checker``,
 ``cz_descriptor_buffer_checker`` and ``cz_rule_directory_checker`` were each
@@ -1872,6 +1882,32 @@ write, and stopped ``leaf_alternation_min_clover`` at 330,105 ps
 (``ONLY=shadow_read_beside_write KEEP=1 JOBS=1
 dv/checkers/run_probes.sh``, after a passing baseline run). None of the
 four rows has been run in a full ``make probes``.
+
+The last two rows are the faults of the epoch model copies ``busy_early``
+and ``no_drain``, each run against the test written from its trace (Idle and
+drain counterexamples). ``epoch_busy_drops_before_cleanup_writes`` ends the
+cleanup walk once every log record has been taken, without waiting for the
+shadow stages, the push buffers or the release report, so ``busy`` drops
+with cleanup writes still to come. ``epoch_drain_skipped`` holds
+``drain_done`` set, so neither the cleanup writes nor the next batch wait
+for the drain. The two rows ran together (``ONLY="epoch_busy_drops_before_cleanup_writes
+epoch_drain_skipped" KEEP=1 JOBS=2 dv/checkers/run_probes.sh``), and both
+baseline runs passed. The faults stopped their tests at 331,675 ps on
+``assert_push_only_busy`` and at 331,695 ps on ``assert_drain_quiet``
+(cycles 33,167 and 33,169, about 390 and 330 cycles after initialization),
+so each fires at an early cleanup and needs no round of its trace.
+
+Each faulty model was also run from its kept build with
+``+verilator+noassert``, against its own test and against
+``random_mix_min_birch``. With ``busy`` dropping early, both tests failed on
+completion records whose slot differed from the reference model's (first at
+cycle 33,734 in ``hazard_busy_early`` and 37,689 in ``random_mix``) and
+stopped at their error limit of 20, so the ports show this fault in any
+batch with cleanup writes. With the drain skipped, both tests passed, so
+only ``assert_drain_quiet`` sees that fault. In that run of
+``hazard_no_drain`` the insert's overflow write came 12 to 16 cycles after
+the empty commit's flip (median 14, over 138 rounds), which is still after
+every lookup of the old epoch has compared the overflow.
 
 Single-row runs of the ring fetch probes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
