@@ -567,6 +567,7 @@ package cz_acl_pkg;
   localparam int unsigned BUILD_OVERFLOW_SHIFT = 16;
   localparam int unsigned BUILD_OVERFLOW_W = 9;
 
+  localparam int unsigned RING_ADDRESS_W = 64;
   localparam int unsigned RING_INDEX_W = 16;
   localparam int unsigned RING_SIZE_W = 4;
 

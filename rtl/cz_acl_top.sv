@@ -50,35 +50,35 @@ module cz_acl_top
   input  logic        s_axil_rready,
 
   // Memory port, AXI4 manager
-  output logic [ 63:0] m_axi_awaddr,
-  output logic [  7:0] m_axi_awlen,
-  output logic [  2:0] m_axi_awsize,
-  output logic [  1:0] m_axi_awburst,
-  output logic [  3:0] m_axi_awcache,
-  output logic [  2:0] m_axi_awprot,
-  output logic         m_axi_awvalid,
-  input  logic         m_axi_awready,
-  output logic [127:0] m_axi_wdata,
-  output logic [ 15:0] m_axi_wstrb,
-  output logic         m_axi_wlast,
-  output logic         m_axi_wvalid,
-  input  logic         m_axi_wready,
-  input  logic [  1:0] m_axi_bresp,
-  input  logic         m_axi_bvalid,
-  output logic         m_axi_bready,
-  output logic [ 63:0] m_axi_araddr,
-  output logic [  7:0] m_axi_arlen,
-  output logic [  2:0] m_axi_arsize,
-  output logic [  1:0] m_axi_arburst,
-  output logic [  3:0] m_axi_arcache,
-  output logic [  2:0] m_axi_arprot,
-  output logic         m_axi_arvalid,
-  input  logic         m_axi_arready,
-  input  logic [127:0] m_axi_rdata,
-  input  logic [  1:0] m_axi_rresp,
-  input  logic         m_axi_rlast,
-  input  logic         m_axi_rvalid,
-  output logic         m_axi_rready,
+  output logic [RING_ADDRESS_W-1:0] m_axi_awaddr,
+  output logic [               7:0] m_axi_awlen,
+  output logic [               2:0] m_axi_awsize,
+  output logic [               1:0] m_axi_awburst,
+  output logic [               3:0] m_axi_awcache,
+  output logic [               2:0] m_axi_awprot,
+  output logic                      m_axi_awvalid,
+  input  logic                      m_axi_awready,
+  output logic [             127:0] m_axi_wdata,
+  output logic [              15:0] m_axi_wstrb,
+  output logic                      m_axi_wlast,
+  output logic                      m_axi_wvalid,
+  input  logic                      m_axi_wready,
+  input  logic [               1:0] m_axi_bresp,
+  input  logic                      m_axi_bvalid,
+  output logic                      m_axi_bready,
+  output logic [RING_ADDRESS_W-1:0] m_axi_araddr,
+  output logic [               7:0] m_axi_arlen,
+  output logic [               2:0] m_axi_arsize,
+  output logic [               1:0] m_axi_arburst,
+  output logic [               3:0] m_axi_arcache,
+  output logic [               2:0] m_axi_arprot,
+  output logic                      m_axi_arvalid,
+  input  logic                      m_axi_arready,
+  input  logic [             127:0] m_axi_rdata,
+  input  logic [               1:0] m_axi_rresp,
+  input  logic                      m_axi_rlast,
+  input  logic                      m_axi_rvalid,
+  output logic                      m_axi_rready,
 
   output logic irq
 );
@@ -519,21 +519,21 @@ module cz_acl_top
   assign epoch_regs_idle = epoch_engine_idle;
 
   // Ring fetch and registers
-  logic                    regs_fetch_ring_enable;
-  logic [            63:0] regs_fetch_command_base;
-  logic [ RING_SIZE_W-1:0] regs_fetch_command_size;
-  logic [RING_INDEX_W-1:0] regs_fetch_command_tail;
-  logic [            63:0] regs_fetch_completion_base;
-  logic [ RING_SIZE_W-1:0] regs_fetch_completion_size;
-  logic [RING_INDEX_W-1:0] regs_fetch_completion_head;
-  logic                    regs_fetch_error_clear;
-  logic [RING_INDEX_W-1:0] fetch_regs_command_head;
-  logic [RING_INDEX_W-1:0] fetch_regs_completion_tail;
-  logic                    fetch_regs_running;
-  logic                    fetch_regs_stopped;
-  logic [ BUS_ERROR_W-1:0] fetch_regs_error;
-  logic [            63:0] fetch_regs_error_address;
-  logic                    fetch_regs_completion_written;
+  logic                      regs_fetch_ring_enable;
+  logic [RING_ADDRESS_W-1:0] regs_fetch_command_base;
+  logic [   RING_SIZE_W-1:0] regs_fetch_command_size;
+  logic [  RING_INDEX_W-1:0] regs_fetch_command_tail;
+  logic [RING_ADDRESS_W-1:0] regs_fetch_completion_base;
+  logic [   RING_SIZE_W-1:0] regs_fetch_completion_size;
+  logic [  RING_INDEX_W-1:0] regs_fetch_completion_head;
+  logic                      regs_fetch_error_clear;
+  logic [  RING_INDEX_W-1:0] fetch_regs_command_head;
+  logic [  RING_INDEX_W-1:0] fetch_regs_completion_tail;
+  logic                      fetch_regs_running;
+  logic                      fetch_regs_stopped;
+  logic [   BUS_ERROR_W-1:0] fetch_regs_error;
+  logic [RING_ADDRESS_W-1:0] fetch_regs_error_address;
+  logic                      fetch_regs_completion_written;
 
   cz_ring_fetch u_ring_fetch (
     .clk               (clk),

@@ -17,7 +17,7 @@ module cz_descriptor_reader
   output logic [  RING_INDEX_W-1:0] command_head,
   output logic                      running,
   output logic                      stopped,
-  output logic [  RING_ERROR_W-1:0] error,
+  output logic [   BUS_ERROR_W-1:0] error,
   output logic [RING_ADDRESS_W-1:0] error_address,
 
   // Write responses, watched for errors, and the address of the burst the
@@ -196,7 +196,7 @@ module cz_descriptor_reader
   logic                      command_valid_q;
   logic                      stopped_q;
   logic                      restart_blocked_q;
-  logic [  RING_ERROR_W-1:0] error_q;
+  logic [   BUS_ERROR_W-1:0] error_q;
   logic [RING_ADDRESS_W-1:0] error_address_q;
   logic [  OPEN_COUNT_W-1:0] requested_q;
   logic                      buffer_empty;

@@ -45,21 +45,21 @@ module cz_regs
   input logic        [  LANES-1:0]      idle_violation,
 
   // Ring fetch
-  output logic                    ring_enable,
-  output logic [            63:0] command_base,
-  output logic [ RING_SIZE_W-1:0] command_size,
-  output logic [RING_INDEX_W-1:0] command_tail,
-  output logic [            63:0] completion_base,
-  output logic [ RING_SIZE_W-1:0] completion_size,
-  output logic [RING_INDEX_W-1:0] completion_head,
-  output logic                    error_clear,
-  input  logic [RING_INDEX_W-1:0] command_head,
-  input  logic [RING_INDEX_W-1:0] completion_tail,
-  input  logic                    ring_running,
-  input  logic                    ring_stopped,
-  input  logic [ BUS_ERROR_W-1:0] bus_error,
-  input  logic [            63:0] bus_error_address,
-  input  logic                    completion_written,
+  output logic                      ring_enable,
+  output logic [RING_ADDRESS_W-1:0] command_base,
+  output logic [   RING_SIZE_W-1:0] command_size,
+  output logic [  RING_INDEX_W-1:0] command_tail,
+  output logic [RING_ADDRESS_W-1:0] completion_base,
+  output logic [   RING_SIZE_W-1:0] completion_size,
+  output logic [  RING_INDEX_W-1:0] completion_head,
+  output logic                      error_clear,
+  input  logic [  RING_INDEX_W-1:0] command_head,
+  input  logic [  RING_INDEX_W-1:0] completion_tail,
+  input  logic                      ring_running,
+  input  logic                      ring_stopped,
+  input  logic [   BUS_ERROR_W-1:0] bus_error,
+  input  logic [RING_ADDRESS_W-1:0] bus_error_address,
+  input  logic                      completion_written,
 
   // Lookup configuration
   output logic [ACTION_W-1:0] miss_action,
@@ -291,14 +291,14 @@ module cz_regs
   assign bank_write_error = !register_mapped(axil_write_word);
 
   // Control and ring registers
-  logic [            31:0] control_q;
-  logic [            63:0] command_base_q;
-  logic [ RING_SIZE_W-1:0] command_size_q;
-  logic [RING_INDEX_W-1:0] command_tail_q;
-  logic [            63:0] completion_base_q;
-  logic [ RING_SIZE_W-1:0] completion_size_q;
-  logic [RING_INDEX_W-1:0] completion_head_q;
-  logic                    ring_configurable;
+  logic [              31:0] control_q;
+  logic [RING_ADDRESS_W-1:0] command_base_q;
+  logic [   RING_SIZE_W-1:0] command_size_q;
+  logic [  RING_INDEX_W-1:0] command_tail_q;
+  logic [RING_ADDRESS_W-1:0] completion_base_q;
+  logic [   RING_SIZE_W-1:0] completion_size_q;
+  logic [  RING_INDEX_W-1:0] completion_head_q;
+  logic                      ring_configurable;
 
   // Base and size writes land only while the ring is disabled
   assign ring_configurable = !control_q[CONTROL_RING_ENABLE];

@@ -21,7 +21,7 @@ module cz_ring_fetch
   output logic [  RING_INDEX_W-1:0] completion_tail,
   output logic                      running,
   output logic                      stopped,
-  output logic [  RING_ERROR_W-1:0] error,
+  output logic [   BUS_ERROR_W-1:0] error,
   output logic [RING_ADDRESS_W-1:0] error_address,
   output logic                      completion_written,
 

@@ -1,16 +1,12 @@
 // Ring fetch constants and index functions
 
 package cz_ring_pkg;
+  import cz_acl_pkg::RING_INDEX_W;
+  import cz_acl_pkg::RING_SIZE_W;
 
   localparam int unsigned BEAT_BYTES = 16;
   localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
   localparam int unsigned PAGE_BYTES = 4096;
-
-  // Ring register widths
-  localparam int unsigned RING_ADDRESS_W = 64;
-  localparam int unsigned RING_INDEX_W = 16;
-  localparam int unsigned RING_SIZE_W = 4;
-  localparam int unsigned RING_ERROR_W = 4;
 
   // Fixed AXI attributes: INCR bursts of full beats, normal non-cacheable
   // non-bufferable, so a completion's B response means the record is in memory
