@@ -423,6 +423,15 @@ package cz_acl_pkg;
   // Commands held between the directory read and issue
   localparam int unsigned ENGINE_LOOKUP_DEPTH = 2;
 
+  // Update engine pipeline, queues and counts
+  localparam int unsigned ENGINE_LOOKUP_COUNT_W = $clog2(ENGINE_LOOKUP_DEPTH + 1);
+  localparam int unsigned ENGINE_BACK_STAGES = 6;
+  localparam int unsigned ENGINE_PAYLOAD_DEPTH = 8;
+  localparam int unsigned ENGINE_COMPLETION_DEPTH = 8;
+  localparam int unsigned ENGINE_FREE_DEPTH = 4;
+  localparam int unsigned WRITE_QUEUE_DEPTH = 2;
+  localparam int unsigned ENGINE_BATCH_COUNT_W = $clog2(BATCH_MAX + 1);
+
   // Completion record: 16 bytes, little-endian 32-bit words
   //   word 0 bits 15:0 ring index, bits 23:16 opcode, bits 31:24 status
   //   word 1 bits 14:0 rule ID, bits 31:16 epoch after the command
