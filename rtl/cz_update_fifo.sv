@@ -17,6 +17,11 @@ module cz_update_fifo #(
   output logic [COUNT_W-1:0] count
 );
 
+  // The pointers wrap by overflow, so the depth must fill them exactly
+  if (DEPTH < 2 || DEPTH != 2 ** POINTER_W) begin : g_depth_check
+    $fatal(1, "cz_update_fifo: DEPTH %0d is not a power of two of at least 2", DEPTH);
+  end
+
   logic [    DEPTH-1:0][WIDTH-1:0] entry_q;
   logic [POINTER_W-1:0]            head_q;
   logic [POINTER_W-1:0]            tail_q;
