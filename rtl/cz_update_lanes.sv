@@ -4,7 +4,9 @@ module cz_update_lanes
   import cz_acl_pkg::*;
 #(
   parameter  int unsigned TREES        = TREES_DEFAULT,
-  parameter  int unsigned FREE_DEPTH   = 4,
+  parameter  int unsigned LANE_DEPTH   = WRITE_QUEUE_DEPTH,
+  parameter  int unsigned FREE_DEPTH   = ENGINE_FREE_DEPTH,
+  localparam int unsigned LANE_COUNT_W = $clog2(LANE_DEPTH + 1),
   localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH) + 1
 ) (
   input logic clk,
@@ -15,11 +17,11 @@ module cz_update_lanes
   // Engine side
   input  logic          [         TREES-1:0]      lane_push,     // queue a write for a tree
   input  tree_write_t   [         TREES-1:0]      lane_write,    // write per tree
-  output logic          [         TREES-1:0][1:0] lane_count,    // entries held per tree
+  output logic          [         TREES-1:0][LANE_COUNT_W-1:0] lane_count,    // entries held per tree
   output logic          [         TREES-1:0]      lane_empty,    // nothing held for a tree
   input  logic                                    action_push,   // queue an action entry write
   input  action_write_t                           action_write,  // action entry write
-  output logic          [               1:0]      action_count,  // action writes held
+  output logic          [  LANE_COUNT_W-1:0]      action_count,  // action writes held
   output logic                                    action_empty,  // no action write held
   input  logic                                    free_take,     // consume the free index at the head
   output logic          [ACTION_INDEX_W-1:0]      free_head,     // next free action index
@@ -37,6 +39,11 @@ module cz_update_lanes
   output logic                               free_pop             // take the free list head
 );
 
+  // Counts come from the full and empty flags, which tell apart only an empty, a partly filled and a full queue
+  if (LANE_DEPTH != 2) begin : g_lane_depth_check
+    $fatal(1, "cz_update_lanes: lane counts are built for queues of two entries, not %0d", LANE_DEPTH);
+  end
+
   logic        [TREES-1:0] lane_pop;
   tree_write_t [TREES-1:0] lane_head;
   logic        [TREES-1:0] lane_full;
@@ -44,7 +51,8 @@ module cz_update_lanes
 
   for (genvar tree = 0; tree < TREES; tree++) begin : g_lane
     cz_write_queue #(
-      .WIDTH($bits(tree_write_t))
+      .WIDTH($bits(tree_write_t)),
+      .DEPTH(LANE_DEPTH)
     ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -56,7 +64,7 @@ module cz_update_lanes
       .head_data(lane_head[tree])
     );
 
-    assign lane_count[tree] = lane_full[tree] ? 2'd2 : (lane_empty[tree] ? 2'd0 : 2'd1);
+    assign lane_count[tree] = lane_full[tree] ? LANE_COUNT_W'(LANE_DEPTH) : LANE_COUNT_W'(!lane_empty[tree]);
     assign lane_ready[tree] = !lane_empty[tree] && !match_push_full[tree] && !epoch_busy;
   end
 
@@ -94,11 +102,12 @@ module cz_update_lanes
   logic action_full;
   logic action_pop;
 
-  assign action_count = action_full ? 2'd2 : (action_empty ? 2'd0 : 2'd1);
+  assign action_count = action_full ? LANE_COUNT_W'(LANE_DEPTH) : LANE_COUNT_W'(!action_empty);
   assign action_pop = !action_empty && !resolver_push_full && !epoch_busy;
 
   cz_write_queue #(
-    .WIDTH($bits(action_write_t))
+    .WIDTH($bits(action_write_t)),
+    .DEPTH(LANE_DEPTH)
   ) u_action_queue (
     .clk      (clk),
     .rst_n    (rst_n),
