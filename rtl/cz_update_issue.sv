@@ -3,15 +3,16 @@
 module cz_update_issue
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES            = TREES_DEFAULT,
-  parameter int unsigned SLOTS            = SLOTS_DEFAULT,
-  parameter int unsigned BACK_STAGES      = 6,
-  parameter int unsigned BATCH_LIMIT      = BATCH_MAX,
-  parameter int unsigned BATCH_COUNT_W    = 9,
-  parameter int unsigned COMPLETION_DEPTH = 8,
-  parameter int unsigned FREE_DEPTH       = 4,
-  parameter int unsigned LANE_DEPTH       = 2,
-  parameter type         back_t           = logic
+  parameter  int unsigned TREES            = TREES_DEFAULT,
+  parameter  int unsigned SLOTS            = SLOTS_DEFAULT,
+  parameter  int unsigned BACK_STAGES      = ENGINE_BACK_STAGES,
+  parameter  int unsigned BATCH_LIMIT      = BATCH_MAX,
+  parameter  int unsigned BATCH_COUNT_W    = ENGINE_BATCH_COUNT_W,
+  parameter  int unsigned COMPLETION_DEPTH = ENGINE_COMPLETION_DEPTH,
+  parameter  int unsigned FREE_DEPTH       = ENGINE_FREE_DEPTH,
+  parameter  int unsigned LANE_DEPTH       = WRITE_QUEUE_DEPTH,
+  parameter  type         back_t           = logic,
+  localparam int unsigned LANE_COUNT_W     = $clog2(LANE_DEPTH + 1)
 ) (
   input logic clk,
   input logic rst_n,
@@ -32,9 +33,9 @@ module cz_update_issue
   input  logic           [TREES-1:0]             tree_empty,       // no occupied slot per tree, a cycle old
 
   // Queue occupancy for the issue credits
-  input logic [                 TREES-1:0][1:0] lane_count,
+  input logic [                 TREES-1:0][LANE_COUNT_W-1:0] lane_count,
   input logic [                 TREES-1:0]      lane_empty,
-  input logic [                       1:0]      action_count,
+  input logic [          LANE_COUNT_W-1:0]      action_count,
   input logic                                   action_empty,
   input logic [      $clog2(FREE_DEPTH):0]      free_count,
   input logic [$clog2(COMPLETION_DEPTH):0]      completion_count,
@@ -74,6 +75,23 @@ module cz_update_issue
 
   localparam logic [BATCH_COUNT_W-1:0] BATCH_COUNT_MAX = '1;
   localparam int unsigned TREE_BITS = $clog2(TREES);
+  localparam int unsigned RESERVED_W = 3;
+  localparam int unsigned COMPLETION_RESERVED_W = 4;
+
+  // Check that every count reaches the limit it is compared with
+  if (BATCH_LIMIT >= 2 ** BATCH_COUNT_W) begin : g_batch_count_check
+    $fatal(1, "cz_update_issue: BATCH_COUNT_W %0d cannot count to BATCH_LIMIT %0d", BATCH_COUNT_W, BATCH_LIMIT);
+  end
+
+  if (LANE_DEPTH >= 2 ** RESERVED_W || FREE_DEPTH >= 2 ** RESERVED_W) begin : g_reserved_check
+    $fatal(1, "cz_update_issue: RESERVED_W %0d cannot count to LANE_DEPTH %0d or FREE_DEPTH %0d", RESERVED_W,
+           LANE_DEPTH, FREE_DEPTH);
+  end
+
+  if (BACK_STAGES >= 2 ** COMPLETION_RESERVED_W) begin : g_completion_reserved_check
+    $fatal(1, "cz_update_issue: COMPLETION_RESERVED_W %0d cannot count to BACK_STAGES %0d", COMPLETION_RESERVED_W,
+           BACK_STAGES);
+  end
 
   logic        [    BACK_STAGES:1]             back_valid_q;
   back_t       [    BACK_STAGES:1]             back_q;
@@ -104,9 +122,9 @@ module cz_update_issue
   logic                                        issue_clear_pass;
   logic        [BATCH_COUNT_W-1:0]             issue_batch_count;
   back_t                                       issue_stage;
-  logic        [        TREES-1:0][       2:0] lane_reserved_q;
-  logic        [              2:0]             free_reserved_q;
-  logic        [              3:0]             completion_reserved;
+  logic        [        TREES-1:0][RESERVED_W-1:0] lane_reserved_q;
+  logic        [   RESERVED_W-1:0]             free_reserved_q;
+  logic        [COMPLETION_RESERVED_W-1:0]     completion_reserved;
   logic                                        tree_cut_execute;
   logic                                        commit_start;
   logic                                        cut_tree_empty;
@@ -213,13 +231,13 @@ module cz_update_issue
   always_comb begin
     completion_reserved = '0;
     for (int unsigned stage = 1; stage <= BACK_STAGES; stage++) begin
-      completion_reserved = completion_reserved + 4'(back_valid_q[stage] && !back_q[stage].clear_pass);
+      completion_reserved = completion_reserved + COMPLETION_RESERVED_W'(back_valid_q[stage] && !back_q[stage].clear_pass);
     end
     issue_credit = 32'(completion_count) + 32'(completion_reserved) + 32'(commit_active_q) < COMPLETION_DEPTH;
     if (issue_fill && 32'(free_count) <= 32'(free_reserved_q)) begin
       issue_credit = 1'b0;
     end
-    if (issue_fill && 32'(action_count) + 32'(free_reserved_q) >= 2) begin
+    if (issue_fill && 32'(action_count) + 32'(free_reserved_q) >= LANE_DEPTH) begin
       issue_credit = 1'b0;
     end
     for (int unsigned tree = 0; tree < TREES; tree++) begin
@@ -394,8 +412,8 @@ module cz_update_issue
       if (!rst_n) begin
         lane_reserved_q[tree] <= '0;
       end else begin
-        lane_reserved_q[tree] <= lane_reserved_q[tree] + 3'(issue ? issue_lane_need[tree] : 2'd0) -
-                                 3'(lane_release[tree]);
+        lane_reserved_q[tree] <= lane_reserved_q[tree] + RESERVED_W'(issue ? issue_lane_need[tree] : 2'd0) -
+                                 RESERVED_W'(lane_release[tree]);
       end
     end
   end
@@ -404,8 +422,8 @@ module cz_update_issue
     if (!rst_n) begin
       free_reserved_q <= '0;
     end else begin
-      free_reserved_q <= free_reserved_q + 3'(issue && issue_fill) -
-                         3'(write_valid && write_stage.active && !write_stage.clear_pass &&
+      free_reserved_q <= free_reserved_q + RESERVED_W'(issue && issue_fill) -
+                         RESERVED_W'(write_valid && write_stage.active && !write_stage.clear_pass &&
                             (write_stage.front.insert || write_stage.front.modify));
     end
   end
