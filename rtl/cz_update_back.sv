@@ -8,7 +8,7 @@ module cz_update_back
   parameter  int unsigned OVERFLOW    = OVERFLOW_DEFAULT,
   parameter  int unsigned RULE_COUNT  = RULES,
   parameter  int unsigned BATCH_LIMIT = BATCH_MAX,
-  parameter  int unsigned BACK_STAGES = 6,
+  parameter  int unsigned BACK_STAGES = ENGINE_BACK_STAGES,
   localparam int unsigned BUSY_IDS    = BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH
 ) (
   input logic clk,
@@ -21,7 +21,7 @@ module cz_update_back
   input  logic                                            lookup_uncorrectable,   // directory entry read with an error
   input  logic             [    TREES-1:0]                lookup_eligible,
   input  logic             [    TREES-1:0][   LEAF_W-1:0] lookup_leaf,
-  output logic             [          1:0]                lookup_count,
+  output logic             [ENGINE_LOOKUP_COUNT_W-1:0]    lookup_count,
   output logic                                            tree_cut_issue,         // a tree-cut leaves the queue
   input  command_t                                        payload_head,           // payload of the oldest command
   output logic                                            payload_pop,
@@ -97,10 +97,16 @@ module cz_update_back
   output logic [RULE_ID_W:0] live_rules
 );
 
-  localparam int unsigned BATCH_COUNT_W = 9;
-  localparam int unsigned COMPLETION_DEPTH = 8;
-  localparam int unsigned FREE_DEPTH = 4;
-  localparam int unsigned LANE_DEPTH = 2;
+  localparam int unsigned BATCH_COUNT_W = ENGINE_BATCH_COUNT_W;
+  localparam int unsigned COMPLETION_DEPTH = ENGINE_COMPLETION_DEPTH;
+  localparam int unsigned FREE_DEPTH = ENGINE_FREE_DEPTH;
+  localparam int unsigned LANE_DEPTH = WRITE_QUEUE_DEPTH;
+  localparam int unsigned LANE_COUNT_W = $clog2(LANE_DEPTH + 1);
+
+  // The lookup queue keeps one head bit and a valid bit per entry
+  if (ENGINE_LOOKUP_DEPTH != 2) begin : g_lookup_depth_check
+    $fatal(1, "cz_update_back: the lookup queue is built for two entries, not %0d", ENGINE_LOOKUP_DEPTH);
+  end
 
   // Command in the back pipeline
   typedef struct packed {
@@ -190,7 +196,7 @@ module cz_update_back
   logic           [              TREES-1:0]                         lookup_head_eligible;
   logic           [              TREES-1:0][LEAF_W-1:0]             lookup_head_leaf;
 
-  assign lookup_count = 2'(lookup_valid_q[0]) + 2'(lookup_valid_q[1]);
+  assign lookup_count = ENGINE_LOOKUP_COUNT_W'(lookup_valid_q[0]) + ENGINE_LOOKUP_COUNT_W'(lookup_valid_q[1]);
   assign lookup_tail = lookup_head_q ^ lookup_valid_q[lookup_head_q];
   assign lookup_valid = lookup_valid_q[lookup_head_q];
   assign lookup_head = lookup_q[lookup_head_q];
@@ -223,9 +229,9 @@ module cz_update_back
   end
 
   // Issue and back pipeline
-  logic  [                 TREES-1:0][          1:0] lane_count;
+  logic  [                 TREES-1:0][LANE_COUNT_W-1:0] lane_count;
   logic  [                 TREES-1:0]                lane_empty;
-  logic  [                       1:0]                action_count;
+  logic  [          LANE_COUNT_W-1:0]                action_count;
   logic                                              action_empty;
   logic  [      $clog2(FREE_DEPTH):0]                free_count;
   logic  [$clog2(COMPLETION_DEPTH):0]                completion_count;
@@ -484,6 +490,7 @@ module cz_update_back
 
   cz_update_lanes #(
     .TREES     (TREES),
+    .LANE_DEPTH(LANE_DEPTH),
     .FREE_DEPTH(FREE_DEPTH)
   ) u_lanes (
     .clk               (clk),
