@@ -7,8 +7,8 @@ module cz_update_write
   parameter int unsigned SLOTS            = SLOTS_DEFAULT,
   parameter int unsigned OVERFLOW         = OVERFLOW_DEFAULT,
   parameter int unsigned RULE_COUNT       = RULES,
-  parameter int unsigned BATCH_COUNT_W    = 9,
-  parameter int unsigned COMPLETION_DEPTH = 8,
+  parameter int unsigned BATCH_COUNT_W    = ENGINE_BATCH_COUNT_W,
+  parameter int unsigned COMPLETION_DEPTH = ENGINE_COMPLETION_DEPTH,
   parameter type         back_t           = logic
 ) (
   input logic               clk,
@@ -77,6 +77,16 @@ module cz_update_write
 );
 
   localparam int unsigned ENTRY_BITS = $clog2(OVERFLOW);
+
+  // Check that the batch count fits its completion field and the live count reaches the rule limit
+  if (BATCH_COUNT_W > $bits(completion.batch_count)) begin : g_batch_count_check
+    $fatal(1, "cz_update_write: BATCH_COUNT_W %0d is wider than the completion field of %0d bits", BATCH_COUNT_W,
+           $bits(completion.batch_count));
+  end
+
+  if (RULE_COUNT >= 2 ** (RULE_ID_W + 1)) begin : g_live_count_check
+    $fatal(1, "cz_update_write: live_rules cannot count to RULE_COUNT %0d", RULE_COUNT);
+  end
 
   // The overflow clear record keeps only its location, and the FIFO reports status not needed here
   /* verilator lint_off UNUSEDSIGNAL */
