@@ -75,9 +75,7 @@ module cz_update_engine
   output ecc_event_t  ecc_event
 );
 
-  localparam int unsigned PAYLOAD_DEPTH = 8;
-  localparam int unsigned BACK_STAGES = 6;
-  localparam int unsigned BUSY_IDS = BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH;
+  localparam int unsigned BUSY_IDS = ENGINE_BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH;
 
   // Front end to back end
   logic                                            lookup_push;
@@ -85,7 +83,7 @@ module cz_update_engine
   logic                                            lookup_uncorrectable;
   logic             [    TREES-1:0]                lookup_eligible;
   logic             [    TREES-1:0][   LEAF_W-1:0] lookup_leaf;
-  logic             [          1:0]                lookup_count;
+  logic             [ENGINE_LOOKUP_COUNT_W-1:0]    lookup_count;
   logic                                            tree_cut_issue;
   command_t                                        payload_head;
   logic                                            payload_pop;
@@ -136,8 +134,8 @@ module cz_update_engine
     .TREES        (TREES),
     .LEAVES       (LEAVES),
     .RULE_ID_COUNT(RULE_ID_COUNT),
-    .BACK_STAGES  (BACK_STAGES),
-    .PAYLOAD_DEPTH(PAYLOAD_DEPTH)
+    .BACK_STAGES  (ENGINE_BACK_STAGES),
+    .PAYLOAD_DEPTH(ENGINE_PAYLOAD_DEPTH)
   ) u_front (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -236,7 +234,7 @@ module cz_update_engine
     .OVERFLOW   (OVERFLOW),
     .RULE_COUNT (RULE_COUNT),
     .BATCH_LIMIT(BATCH_LIMIT),
-    .BACK_STAGES(BACK_STAGES)
+    .BACK_STAGES(ENGINE_BACK_STAGES)
   ) u_back (
     .clk                      (clk),
     .rst_n                    (rst_n),

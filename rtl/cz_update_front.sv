@@ -6,8 +6,8 @@ module cz_update_front
   parameter  int unsigned TREES         = TREES_DEFAULT,
   parameter  int unsigned LEAVES        = LEAVES_DEFAULT,
   parameter  int unsigned RULE_ID_COUNT = RULE_IDS,
-  parameter  int unsigned BACK_STAGES   = 6,
-  parameter  int unsigned PAYLOAD_DEPTH = 8,
+  parameter  int unsigned BACK_STAGES   = ENGINE_BACK_STAGES,
+  parameter  int unsigned PAYLOAD_DEPTH = ENGINE_PAYLOAD_DEPTH,
   localparam int unsigned BUSY_IDS      = BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH
 ) (
   input logic clk,
@@ -36,7 +36,7 @@ module cz_update_front
   output logic                                   lookup_uncorrectable,  // directory entry read with an error
   output logic           [TREES-1:0]             lookup_eligible,  // eligible trees
   output logic           [TREES-1:0][LEAF_W-1:0] lookup_leaf,      // leaf per tree
-  input  logic           [      1:0]             lookup_count,     // commands in the queue
+  input  logic           [ENGINE_LOOKUP_COUNT_W-1:0] lookup_count,  // commands in the queue
   input  logic                                   tree_cut_issue,   // a tree-cut leaves the queue
 
   // Rule IDs held by the queue and the back pipeline
@@ -194,7 +194,7 @@ module cz_update_front
   // cover every ID held now, and the last count plus that push bounds the queue.
   logic [BUSY_IDS-1:0]                busy_valid_q;
   logic [BUSY_IDS-1:0][RULE_ID_W-1:0] busy_rule_id_q;
-  logic [         1:0]                lookup_count_q;
+  logic [ENGINE_LOOKUP_COUNT_W-1:0]  lookup_count_q;
   logic                               pushed_q;
   logic                               pushed_counted_q;
   logic [RULE_ID_W-1:0]               pushed_rule_id_q;
