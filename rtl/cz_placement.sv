@@ -70,6 +70,11 @@ module cz_placement
   localparam int unsigned ENTRY_BITS = $clog2(OVERFLOW);
   localparam int unsigned SLOT_BITS = $clog2(SLOTS);
 
+  // Check that a leaf counter reaches a full bucket
+  if (SLOTS >= 2 ** COUNT_W) begin : g_count_check
+    $fatal(1, "cz_placement: COUNT_W %0d cannot count to SLOTS %0d", COUNT_W, SLOTS);
+  end
+
   // Port fields per profile
   localparam int unsigned PORT_FIELDS = 2;
 
