@@ -36,6 +36,11 @@ module cz_rule_directory
 
   localparam logic [MEMORY_ID_W-1:0] MEMORY = memory_id(MEMORY_DIRECTORY, 0, 0, 0);
 
+  // Check that a rule ID reaches every word
+  if (RULE_ID_COUNT > 2 ** RULE_ID_W) begin : g_address_check
+    $fatal(1, "cz_rule_directory: RULE_ID_W %0d cannot address RULE_ID_COUNT %0d words", RULE_ID_W, RULE_ID_COUNT);
+  end
+
   typedef enum logic [1:0] {
     SCRUB_IDLE,
     SCRUB_READ,
