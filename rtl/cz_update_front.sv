@@ -214,8 +214,14 @@ module cz_update_front
   end
 
   always_ff @(posedge clk) begin
-    busy_rule_id_q <= busy_rule_id;
-    pushed_rule_id_q <= read_data_q.rule_id;
+    for (int unsigned index = 0; index < BUSY_IDS; index++) begin
+      if (busy_valid[index]) begin
+        busy_rule_id_q[index] <= busy_rule_id[index];
+      end
+    end
+    if (read_data_valid_q) begin
+      pushed_rule_id_q <= read_data_q.rule_id;
+    end
   end
 
   // Hold a command whose rule ID is in flight behind the directory read
@@ -303,8 +309,10 @@ module cz_update_front
   end
 
   always_ff @(posedge clk) begin
-    directory_write_id_q <= directory_write_id;
-    directory_write_entry_q <= directory_write_entry;
+    if (directory_write) begin
+      directory_write_id_q <= directory_write_id;
+      directory_write_entry_q <= directory_write_entry;
+    end
   end
 
   cz_rule_directory #(
