@@ -243,6 +243,8 @@ module cz_placement
     logic [WRITE_STAGE:DATA_STAGE+1]                     error_q;
 
     logic [      LEAF_ADDRESS_W-1:0]                     request_leaf;
+    logic                                                request_valid;
+    logic [           WRITE_STAGE:1]                     read_held;
     logic                                                engine_read_q;
     logic                                                release_read_q;
     logic                                                scrub_read_q;
@@ -261,6 +263,8 @@ module cz_placement
     logic [             CHECK_W-1:0]                     count_write_check;
 
     // Pick the read request: command, then release, then scrub
+    assign request_valid = count_read[tree] || release_hit[tree] || scrub_issue;
+
     always_comb begin
       request_leaf = scrub_leaf_q;
       if (count_read[tree]) begin
@@ -284,8 +288,12 @@ module cz_placement
     end
 
     always_ff @(posedge clk) begin
-      ram_read_leaf <= request_leaf;
-      release_count_q <= release_count;
+      if (request_valid) begin
+        ram_read_leaf <= request_leaf;
+      end
+      if (!count_read[tree] && release_hit[tree]) begin
+        release_count_q <= release_count;
+      end
     end
 
     assign ram_read = engine_read_q || release_read_q || scrub_read_q;
@@ -363,27 +371,38 @@ module cz_placement
       end
     end
 
-    // Take the count from a write to the leaf since the read, else from the RAM
+    // Take the count from a write to the leaf since the read, else from the RAM. Each stage loads only
+    // behind a read of any kind.
+    assign read_held = engine_q | WRITE_STAGE'(release_q) | WRITE_STAGE'(scrub_q);
+
     always_ff @(posedge clk) begin
-      leaf_q[1] <= ram_read_leaf;
-      known_q[1] <= count_write[tree] && count_write_leaf[tree] == ram_read_leaf;
-      count_q[1] <= count_write_data[tree];
-      freed_q[1] <= release_count_q;
+      if (ram_read) begin
+        leaf_q[1] <= ram_read_leaf;
+        known_q[1] <= count_write[tree] && count_write_leaf[tree] == ram_read_leaf;
+        count_q[1] <= count_write_data[tree];
+      end
+      if (release_read_q) begin
+        freed_q[1] <= release_count_q;
+      end
       for (int unsigned stage = 2; stage <= WRITE_STAGE; stage++) begin
-        leaf_q[stage] <= leaf_q[stage-1];
-        if (count_write[tree] && count_write_leaf[tree] == leaf_q[stage-1]) begin
-          known_q[stage] <= 1'b1;
-          count_q[stage] <= count_write_data[tree];
-        end else if (stage - 1 == DATA_STAGE) begin
-          known_q[stage] <= 1'b1;
-          count_q[stage] <= known_q[stage-1] ? count_q[stage-1] : ram_read_data;
-        end else begin
-          known_q[stage] <= known_q[stage-1];
-          count_q[stage] <= count_q[stage-1];
+        if (read_held[stage-1]) begin
+          leaf_q[stage] <= leaf_q[stage-1];
+          if (count_write[tree] && count_write_leaf[tree] == leaf_q[stage-1]) begin
+            known_q[stage] <= 1'b1;
+            count_q[stage] <= count_write_data[tree];
+          end else if (stage - 1 == DATA_STAGE) begin
+            known_q[stage] <= 1'b1;
+            count_q[stage] <= known_q[stage-1] ? count_q[stage-1] : ram_read_data;
+          end else begin
+            known_q[stage] <= known_q[stage-1];
+            count_q[stage] <= count_q[stage-1];
+          end
         end
       end
       for (int unsigned stage = 2; stage <= RELEASE_STAGE; stage++) begin
-        freed_q[stage] <= freed_q[stage-1];
+        if (release_q[stage-1]) begin
+          freed_q[stage] <= freed_q[stage-1];
+        end
       end
     end
 
