@@ -222,14 +222,25 @@ module cz_rule_directory
   end
 
   // Report corrected and uncorrectable reads with the word address
+  logic                 read_pending_q;
   logic [ADDRESS_W-1:0] read_address_q;
   logic [ADDRESS_W-1:0] data_address_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= ram_enable && !ram_write;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (ram_enable && !ram_write) begin
       read_address_q <= ram_address;
     end
-    data_address_q <= read_address_q;
+    if (read_pending_q) begin
+      data_address_q <= read_address_q;
+    end
   end
 
   ecc_event_t read_event;
