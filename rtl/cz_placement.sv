@@ -33,18 +33,18 @@ module cz_placement
   output logic [TREES-1:0]             count_read_uncorrectable, // bad counter read by the command at stage 4
 
   // Decision stage, three and four cycles after the counter read
-  input  logic                                 decide_valid,         // start a decision
-  input  logic                                 decide_pair,          // rule needs an aligned slot pair
-  input  logic      [   TREES-1:0]             decide_eligible,      // trees that may take the rule
-  input  logic      [   TREES-1:0][LEAF_W-1:0] decide_leaf,          // candidate leaf per tree
-  input  logic      [   TREES-1:0][ VIS_W-1:0] decide_occupancy,     // shadow word of each candidate leaf
-  input  logic      [OVERFLOW-1:0][       1:0] overflow_visibility,  // overflow visibility bits per entry
-  input  logic                                 decided_fill_ready,   // the command of the decision outputs takes its fill
-  input  logic      [OVERFLOW-1:0]             decided_move_free,    // overflow entries that command frees once placed
-  output logic                                 decision_valid,       // result of the decision started two cycles ago
-  output logic                                 decision_full,        // no leaf and no overflow room
-  output location_t                            decision_location,    // tree leaf and slot, or overflow entry
-  output logic      [   TREES-1:0][SLOTS-1:0]  decision_fill,        // slots filled per tree, zero unless placed
+  input logic decide_valid,  // start a decision
+  input logic decide_pair,  // rule needs an aligned slot pair
+  input logic [TREES-1:0] decide_eligible,  // trees that may take the rule
+  input logic [TREES-1:0][LEAF_W-1:0] decide_leaf,  // candidate leaf per tree
+  input logic [TREES-1:0][VIS_W-1:0] decide_occupancy,  // shadow word of each candidate leaf
+  input logic [OVERFLOW-1:0][1:0] overflow_visibility,  // overflow visibility bits per entry
+  input logic decided_fill_ready,  // the command of the decision outputs takes its fill
+  input logic [OVERFLOW-1:0] decided_move_free,  // overflow entries that command frees once placed
+  output logic decision_valid,  // result of the decision started two cycles ago
+  output logic decision_full,  // no leaf and no overflow room
+  output location_t decision_location,  // tree leaf and slot, or overflow entry
+  output logic [TREES-1:0][SLOTS-1:0] decision_fill,  // slots filled per tree, zero unless placed
 
   // Leaf counter updates, six cycles after the counter read of the leaf
   input  logic [ADJUST_PORTS-1:0]             adjust_valid,   // add a signed change to the leaf read in a tree

@@ -10,12 +10,12 @@ module cz_rule_directory
   input logic rst_n,
 
   // Engine lookup, data two cycles after the read
-  output logic                             read_ready,  // a read may be issued this cycle
-  input  logic                             read,        // read one rule ID
-  input  logic             [RULE_ID_W-1:0] read_id,     // rule ID to read
-  output logic                             read_valid,  // read data valid
-  output directory_entry_t                 read_entry,  // corrected entry
-  output logic                             read_uncorrectable,  // read data has an uncorrectable error
+  output logic                             read_ready,         // a read may be issued this cycle
+  input  logic                             read,               // read one rule ID
+  input  logic             [RULE_ID_W-1:0] read_id,            // rule ID to read
+  output logic                             read_valid,         // read data valid
+  output directory_entry_t                 read_entry,         // corrected entry
+  output logic                             read_uncorrectable, // read data has an uncorrectable error
 
   // Engine update, never in a cycle with a read
   input logic                             write,       // write one rule ID

@@ -16,22 +16,22 @@ module cz_update_back
   input logic init_done, // block initialization finished
 
   // Front end
-  input  logic                                            lookup_push,
-  input  engine_lookup_t                                  lookup_data,
-  input  logic                                            lookup_uncorrectable,   // directory entry read with an error
-  input  logic             [    TREES-1:0]                lookup_eligible,
-  input  logic             [    TREES-1:0][   LEAF_W-1:0] lookup_leaf,
-  output logic             [ENGINE_LOOKUP_COUNT_W-1:0]    lookup_count,
-  output logic                                            tree_cut_issue,         // a tree-cut leaves the queue
-  input  command_t                                        payload_head,           // payload of the oldest command
-  output logic                                            payload_pop,
-  output logic             [ BUSY_IDS-1:0]                busy_valid,
-  output logic             [ BUSY_IDS-1:0][RULE_ID_W-1:0] busy_rule_id,
-  output logic                                            directory_write,
-  output logic             [RULE_ID_W-1:0]                directory_write_id,
-  output directory_entry_t                                directory_write_entry,
-  input  logic                                            directory_fatal,        // uncorrectable directory word
-  output logic                                            back_idle,              // nothing queued or in flight
+  input logic lookup_push,
+  input engine_lookup_t lookup_data,
+  input logic lookup_uncorrectable,  // directory entry read with an error
+  input logic [TREES-1:0] lookup_eligible,
+  input logic [TREES-1:0][LEAF_W-1:0] lookup_leaf,
+  output logic [ENGINE_LOOKUP_COUNT_W-1:0] lookup_count,
+  output logic tree_cut_issue,  // a tree-cut leaves the queue
+  input command_t payload_head,  // payload of the oldest command
+  output logic payload_pop,
+  output logic [BUSY_IDS-1:0] busy_valid,
+  output logic [BUSY_IDS-1:0][RULE_ID_W-1:0] busy_rule_id,
+  output logic directory_write,
+  output logic [RULE_ID_W-1:0] directory_write_id,
+  output directory_entry_t directory_write_entry,
+  input logic directory_fatal,  // uncorrectable directory word
+  output logic back_idle,  // nothing queued or in flight
 
   // Placement
   output cut_config_t [   TREES-1:0][       1:0] cut,
@@ -128,15 +128,15 @@ module cz_update_back
   } back_t;
 
   // Engine state
-  logic             phase_q;
-  logic             fatal_q;
-  logic             fatal_now;
-  logic             directory_fatal_q;
-  logic             placement_fatal_q;
-  logic [TREES-1:0] counter_error_q;
-  logic [TREES-1:0] tree_empty_q;
-  logic             epoch_busy_q;
-  logic             epoch_idle_q;
+  logic               phase_q;
+  logic               fatal_q;
+  logic               fatal_now;
+  logic               directory_fatal_q;
+  logic               placement_fatal_q;
+  logic [  TREES-1:0] counter_error_q;
+  logic [  TREES-1:0] tree_empty_q;
+  logic               epoch_busy_q;
+  logic               epoch_idle_q;
   logic [EPOCH_W-1:0] epoch_q;
 
   // Alternate read and write cycles so each control RAM sees one of each per command
@@ -230,32 +230,32 @@ module cz_update_back
 
   // Issue and back pipeline
   logic  [                 TREES-1:0][LANE_COUNT_W-1:0] lane_count;
-  logic  [                 TREES-1:0]                lane_empty;
-  logic  [          LANE_COUNT_W-1:0]                action_count;
-  logic                                              action_empty;
-  logic  [      $clog2(FREE_DEPTH):0]                free_count;
-  logic  [$clog2(COMPLETION_DEPTH):0]                completion_count;
-  logic                                              completion_empty;
-  logic                                              overflow_pending;
-  logic                                              shadow_pending;
-  logic                                              back_enter;
+  logic  [                 TREES-1:0]                   lane_empty;
+  logic  [          LANE_COUNT_W-1:0]                   action_count;
+  logic                                                 action_empty;
+  logic  [      $clog2(FREE_DEPTH):0]                   free_count;
+  logic  [$clog2(COMPLETION_DEPTH):0]                   completion_count;
+  logic                                                 completion_empty;
+  logic                                                 overflow_pending;
+  logic                                                 shadow_pending;
+  logic                                                 back_enter;
   // Stage records carry fields that only some stages read
   /* verilator lint_off UNUSEDSIGNAL */
-  back_t                                             back_entry;
-  back_t                                             decide_stage;
-  back_t                                             next_write_stage;
+  back_t                                                back_entry;
+  back_t                                                decide_stage;
+  back_t                                                next_write_stage;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              next_write_valid;
-  logic                                              write_valid;
-  back_t                                             write_stage;
-  logic  [         BATCH_COUNT_W-1:0]                batch_count;
-  logic                                              commit_active;
-  logic                                              commit_complete;
-  logic                                              commit_ok;
-  logic  [         BATCH_COUNT_W-1:0]                commit_count;
-  logic                                              back_busy;
-  logic  [             BACK_STAGES:0]                stage_busy_valid;
-  logic  [             BACK_STAGES:0][RULE_ID_W-1:0] stage_busy_rule_id;
+  logic                                                 next_write_valid;
+  logic                                                 write_valid;
+  back_t                                                write_stage;
+  logic  [         BATCH_COUNT_W-1:0]                   batch_count;
+  logic                                                 commit_active;
+  logic                                                 commit_complete;
+  logic                                                 commit_ok;
+  logic  [         BATCH_COUNT_W-1:0]                   commit_count;
+  logic                                                 back_busy;
+  logic  [             BACK_STAGES:0]                   stage_busy_valid;
+  logic  [             BACK_STAGES:0][   RULE_ID_W-1:0] stage_busy_rule_id;
 
   cz_update_issue #(
     .TREES           (TREES),
@@ -268,48 +268,48 @@ module cz_update_back
     .LANE_DEPTH      (LANE_DEPTH),
     .back_t          (back_t)
   ) u_issue (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .phase             (phase_q),
-    .fatal             (fatal_q),
-    .lookup_valid      (lookup_valid),
-    .lookup_head       (lookup_head),
-    .lookup_eligible   (lookup_head_eligible),
-    .lookup_leaf       (lookup_head_leaf),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .phase               (phase_q),
+    .fatal               (fatal_q),
+    .lookup_valid        (lookup_valid),
+    .lookup_head         (lookup_head),
+    .lookup_eligible     (lookup_head_eligible),
+    .lookup_leaf         (lookup_head_leaf),
     .lookup_uncorrectable(lookup_uncorrectable_q[lookup_head_q]),
-    .lookup_pop        (lookup_pop),
-    .payload_head      (payload_head),
-    .tree_empty        (tree_empty_q),
-    .lane_count        (lane_count),
-    .lane_empty        (lane_empty),
-    .action_count      (action_count),
-    .action_empty      (action_empty),
-    .free_count        (free_count),
-    .completion_count  (completion_count),
-    .write_pending     (overflow_pending || shadow_pending),
-    .epoch_busy        (epoch_busy_q),
-    .epoch_idle        (epoch_idle_q),
-    .commit_done       (commit_done),
-    .commit_request    (commit_request),
-    .shadow_read_data  (shadow_read_data),
-    .read_uncorrectable(shadow_read_uncorrectable),
-    .back_enter        (back_enter),
-    .back_entry        (back_entry),
-    .decide_valid      (decide_valid),
-    .decide_stage      (decide_stage),
-    .next_write_valid  (next_write_valid),
-    .next_write_stage  (next_write_stage),
-    .write_valid       (write_valid),
-    .write_stage       (write_stage),
-    .busy_valid        (stage_busy_valid),
-    .busy_rule_id      (stage_busy_rule_id),
-    .cut               (cut),
-    .batch_count       (batch_count),
-    .commit_active     (commit_active),
-    .commit_complete   (commit_complete),
-    .commit_ok         (commit_ok),
-    .commit_count      (commit_count),
-    .back_busy         (back_busy)
+    .lookup_pop          (lookup_pop),
+    .payload_head        (payload_head),
+    .tree_empty          (tree_empty_q),
+    .lane_count          (lane_count),
+    .lane_empty          (lane_empty),
+    .action_count        (action_count),
+    .action_empty        (action_empty),
+    .free_count          (free_count),
+    .completion_count    (completion_count),
+    .write_pending       (overflow_pending || shadow_pending),
+    .epoch_busy          (epoch_busy_q),
+    .epoch_idle          (epoch_idle_q),
+    .commit_done         (commit_done),
+    .commit_request      (commit_request),
+    .shadow_read_data    (shadow_read_data),
+    .read_uncorrectable  (shadow_read_uncorrectable),
+    .back_enter          (back_enter),
+    .back_entry          (back_entry),
+    .decide_valid        (decide_valid),
+    .decide_stage        (decide_stage),
+    .next_write_valid    (next_write_valid),
+    .next_write_stage    (next_write_stage),
+    .write_valid         (write_valid),
+    .write_stage         (write_stage),
+    .busy_valid          (stage_busy_valid),
+    .busy_rule_id        (stage_busy_rule_id),
+    .cut                 (cut),
+    .batch_count         (batch_count),
+    .commit_active       (commit_active),
+    .commit_complete     (commit_complete),
+    .commit_ok           (commit_ok),
+    .commit_count        (commit_count),
+    .back_busy           (back_busy)
   );
 
   assign batch_open = batch_count != '0;
@@ -344,9 +344,9 @@ module cz_update_back
   assign decide_leaf = decide_stage.leaf;
 
   // Register the placement decision at stage 5, so that the stage-6 writes start from flops
-  logic                          decision_valid_q;
-  logic                          decision_full_q;
-  location_t                     decision_location_q;
+  logic                             decision_valid_q;
+  logic                             decision_full_q;
+  location_t                        decision_location_q;
   logic      [TREES-1:0][SLOTS-1:0] decision_fill_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -435,9 +435,9 @@ module cz_update_back
   // Shadow RAM ports: reads at pipeline entry, writes one cycle after stage 6. The RAM has one port, and
   // stage 6 falls in the entry phase, so the write waits in a register for the other phase. The leaf
   // interlock covers that cycle, because the next command that may read the leaf enters a cycle later.
-  logic [TREES-1:0]              shadow_write_q;
-  logic [TREES-1:0][LEAF_W-1:0]  shadow_leaf_q;
-  logic [TREES-1:0][VIS_W-1:0]   shadow_write_data_q;
+  logic [TREES-1:0]             shadow_write_q;
+  logic [TREES-1:0][LEAF_W-1:0] shadow_leaf_q;
+  logic [TREES-1:0][ VIS_W-1:0] shadow_write_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

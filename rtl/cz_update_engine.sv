@@ -78,56 +78,56 @@ module cz_update_engine
   localparam int unsigned BUSY_IDS = ENGINE_BACK_STAGES + 1 + ENGINE_LOOKUP_DEPTH;
 
   // Front end to back end
-  logic                                            lookup_push;
-  engine_lookup_t                                  lookup_data;
-  logic                                            lookup_uncorrectable;
-  logic             [    TREES-1:0]                lookup_eligible;
-  logic             [    TREES-1:0][   LEAF_W-1:0] lookup_leaf;
-  logic             [ENGINE_LOOKUP_COUNT_W-1:0]    lookup_count;
-  logic                                            tree_cut_issue;
-  command_t                                        payload_head;
-  logic                                            payload_pop;
-  logic             [ BUSY_IDS-1:0]                busy_valid;
-  logic             [ BUSY_IDS-1:0][RULE_ID_W-1:0] busy_rule_id;
-  logic                                            directory_write;
-  logic             [RULE_ID_W-1:0]                directory_write_id;
-  directory_entry_t                                directory_write_entry;
-  logic                                            directory_fatal;
-  logic                                            back_idle;
+  logic                                                        lookup_push;
+  engine_lookup_t                                              lookup_data;
+  logic                                                        lookup_uncorrectable;
+  logic             [                TREES-1:0]                lookup_eligible;
+  logic             [                TREES-1:0][   LEAF_W-1:0] lookup_leaf;
+  logic             [ENGINE_LOOKUP_COUNT_W-1:0]                lookup_count;
+  logic                                                        tree_cut_issue;
+  command_t                                                    payload_head;
+  logic                                                        payload_pop;
+  logic             [             BUSY_IDS-1:0]                busy_valid;
+  logic             [             BUSY_IDS-1:0][RULE_ID_W-1:0] busy_rule_id;
+  logic                                                        directory_write;
+  logic             [            RULE_ID_W-1:0]                directory_write_id;
+  directory_entry_t                                            directory_write_entry;
+  logic                                                        directory_fatal;
+  logic                                                        back_idle;
 
   // Front end to placement
-  logic                                            rule_valid;
-  logic                                            rule_profile;
-  logic             [    KEY_W-1:0]                rule_value;
-  logic             [    KEY_W-1:0]                rule_mask;
-  logic             [    TREES-1:0]                rule_eligible;
-  logic             [    TREES-1:0][   LEAF_W-1:0] rule_leaf;
-  logic                                            scrub_step;
-  logic                                            placement_init_done;
-  logic                                            placement_inject_taken;
-  ecc_event_t                                      placement_ecc_event;
+  logic                                                        rule_valid;
+  logic                                                        rule_profile;
+  logic             [                KEY_W-1:0]                rule_value;
+  logic             [                KEY_W-1:0]                rule_mask;
+  logic             [                TREES-1:0]                rule_eligible;
+  logic             [                TREES-1:0][   LEAF_W-1:0] rule_leaf;
+  logic                                                        scrub_step;
+  logic                                                        placement_init_done;
+  logic                                                        placement_inject_taken;
+  ecc_event_t                                                  placement_ecc_event;
 
   // Back end to placement
-  logic             [    TREES-1:0]                tree_empty;
-  logic             [    TREES-1:0]                count_read;
-  logic             [    TREES-1:0][   LEAF_W-1:0] count_read_leaf;
-  logic             [    TREES-1:0]                count_read_uncorrectable;
-  logic                                            decide_valid;
-  logic                                            decide_pair;
-  logic             [    TREES-1:0]                decide_eligible;
-  logic             [    TREES-1:0][   LEAF_W-1:0] decide_leaf;
-  logic             [    TREES-1:0][    VIS_W-1:0] decide_occupancy;
-  logic             [ OVERFLOW-1:0][          1:0] decide_visibility;
-  logic                                            decision_valid;
-  logic                                            decision_full;
-  location_t                                       decision_location;
-  logic             [    TREES-1:0][    SLOTS-1:0] decision_fill;
-  logic                                            decided_fill_ready;
-  logic             [ OVERFLOW-1:0]                decided_move_free;
-  logic             [          1:0]                adjust_valid;
-  logic             [          1:0][   TREE_W-1:0] adjust_tree;
-  logic             [          1:0][          2:0] adjust_delta;
-  logic                                            placement_fatal;
+  logic             [                TREES-1:0]                tree_empty;
+  logic             [                TREES-1:0]                count_read;
+  logic             [                TREES-1:0][   LEAF_W-1:0] count_read_leaf;
+  logic             [                TREES-1:0]                count_read_uncorrectable;
+  logic                                                        decide_valid;
+  logic                                                        decide_pair;
+  logic             [                TREES-1:0]                decide_eligible;
+  logic             [                TREES-1:0][   LEAF_W-1:0] decide_leaf;
+  logic             [                TREES-1:0][    VIS_W-1:0] decide_occupancy;
+  logic             [             OVERFLOW-1:0][          1:0] decide_visibility;
+  logic                                                        decision_valid;
+  logic                                                        decision_full;
+  location_t                                                   decision_location;
+  logic             [                TREES-1:0][    SLOTS-1:0] decision_fill;
+  logic                                                        decided_fill_ready;
+  logic             [             OVERFLOW-1:0]                decided_move_free;
+  logic             [                      1:0]                adjust_valid;
+  logic             [                      1:0][   TREE_W-1:0] adjust_tree;
+  logic             [                      1:0][          2:0] adjust_delta;
+  logic                                                        placement_fatal;
 
   // Decode, payload FIFO, rule directory and engine status
   cz_update_front #(

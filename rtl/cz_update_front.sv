@@ -31,13 +31,13 @@ module cz_update_front
   input  logic [TREES-1:0][LEAF_W-1:0] rule_leaf,      // leaf per tree
 
   // Commands with their directory entry, to the queue ahead of issue
-  output logic                                   lookup_push,
-  output engine_lookup_t                         lookup_data,
-  output logic                                   lookup_uncorrectable,  // directory entry read with an error
-  output logic           [TREES-1:0]             lookup_eligible,  // eligible trees
-  output logic           [TREES-1:0][LEAF_W-1:0] lookup_leaf,      // leaf per tree
-  input  logic           [ENGINE_LOOKUP_COUNT_W-1:0] lookup_count,  // commands in the queue
-  input  logic                                   tree_cut_issue,   // a tree-cut leaves the queue
+  output logic lookup_push,
+  output engine_lookup_t lookup_data,
+  output logic lookup_uncorrectable,  // directory entry read with an error
+  output logic [TREES-1:0] lookup_eligible,  // eligible trees
+  output logic [TREES-1:0][LEAF_W-1:0] lookup_leaf,  // leaf per tree
+  input logic [ENGINE_LOOKUP_COUNT_W-1:0] lookup_count,  // commands in the queue
+  input logic tree_cut_issue,  // a tree-cut leaves the queue
 
   // Rule IDs held by the queue and the back pipeline
   input logic [BUSY_IDS-1:0]                busy_valid,
@@ -192,12 +192,12 @@ module cz_update_front
   // Register the back end's busy IDs and queue count, to keep its ports off the directory read. A rule ID
   // reaches that list only from the lookup push, so the list of the last cycle and the command pushed in it
   // cover every ID held now, and the last count plus that push bounds the queue.
-  logic [BUSY_IDS-1:0]                busy_valid_q;
-  logic [BUSY_IDS-1:0][RULE_ID_W-1:0] busy_rule_id_q;
-  logic [ENGINE_LOOKUP_COUNT_W-1:0]  lookup_count_q;
-  logic                               pushed_q;
-  logic                               pushed_counted_q;
-  logic [RULE_ID_W-1:0]               pushed_rule_id_q;
+  logic [             BUSY_IDS-1:0]                busy_valid_q;
+  logic [             BUSY_IDS-1:0][RULE_ID_W-1:0] busy_rule_id_q;
+  logic [ENGINE_LOOKUP_COUNT_W-1:0]                lookup_count_q;
+  logic                                            pushed_q;
+  logic                                            pushed_counted_q;
+  logic [            RULE_ID_W-1:0]                pushed_rule_id_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,26 +318,26 @@ module cz_update_front
   cz_rule_directory #(
     .RULE_ID_COUNT(RULE_ID_COUNT)
   ) u_directory (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .read_ready   (directory_read_ready),
-    .read         (directory_read && front_advance),
-    .read_id      (front_q.rule_id),
-    .read_valid   (directory_read_valid),
-    .read_entry   (directory_read_entry),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .read_ready        (directory_read_ready),
+    .read              (directory_read && front_advance),
+    .read_id           (front_q.rule_id),
+    .read_valid        (directory_read_valid),
+    .read_entry        (directory_read_entry),
     .read_uncorrectable(directory_read_uncorrectable),
-    .write        (directory_write_q),
-    .write_id     (directory_write_id_q),
-    .write_entry  (directory_write_entry_q),
-    .init_done    (directory_init_done),
-    .scrub_enable (scrub_enable),
-    .scrub_tick   (scrub_tick),
-    .scrub_allowed(scrub_allowed),
-    .scrub_step   (scrub_step),
-    .fatal        (directory_fatal),
-    .inject       (inject),
-    .inject_taken (directory_inject_taken),
-    .ecc_event    (directory_ecc_event)
+    .write             (directory_write_q),
+    .write_id          (directory_write_id_q),
+    .write_entry       (directory_write_entry_q),
+    .init_done         (directory_init_done),
+    .scrub_enable      (scrub_enable),
+    .scrub_tick        (scrub_tick),
+    .scrub_allowed     (scrub_allowed),
+    .scrub_step        (scrub_step),
+    .fatal             (directory_fatal),
+    .inject            (inject),
+    .inject_taken      (directory_inject_taken),
+    .ecc_event         (directory_ecc_event)
   );
 
   // Hand the command and its directory entry to the queue ahead of issue

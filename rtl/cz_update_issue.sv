@@ -28,18 +28,18 @@ module cz_update_issue
   output logic                                   lookup_pop,
   // Only the tree-cut fields of the payload are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  input  command_t                               payload_head,     // payload of the oldest command
+  input  command_t                               payload_head,          // payload of the oldest command
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic           [TREES-1:0]             tree_empty,       // no occupied slot per tree, a cycle old
+  input  logic           [TREES-1:0]             tree_empty,            // no occupied slot per tree, a cycle old
 
   // Queue occupancy for the issue credits
-  input logic [                 TREES-1:0][LANE_COUNT_W-1:0] lane_count,
-  input logic [                 TREES-1:0]      lane_empty,
-  input logic [          LANE_COUNT_W-1:0]      action_count,
-  input logic                                   action_empty,
-  input logic [      $clog2(FREE_DEPTH):0]      free_count,
-  input logic [$clog2(COMPLETION_DEPTH):0]      completion_count,
-  input logic                                   write_pending,     // a write of the last command still to land
+  input logic [TREES-1:0][LANE_COUNT_W-1:0] lane_count,
+  input logic [TREES-1:0] lane_empty,
+  input logic [LANE_COUNT_W-1:0] action_count,
+  input logic action_empty,
+  input logic [$clog2(FREE_DEPTH):0] free_count,
+  input logic [$clog2(COMPLETION_DEPTH):0] completion_count,
+  input logic write_pending,  // a write of the last command still to land
 
   // Epoch controller, flags a cycle old
   input  logic                        epoch_busy,
@@ -84,50 +84,48 @@ module cz_update_issue
   end
 
   if (LANE_DEPTH >= 2 ** RESERVED_W || FREE_DEPTH >= 2 ** RESERVED_W) begin : g_reserved_check
-    $fatal(1, "cz_update_issue: RESERVED_W %0d cannot count to LANE_DEPTH %0d or FREE_DEPTH %0d", RESERVED_W,
-           LANE_DEPTH, FREE_DEPTH);
+    $fatal(1, "cz_update_issue: RESERVED_W cannot count to LANE_DEPTH %0d or FREE_DEPTH %0d", LANE_DEPTH, FREE_DEPTH);
   end
 
   if (BACK_STAGES >= 2 ** COMPLETION_RESERVED_W) begin : g_completion_reserved_check
-    $fatal(1, "cz_update_issue: COMPLETION_RESERVED_W %0d cannot count to BACK_STAGES %0d", COMPLETION_RESERVED_W,
-           BACK_STAGES);
+    $fatal(1, "cz_update_issue: COMPLETION_RESERVED_W cannot count to BACK_STAGES %0d", BACK_STAGES);
   end
 
-  logic        [    BACK_STAGES:1]             back_valid_q;
-  back_t       [    BACK_STAGES:1]             back_q;
-  logic                                        clear_pending_q;
-  logic                                        back_busy_q;
-  back_t                                       clear_pass_q;
-  logic                                        commit_active_q;
-  logic                                        commit_epoch_q;
-  logic                                        commit_done_seen_q;
-  logic        [BATCH_COUNT_W-1:0]             commit_count_q;
-  logic        [BATCH_COUNT_W-1:0]             batch_count_q;
-  cut_config_t [        TREES-1:0][       1:0] cut_q;
-  status_e                                     issue_status;
-  logic                                        issue_active;
-  logic                                        issue_fill;
-  logic                                        issue_old;
-  logic        [        TREES-1:0]             issue_fill_tree;
-  logic        [        TREES-1:0]             issue_old_tree;
-  logic        [        TREES-1:0]             issue_dual_tree;
-  logic        [        TREES-1:0]             issue_read_tree;
-  logic        [        TREES-1:0][LEAF_W-1:0] issue_read_leaf;
-  logic        [        TREES-1:0][       1:0] issue_lane_need;
-  logic                                        issue_interlock;
-  logic                                        issue_credit;
-  logic                                        issue_barrier_wait;
-  logic                                        issue_slot;
-  logic                                        issue;
-  logic                                        issue_clear_pass;
-  logic        [BATCH_COUNT_W-1:0]             issue_batch_count;
-  back_t                                       issue_stage;
-  logic        [        TREES-1:0][RESERVED_W-1:0] lane_reserved_q;
-  logic        [   RESERVED_W-1:0]             free_reserved_q;
-  logic        [COMPLETION_RESERVED_W-1:0]     completion_reserved;
-  logic                                        tree_cut_execute;
-  logic                                        commit_start;
-  logic                                        cut_tree_empty;
+  logic        [            BACK_STAGES:1]                 back_valid_q;
+  back_t       [            BACK_STAGES:1]                 back_q;
+  logic                                                    clear_pending_q;
+  logic                                                    back_busy_q;
+  back_t                                                   clear_pass_q;
+  logic                                                    commit_active_q;
+  logic                                                    commit_epoch_q;
+  logic                                                    commit_done_seen_q;
+  logic        [        BATCH_COUNT_W-1:0]                 commit_count_q;
+  logic        [        BATCH_COUNT_W-1:0]                 batch_count_q;
+  cut_config_t [                TREES-1:0][           1:0] cut_q;
+  status_e                                                 issue_status;
+  logic                                                    issue_active;
+  logic                                                    issue_fill;
+  logic                                                    issue_old;
+  logic        [                TREES-1:0]                 issue_fill_tree;
+  logic        [                TREES-1:0]                 issue_old_tree;
+  logic        [                TREES-1:0]                 issue_dual_tree;
+  logic        [                TREES-1:0]                 issue_read_tree;
+  logic        [                TREES-1:0][    LEAF_W-1:0] issue_read_leaf;
+  logic        [                TREES-1:0][           1:0] issue_lane_need;
+  logic                                                    issue_interlock;
+  logic                                                    issue_credit;
+  logic                                                    issue_barrier_wait;
+  logic                                                    issue_slot;
+  logic                                                    issue;
+  logic                                                    issue_clear_pass;
+  logic        [        BATCH_COUNT_W-1:0]                 issue_batch_count;
+  back_t                                                   issue_stage;
+  logic        [                TREES-1:0][RESERVED_W-1:0] lane_reserved_q;
+  logic        [           RESERVED_W-1:0]                 free_reserved_q;
+  logic        [COMPLETION_RESERVED_W-1:0]                 completion_reserved;
+  logic                                                    tree_cut_execute;
+  logic                                                    commit_start;
+  logic                                                    cut_tree_empty;
 
   assign back_busy = (|back_valid_q) || clear_pending_q || write_pending;
   assign cut = cut_q;

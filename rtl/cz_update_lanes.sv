@@ -15,17 +15,17 @@ module cz_update_lanes
   input logic epoch_busy, // cleanup owns the lane queues
 
   // Engine side
-  input  logic          [         TREES-1:0]      lane_push,     // queue a write for a tree
-  input  tree_write_t   [         TREES-1:0]      lane_write,    // write per tree
+  input  logic          [         TREES-1:0]                   lane_push,     // queue a write for a tree
+  input  tree_write_t   [         TREES-1:0]                   lane_write,    // write per tree
   output logic          [         TREES-1:0][LANE_COUNT_W-1:0] lane_count,    // entries held per tree
-  output logic          [         TREES-1:0]      lane_empty,    // nothing held for a tree
-  input  logic                                    action_push,   // queue an action entry write
-  input  action_write_t                           action_write,  // action entry write
-  output logic          [  LANE_COUNT_W-1:0]      action_count,  // action writes held
-  output logic                                    action_empty,  // no action write held
-  input  logic                                    free_take,     // consume the free index at the head
-  output logic          [ACTION_INDEX_W-1:0]      free_head,     // next free action index
-  output logic          [  FREE_COUNT_W-1:0]      free_count,    // free indices held
+  output logic          [         TREES-1:0]                   lane_empty,    // nothing held for a tree
+  input  logic                                                 action_push,   // queue an action entry write
+  input  action_write_t                                        action_write,  // action entry write
+  output logic          [  LANE_COUNT_W-1:0]                   action_count,  // action writes held
+  output logic                                                 action_empty,  // no action write held
+  input  logic                                                 free_take,     // consume the free index at the head
+  output logic          [ACTION_INDEX_W-1:0]                   free_head,     // next free action index
+  output logic          [  FREE_COUNT_W-1:0]                   free_count,    // free indices held
 
   // Lanes and epoch controller
   output logic          [         TREES-1:0] match_push,          // one-hot push to a tree's lane queues

@@ -19,18 +19,18 @@ module cz_update_write
   // Write stage with its registered decision, and the stage before it
   // The stage records and the payload carry fields that earlier stages read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic                           write_valid,
-  input  back_t                          write_stage,
-  input  logic                           decision_valid,
-  input  logic                           decision_full,
-  input  location_t                      decision_location,
-  input  logic      [   TREES-1:0][SLOTS-1:0] decision_fill,          // slots the decision fills per tree
-  input  logic                           next_write_valid,
-  input  back_t                          next_write_stage,
-  input  command_t                       payload_head,       // payload of the oldest command
+  input  logic                                      write_valid,
+  input  back_t                                     write_stage,
+  input  logic                                      decision_valid,
+  input  logic                                      decision_full,
+  input  location_t                                 decision_location,
+  input  logic      [         TREES-1:0][SLOTS-1:0] decision_fill,      // slots the decision fills per tree
+  input  logic                                      next_write_valid,
+  input  back_t                                     next_write_stage,
+  input  command_t                                  payload_head,       // payload of the oldest command
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic      [ACTION_INDEX_W-1:0] free_head,          // next free action index
-  output logic                           payload_pop,
+  input  logic      [ACTION_INDEX_W-1:0]            free_head,          // next free action index
+  output logic                                      payload_pop,
 
   // Commit completion
   input logic                     commit_complete,
@@ -57,8 +57,8 @@ module cz_update_write
   input  logic            [OVERFLOW-1:0][1:0] overflow_visibility,
   output logic                                overflow_pending,
   output logic            [OVERFLOW-1:0][1:0] decide_visibility,
-  output logic                                decided_fill_ready,   // the stage-5 command takes its fill if placed
-  output logic            [OVERFLOW-1:0]      decided_move_free,    // entries its modify frees if placed
+  output logic                                decided_fill_ready,    // the stage-5 command takes its fill if placed
+  output logic            [OVERFLOW-1:0]      decided_move_free,     // entries its modify frees if placed
 
   // Directory, batch log and live rules
   output logic                             directory_write,
@@ -80,8 +80,7 @@ module cz_update_write
 
   // Check that the batch count fits its completion field and the live count reaches the rule limit
   if (BATCH_COUNT_W > $bits(completion.batch_count)) begin : g_batch_count_check
-    $fatal(1, "cz_update_write: BATCH_COUNT_W %0d is wider than the completion field of %0d bits", BATCH_COUNT_W,
-           $bits(completion.batch_count));
+    $fatal(1, "cz_update_write: BATCH_COUNT_W %0d is wider than the completion field", BATCH_COUNT_W);
   end
 
   if (RULE_COUNT >= 2 ** (RULE_ID_W + 1)) begin : g_live_count_check
@@ -366,8 +365,7 @@ module cz_update_write
       if (pending_hit || (next_clear && next_hit)) begin
         decide_visibility[entry] = overflow_visibility[entry] & ~parity_bit(new_parity);
       end
-      decided_move_free[entry] = next_move && next_hit &&
-                                 (decide_visibility[entry] & ~parity_bit(new_parity)) == 2'b00;
+      decided_move_free[entry] = next_move && next_hit && (decide_visibility[entry] & ~parity_bit(new_parity)) == 2'b00;
     end
   end
 
