@@ -10,12 +10,12 @@ module cz_rule_directory
   input logic rst_n,
 
   // Engine lookup, data two cycles after the read
-  output logic                             read_ready,  // a read may be issued this cycle
-  input  logic                             read,        // read one rule ID
-  input  logic             [RULE_ID_W-1:0] read_id,     // rule ID to read
-  output logic                             read_valid,  // read data valid
-  output directory_entry_t                 read_entry,  // corrected entry
-  output logic                             read_uncorrectable,  // read data has an uncorrectable error
+  output logic                             read_ready,         // a read may be issued this cycle
+  input  logic                             read,               // read one rule ID
+  input  logic             [RULE_ID_W-1:0] read_id,            // rule ID to read
+  output logic                             read_valid,         // read data valid
+  output directory_entry_t                 read_entry,         // corrected entry
+  output logic                             read_uncorrectable, // read data has an uncorrectable error
 
   // Engine update, never in a cycle with a read
   input logic                             write,       // write one rule ID
@@ -35,6 +35,11 @@ module cz_rule_directory
 );
 
   localparam logic [MEMORY_ID_W-1:0] MEMORY = memory_id(MEMORY_DIRECTORY, 0, 0, 0);
+
+  // Check that a rule ID reaches every word
+  if (RULE_ID_COUNT > 2 ** RULE_ID_W) begin : g_address_check
+    $fatal(1, "cz_rule_directory: RULE_ID_W %0d cannot address RULE_ID_COUNT %0d words", RULE_ID_W, RULE_ID_COUNT);
+  end
 
   typedef enum logic [1:0] {
     SCRUB_IDLE,
@@ -217,14 +222,25 @@ module cz_rule_directory
   end
 
   // Report corrected and uncorrectable reads with the word address
+  logic                 read_pending_q;
   logic [ADDRESS_W-1:0] read_address_q;
   logic [ADDRESS_W-1:0] data_address_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= ram_enable && !ram_write;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (ram_enable && !ram_write) begin
       read_address_q <= ram_address;
     end
-    data_address_q <= read_address_q;
+    if (read_pending_q) begin
+      data_address_q <= read_address_q;
+    end
   end
 
   ecc_event_t read_event;
