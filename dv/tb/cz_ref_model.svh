@@ -14,6 +14,13 @@ class cz_ref_version;
   longint unsigned bucket;
   int unsigned     action_entry;
 
+  // Compared key bits and port bounds, taken from the rule once
+  logic [KEY_W-1:0] compare_mask;
+  logic [KEY_W-1:0] compare_value;
+  int unsigned      port_lsb[2];
+  logic [PORT_W-1:0] port_low[2];
+  logic [PORT_W-1:0] port_high[2];
+
   function new(rule_t rule, location_t location, int unsigned first_epoch,
                longint unsigned serial, longint unsigned bucket);
     this.rule = rule;
@@ -28,10 +35,24 @@ class cz_ref_version;
   function bit visible(int unsigned epoch);
     return first_epoch <= epoch && epoch < end_epoch;
   endfunction
+
+  function bit match_key(logic [KEY_W-1:0] key);
+    if ((key & compare_mask) != compare_value) return 1'b0;
+    for (int side = 0; side < 2; side++) begin
+      if (key[port_lsb[side]+:PORT_W] < port_low[side]) return 1'b0;
+      if (key[port_lsb[side]+:PORT_W] > port_high[side]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 endclass
 
 class cz_ref_bucket;
   cz_ref_version versions[$];
+endclass
+
+// Versions visible in one epoch, by profile, in search order
+class cz_ref_order;
+  cz_ref_version versions[2][$];
 endclass
 
 class cz_ref_model;
@@ -52,12 +73,6 @@ class cz_ref_model;
 
   // Epochs kept for lookups, counting the active one
   int unsigned history;
-
-  // Every Nth lookup also runs the brute-force matcher, 0 for none. The
-  // counts cover the whole run, across resets.
-  int unsigned     cross_check_period;
-  longint unsigned cross_checks;
-  int unsigned     cross_check_mismatches;
 
   // Epoch state
   protected int unsigned   active_serial;
@@ -92,7 +107,9 @@ class cz_ref_model;
   protected cz_ref_bucket  buckets[longint unsigned];
   protected cz_ref_version retired[$];
   protected longint unsigned next_serial;
-  protected longint unsigned lookup_count;
+
+  // Search order of every kept epoch and of the one being built, by serial
+  protected cz_ref_order   orders[int unsigned];
 
   // Occupancy reached since reset: live-rule peak, leaves that were full at
   // some time, overflow placements and those of rules that had an eligible
@@ -113,7 +130,6 @@ class cz_ref_model;
     this.slots = slots;
     this.overflow = overflow;
     history = 8;
-    cross_check_period = 0;
     compared_bits[PROFILE_IPV4] = masked_field_bits(PROFILE_IPV4);
     compared_bits[PROFILE_IPV6] = masked_field_bits(PROFILE_IPV6);
     build_index_keys();
@@ -149,7 +165,9 @@ class cz_ref_model;
     buckets.delete();
     retired.delete();
     next_serial = 0;
-    lookup_count = 0;
+    orders.delete();
+    orders[0] = new();
+    orders[1] = new();
     live_peak = 0;
     leaf_was_full.delete();
     overflow_placements = 0;
@@ -321,19 +339,6 @@ class cz_ref_model;
     return 0;
   endfunction
 
-  protected function void scan(cz_ref_version versions[$], int unsigned serial,
-                               logic [KEY_W-1:0] key, logic profile, inout bit found,
-                               inout rule_t best);
-    foreach (versions[index]) begin
-      if (versions[index].visible(serial) && rule_matches(versions[index].rule, key, profile)) begin
-        if (!found || ahead_of(versions[index].rule, best)) begin
-          best = versions[index].rule;
-          found = 1'b1;
-        end
-      end
-    end
-  endfunction
-
   protected function void result(bit found, rule_t best, output logic hit,
                                  output logic [RULE_ID_W-1:0] rule_id,
                                  output logic [ACTION_W-1:0] action,
@@ -344,65 +349,146 @@ class cz_ref_model;
     counter_index = found ? best.counter_index : '0;
   endfunction
 
-  // Best rule of an epoch for a key, through the index
+  // Highest-priority visible rule for a key, by searching the epoch's
+  // versions in search order and stopping at the first that matches
   function void lookup(int unsigned epoch, logic [KEY_W-1:0] key, logic profile,
                        output logic hit, output logic [RULE_ID_W-1:0] rule_id,
                        output logic [ACTION_W-1:0] action,
                        output logic [COUNTER_INDEX_W-1:0] counter_index);
+    cz_ref_order order;
+    order = orders[epoch_serial(epoch)];
+    for (int unsigned index = 0; index < order.versions[profile].size(); index++) begin
+      if (order.versions[profile][index].match_key(key)) begin
+        result(1'b1, order.versions[profile][index].rule, hit, rule_id, action, counter_index);
+        return;
+      end
+    end
+    result(1'b0, '0, hit, rule_id, action, counter_index);
+  endfunction
+
+  protected function void scan(cz_ref_bucket bucket, int unsigned serial, logic [KEY_W-1:0] key,
+                               logic profile, inout bit found, inout rule_t best);
+    foreach (bucket.versions[index]) begin
+      if (bucket.versions[index].visible(serial) &&
+          rule_matches(bucket.versions[index].rule, key, profile)) begin
+        if (!found || ahead_of(bucket.versions[index].rule, best)) begin
+          best = bucket.versions[index].rule;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Best rule of an epoch for a key through the key index, a second answer
+  // for the scoreboard to compare with the search
+  function void lookup_indexed(int unsigned epoch, logic [KEY_W-1:0] key, logic profile,
+                               output logic hit, output logic [RULE_ID_W-1:0] rule_id,
+                               output logic [ACTION_W-1:0] action,
+                               output logic [COUNTER_INDEX_W-1:0] counter_index);
     int unsigned serial;
     bit found;
     rule_t best;
     longint unsigned bucket;
-    logic brute_hit;
-    logic [RULE_ID_W-1:0] brute_rule_id;
-    logic [ACTION_W-1:0] brute_action;
-    logic [COUNTER_INDEX_W-1:0] brute_counter_index;
-
     serial = epoch_serial(epoch);
     found = 1'b0;
     best = '0;
     for (int unsigned index_key = 0; index_key <= INDEX_KEYS; index_key++) begin
       bucket = key_bucket(index_key, key, profile);
-      if (buckets.exists(bucket)) scan(buckets[bucket].versions, serial, key, profile, found, best);
+      if (buckets.exists(bucket)) scan(buckets[bucket], serial, key, profile, found, best);
     end
     result(found, best, hit, rule_id, action, counter_index);
-
-    // Compare with the plain search now and then
-    lookup_count++;
-    if (cross_check_period != 0 && lookup_count % cross_check_period == 0) begin
-      lookup_brute(epoch, key, profile, brute_hit, brute_rule_id, brute_action,
-                   brute_counter_index);
-      cross_checks++;
-      if (brute_hit !== hit || brute_rule_id !== rule_id || brute_action !== action ||
-          brute_counter_index !== counter_index) begin
-        cross_check_mismatches++;
-        $display("cz_ref_model: ERROR lookup %0d (epoch %0d, profile %0d, key 0x%0h): index gives hit %0d rule %0d, brute force hit %0d rule %0d",
-                 lookup_count, epoch, profile, key, hit, rule_id, brute_hit, brute_rule_id);
-      end
-    end
   endfunction
 
-  // Best rule of an epoch for a key, by searching every stored version
-  function void lookup_brute(int unsigned epoch, logic [KEY_W-1:0] key, logic profile,
-                             output logic hit, output logic [RULE_ID_W-1:0] rule_id,
-                             output logic [ACTION_W-1:0] action,
-                             output logic [COUNTER_INDEX_W-1:0] counter_index);
-    int unsigned serial;
-    bit found;
-    rule_t best;
-    serial = epoch_serial(epoch);
-    found = 1'b0;
-    best = '0;
-    foreach (versions_all[key_serial]) begin
-      if (versions_all[key_serial].visible(serial) &&
-          rule_matches(versions_all[key_serial].rule, key, profile)) begin
-        if (!found || ahead_of(versions_all[key_serial].rule, best)) begin
-          best = versions_all[key_serial].rule;
-          found = 1'b1;
+  // ---------------------------------------------------------------------------
+  // Search order
+
+  // Higher priority first, then the lower rule ID, then the older version.
+  // Only a modify or a delete and reinsert puts two versions of one ID in
+  // an epoch being built, and the search never reads that epoch.
+  static function bit search_before(cz_ref_version first, cz_ref_version second);
+    if (first.rule.priority_level != second.rule.priority_level) begin
+      return first.rule.priority_level > second.rule.priority_level;
+    end
+    if (first.rule.rule_id != second.rule.rule_id) return first.rule.rule_id < second.rule.rule_id;
+    return first.serial < second.serial;
+  endfunction
+
+  // First position in an order whose version does not come before the given one
+  protected function int unsigned order_position(cz_ref_order order, cz_ref_version version);
+    int unsigned low;
+    int unsigned high;
+    int unsigned middle;
+    logic profile;
+    profile = version.rule.profile;
+    low = 0;
+    high = order.versions[profile].size();
+    while (low < high) begin
+      middle = (low + high) >> 1;
+      if (search_before(order.versions[profile][middle], version)) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  protected function void order_insert(cz_ref_order order, cz_ref_version version);
+    order.versions[version.rule.profile].insert(order_position(order, version), version);
+  endfunction
+
+  protected function void order_remove(cz_ref_order order, cz_ref_version version);
+    int unsigned position;
+    logic profile;
+    profile = version.rule.profile;
+    position = order_position(order, version);
+    if (position >= order.versions[profile].size() || order.versions[profile][position] != version) begin
+      $fatal(1, "cz_ref_model: rule %0d version %0d missing from the search order", version.rule.rule_id,
+             version.serial);
+    end
+    order.versions[profile].delete(position);
+  endfunction
+
+  // Start the order of the next epoch from the one just committed
+  protected function void open_order();
+    cz_ref_order order;
+    order = new();
+    order.versions[0] = orders[active_serial].versions[0];
+    order.versions[1] = orders[active_serial].versions[1];
+    orders[active_serial + 1] = order;
+  endfunction
+
+  // Whether the order of every kept epoch holds exactly its visible
+  // versions, each profile sorted, for the unit bench
+  function bit orders_consistent(output string problem);
+    int unsigned visible_count[2];
+    problem = "";
+    foreach (orders[serial]) begin
+      visible_count[0] = 0;
+      visible_count[1] = 0;
+      foreach (versions_all[key]) begin
+        if (versions_all[key].visible(serial)) visible_count[versions_all[key].rule.profile]++;
+      end
+      for (int profile = 0; profile < 2; profile++) begin
+        if (orders[serial].versions[profile].size() != visible_count[profile]) begin
+          problem = $sformatf("epoch serial %0d profile %0d: %0d versions in order, %0d visible", serial,
+                              profile, orders[serial].versions[profile].size(), visible_count[profile]);
+          return 1'b0;
+        end
+        foreach (orders[serial].versions[profile][index]) begin
+          if (!orders[serial].versions[profile][index].visible(serial)) begin
+            problem = $sformatf("epoch serial %0d: rule %0d is in order but not visible", serial,
+                                orders[serial].versions[profile][index].rule.rule_id);
+            return 1'b0;
+          end
+          if (index > 0 && !search_before(orders[serial].versions[profile][index-1],
+                                          orders[serial].versions[profile][index])) begin
+            problem = $sformatf("epoch serial %0d: rule %0d placed after rule %0d out of order", serial,
+                                orders[serial].versions[profile][index].rule.rule_id,
+                                orders[serial].versions[profile][index-1].rule.rule_id);
+            return 1'b0;
+          end
         end
       end
     end
-    result(found, best, hit, rule_id, action, counter_index);
+    return 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -500,9 +586,17 @@ class cz_ref_model;
     bucket = rule_bucket(rule);
     version = new(rule, location, active_serial + 1, next_serial, bucket);
     next_serial++;
+    version.compare_mask = rule.mask & compared_bits[rule.profile];
+    version.compare_value = rule.value & version.compare_mask;
+    for (int side = 0; side < 2; side++) begin
+      version.port_lsb[side] = port_lsb(rule.profile, side == 1);
+      version.port_low[side] = rule.value[version.port_lsb[side]+:PORT_W];
+      version.port_high[side] = rule.mask[version.port_lsb[side]+:PORT_W];
+    end
     versions_all[version.serial] = version;
     if (!buckets.exists(bucket)) buckets[bucket] = new();
     buckets[bucket].versions.push_back(version);
+    order_insert(orders[active_serial + 1], version);
     return version;
   endfunction
 
@@ -510,8 +604,10 @@ class cz_ref_model;
   protected function void purge_retired();
     int unsigned oldest;
     int found[$];
+    int unsigned serial;
     cz_ref_version version;
     oldest = active_serial + 1 >= history ? active_serial + 1 - history : 0;
+    while (orders.first(serial) != 0 && serial < oldest) orders.delete(serial);
     while (retired.size() > 0 && retired[0].end_epoch <= oldest) begin
       version = retired.pop_front();
       found = buckets[version.bucket].versions.find_first_index(item) with (item == version);
@@ -748,6 +844,7 @@ class cz_ref_model;
     batch_freed.push_back(version.action_entry);
     batch_touched.push_back(version.location);
     version.end_epoch = active_serial + 1;
+    order_remove(orders[active_serial + 1], version);
     retired.push_back(version);
   endfunction
 
@@ -783,6 +880,7 @@ class cz_ref_model;
     release_entries();
     batch_commands = 0;
     active_serial++;
+    open_order();
     purge_retired();
   endfunction
 

@@ -65,6 +65,11 @@ class cz_scoreboard;
   longint unsigned     latency_errors;
   longint unsigned     field_errors;
 
+  // Lookups answered through the model's key index as well, and the
+  // answers that differed from its search
+  longint unsigned     index_checks;
+  longint unsigned     index_disagreements;
+
   // Lookups a reset dropped without a compare: those whose result had not
   // returned, and those whose result returned before the model reached
   // their epoch
@@ -158,8 +163,27 @@ class cz_scoreboard;
     logic [RULE_ID_W-1:0] rule_id;
     logic [ACTION_W-1:0]  action;
     logic [COUNTER_INDEX_W-1:0] counter_index;
+    logic                 index_hit;
+    logic [RULE_ID_W-1:0] index_rule_id;
+    logic [ACTION_W-1:0]  index_action;
+    logic [COUNTER_INDEX_W-1:0] index_counter_index;
 
     model.lookup(record.epoch, record.key, record.profile, hit, rule_id, action, counter_index);
+
+    // Check the search against the key index
+    model.lookup_indexed(record.epoch, record.key, record.profile, index_hit, index_rule_id,
+                         index_action, index_counter_index);
+    index_checks++;
+    if (index_hit !== hit || index_rule_id !== rule_id || index_action !== action ||
+        index_counter_index !== counter_index) begin
+      index_disagreements++;
+      cz_tb_log::error($sformatf(
+        "seed %0d lane %0d lookup of cycle %0d epoch %0d profile %0d key 0x%0h: expected hit %0d rule %0d action 0x%0h counter %0d from the model search, seen hit %0d rule %0d action 0x%0h counter %0d from the key index",
+        cz_tb_log::seed, record.lane, record.cycle, record.epoch, record.profile, record.key, hit,
+        rule_id, action, counter_index, index_hit, index_rule_id, index_action,
+        index_counter_index));
+    end
+
     record.resolved = 1;
     record.expect_error = policy.expect_fail(record.lane, record.epoch, record.key, record.profile);
     if (record.expect_error) begin
@@ -230,8 +254,9 @@ class cz_scoreboard;
         !action_ok || record.seen_error !== record.expect_error) begin
       field_errors++;
       cz_tb_log::error($sformatf(
-        "lane %0d lookup of cycle %0d tag 0x%0h epoch %0d profile %0d: expected hit %0d rule %0d action 0x%0h error %0d, seen hit %0d rule %0d action 0x%0h error %0d",
-        record.lane, record.cycle, record.tag, record.epoch, record.profile, record.expect_hit,
+        "seed %0d lane %0d lookup of cycle %0d tag 0x%0h epoch %0d profile %0d key 0x%0h: expected hit %0d rule %0d action 0x%0h error %0d, seen hit %0d rule %0d action 0x%0h error %0d",
+        cz_tb_log::seed, record.lane, record.cycle, record.tag, record.epoch, record.profile,
+        record.key, record.expect_hit,
         record.expect_rule_id, record.expect_action, record.expect_error, record.seen_hit,
         record.seen_rule_id, record.seen_action, record.seen_error));
     end

@@ -67,7 +67,6 @@ class cz_tb_env;
     this.slots = slots;
     this.overflow = overflow;
     model = new(trees, leaves, slots, overflow);
-    set_cross_check();
     cz_coverage::get().slots = slots;
     cz_coverage::get().overflow = overflow;
     stimulus = new(trees, leaves);
@@ -82,21 +81,6 @@ class cz_tb_env;
     if ($value$plusargs("CZ_STALL_LIMIT=%d", stall_limit)) begin
       cz_tb_log::info($sformatf("stall limit %0d cycles", stall_limit));
     end
-  endfunction
-
-  // Search every lookup by brute force as well in a build with few rule
-  // places, and every CROSS_CHECK_PERIOD-th lookup in the larger builds,
-  // where the search runs over up to 16,384 rules
-  localparam int unsigned CROSS_CHECK_ALL_CAPACITY = 2048;
-  localparam int unsigned CROSS_CHECK_PERIOD = 16;
-
-  function void set_cross_check();
-    int unsigned period;
-    period = trees * leaves * slots + overflow <= CROSS_CHECK_ALL_CAPACITY ? 1 : CROSS_CHECK_PERIOD;
-    if ($value$plusargs("CZ_CROSS_CHECK_PERIOD=%d", period)) begin
-      cz_tb_log::info($sformatf("model cross-check period %0d from the command line", period));
-    end
-    model.cross_check_period = period;
   endfunction
 
   // One process steps every model: drive after the falling edge, let the
@@ -356,15 +340,14 @@ class cz_tb_env;
                               memory.reads_accepted, memory.writes_accepted, memory.max_reads_outstanding,
                               memory.max_writes_outstanding, host.commits_ordered));
     cz_tb_log::info($sformatf("ports: %s", ports.summary()));
-    cz_tb_log::info($sformatf("model cross-check: %0d of %0d lookups also searched by brute force (every %0d), %0d disagreements",
-                              model.cross_checks, scoreboard.checked, model.cross_check_period,
-                              model.cross_check_mismatches));
-    if (model.cross_check_mismatches != 0) begin
-      cz_tb_log::error($sformatf("the model's index and its brute-force search disagreed on %0d lookups",
-                                 model.cross_check_mismatches));
+    cz_tb_log::info($sformatf("model cross-check: %0d lookups searched in priority order and also answered through the key index, %0d disagreements",
+                              scoreboard.index_checks, scoreboard.index_disagreements));
+    if (scoreboard.index_disagreements != 0) begin
+      cz_tb_log::error($sformatf("the model's search and its key index disagreed on %0d lookups",
+                                 scoreboard.index_disagreements));
     end
-    if (model.cross_check_period != 0 && scoreboard.checked >= model.cross_check_period && model.cross_checks == 0) begin
-      cz_tb_log::error("no lookup was searched by brute force");
+    if (scoreboard.checked > 0 && scoreboard.index_checks == 0) begin
+      cz_tb_log::error("no lookup was answered through the key index");
     end
     if (scoreboard.waiting.size() > 0) begin
       cz_tb_log::error($sformatf("%0d lookups never resolved against the model", scoreboard.waiting.size()));

@@ -91,32 +91,37 @@ module tb_ref_model;
     return found;
   endfunction
 
-  // Indexed, plain and second matcher on one key
+  // Search, key index and second matcher on one key
   function automatic void compare_lookup(cz_ref_model model, rule_set set, int unsigned epoch,
                                          logic [KEY_W-1:0] key, logic profile);
     logic hit;
     logic [RULE_ID_W-1:0] rule_id;
     logic [ACTION_W-1:0] action;
     logic [COUNTER_INDEX_W-1:0] counter_index;
-    logic brute_hit;
-    logic [RULE_ID_W-1:0] brute_rule_id;
-    logic [ACTION_W-1:0] brute_action;
-    logic [COUNTER_INDEX_W-1:0] brute_counter_index;
+    logic index_hit;
+    logic [RULE_ID_W-1:0] index_rule_id;
+    logic [ACTION_W-1:0] index_action;
+    logic [COUNTER_INDEX_W-1:0] index_counter_index;
     rule_t best;
     bit found;
 
     model.lookup(epoch, key, profile, hit, rule_id, action, counter_index);
-    model.lookup_brute(epoch, key, profile, brute_hit, brute_rule_id, brute_action,
-                       brute_counter_index);
+    model.lookup_indexed(epoch, key, profile, index_hit, index_rule_id, index_action,
+                         index_counter_index);
     found = independent_best(set, key, profile, best);
-    check(hit === brute_hit && rule_id === brute_rule_id && action === brute_action &&
-          counter_index === brute_counter_index,
-          $sformatf("epoch %0d: index gives %0d/%0d, plain search %0d/%0d", epoch, hit, rule_id,
-                    brute_hit, brute_rule_id));
+    check(hit === index_hit && rule_id === index_rule_id && action === index_action &&
+          counter_index === index_counter_index,
+          $sformatf("epoch %0d key 0x%0h: search gives %0d/%0d, key index %0d/%0d", epoch, key, hit,
+                    rule_id, index_hit, index_rule_id));
     check(hit === found && (!found || (rule_id === best.rule_id && action === best.action &&
                                        counter_index === best.counter_index)),
-          $sformatf("epoch %0d: model gives %0d/%0d, second matcher %0d/%0d", epoch, hit,
-                    rule_id, found, best.rule_id));
+          $sformatf("epoch %0d key 0x%0h: search gives %0d/%0d, second matcher %0d/%0d", epoch, key,
+                    hit, rule_id, found, best.rule_id));
+  endfunction
+
+  function automatic void check_orders(cz_ref_model model, string where);
+    string problem;
+    check(model.orders_consistent(problem), $sformatf("%s: %s", where, problem));
   endfunction
 
   function automatic void expect_completion(completion_t got, status_e status, string what,
@@ -407,6 +412,94 @@ module tb_ref_model;
 
 
   // ---------------------------------------------------------------------------
+  // Search order on hand-worked cases
+
+  function automatic rule_t ranked_rule(cz_rule_gen gen, int unsigned rule_id,
+                                        int unsigned priority_level);
+    rule_t rule;
+    rule = gen.wildcard_rule(PROFILE_IPV4, RULE_ID_W'(rule_id));
+    rule.priority_level = PRIORITY_W'(priority_level);
+    return rule;
+  endfunction
+
+  function automatic void expect_winner(cz_ref_model model, int unsigned epoch, logic [KEY_W-1:0] key,
+                                        logic profile, bit expect_hit, int unsigned expect_rule_id,
+                                        string what);
+    logic hit;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [ACTION_W-1:0] action;
+    logic [COUNTER_INDEX_W-1:0] counter_index;
+    logic index_hit;
+    logic [RULE_ID_W-1:0] index_rule_id;
+    logic [ACTION_W-1:0] index_action;
+    logic [COUNTER_INDEX_W-1:0] index_counter_index;
+    model.lookup(epoch, key, profile, hit, rule_id, action, counter_index);
+    model.lookup_indexed(epoch, key, profile, index_hit, index_rule_id, index_action,
+                         index_counter_index);
+    check(hit === expect_hit && (!expect_hit || rule_id == expect_rule_id),
+          $sformatf("%s: search gives hit %0d rule %0d, expected hit %0d rule %0d", what, hit, rule_id,
+                    expect_hit, expect_rule_id));
+    check(index_hit === hit && index_rule_id === rule_id && index_action === action &&
+          index_counter_index === counter_index,
+          $sformatf("%s: key index gives hit %0d rule %0d", what, index_hit, index_rule_id));
+  endfunction
+
+  // Every rule matches every IPv4 key, so only priority and rule ID decide
+  task automatic search_order_cases();
+    cz_rule_gen gen;
+    cz_ref_model model;
+    completion_t got;
+    logic [KEY_W-1:0] key;
+    int unsigned epochs[4];
+
+    $display("ref_model: search order cases");
+    gen = new(seed + 200);
+    model = new(2, 64, 8, 32);
+    key = gen.random_key(PROFILE_IPV4);
+
+    // Equal priorities inserted out of ID order: the lowest ID wins
+    got = model.execute(cz_ref_model::insert_command(ranked_rule(gen, 40, 500)));
+    got = model.execute(cz_ref_model::insert_command(ranked_rule(gen, 30, 500)));
+    got = model.execute(cz_ref_model::insert_command(ranked_rule(gen, 50, 500)));
+    got = model.execute(cz_ref_model::insert_command(ranked_rule(gen, 20, 400)));
+    check_orders(model, "tie batch");
+    got = model.execute(cz_ref_model::commit_command());
+    epochs[0] = model.epoch();
+    expect_winner(model, epochs[0], key, PROFILE_IPV4, 1'b1, 30, "tie at priority 500");
+    expect_winner(model, epochs[0], gen.random_key(PROFILE_IPV6), PROFILE_IPV6, 1'b0, 0,
+                  "IPv6 key with IPv4 rules only");
+
+    // Lower the winner: the next ID of the tie takes over
+    got = model.execute(cz_ref_model::modify_command(ranked_rule(gen, 30, 300)));
+    expect_completion(got, STATUS_OK, "modify 30 to priority 300", 1'b1, got.location);
+    check_orders(model, "modify batch");
+    got = model.execute(cz_ref_model::commit_command());
+    epochs[1] = model.epoch();
+    expect_winner(model, epochs[1], key, PROFILE_IPV4, 1'b1, 40, "after lowering 30");
+
+    // A higher priority beats a lower ID, and a delete and reinsert of 40
+    // in the same batch leaves one copy of it in the order
+    got = model.execute(cz_ref_model::insert_command(ranked_rule(gen, 70, 501)));
+    got = model.execute(cz_ref_model::delete_command(40));
+    got = model.execute(cz_ref_model::insert_command(ranked_rule(gen, 40, 500)));
+    check_orders(model, "reinsert batch");
+    got = model.execute(cz_ref_model::commit_command());
+    epochs[2] = model.epoch();
+    expect_winner(model, epochs[2], key, PROFILE_IPV4, 1'b1, 70, "priority 501 with ID 70");
+
+    got = model.execute(cz_ref_model::delete_command(70));
+    got = model.execute(cz_ref_model::commit_command());
+    epochs[3] = model.epoch();
+    check_orders(model, "delete commit");
+    expect_winner(model, epochs[3], key, PROFILE_IPV4, 1'b1, 40, "after deleting 70");
+
+    // Older epochs keep their own order
+    expect_winner(model, epochs[0], key, PROFILE_IPV4, 1'b1, 30, "first epoch again");
+    expect_winner(model, epochs[1], key, PROFILE_IPV4, 1'b1, 40, "second epoch again");
+    expect_winner(model, epochs[2], key, PROFILE_IPV4, 1'b1, 70, "third epoch again");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random rule sets against the second matcher
 
   // Batches of inserts, deletes, modifies and delete-reinserts, each followed
@@ -518,8 +611,10 @@ module tb_ref_model;
           end
         endcase
       end
+      check_orders(model, "random batch");
       got = model.execute(cz_ref_model::commit_command());
       expect_completion(got, STATUS_OK, "random commit");
+      check_orders(model, "random commit");
       check(model.live_rules() == building.rules.size(),
             $sformatf("live rules %0d, expected %0d", model.live_rules(), building.rules.size()));
 
@@ -574,10 +669,16 @@ module tb_ref_model;
     logic [RULE_ID_W-1:0] rule_id;
     logic [ACTION_W-1:0] action;
     logic [COUNTER_INDEX_W-1:0] counter_index;
+    logic index_hit;
+    logic [RULE_ID_W-1:0] index_rule_id;
+    logic [ACTION_W-1:0] index_action;
+    logic [COUNTER_INDEX_W-1:0] index_counter_index;
+    logic [KEY_W-1:0] key;
+    int unsigned disagreements;
+    int unsigned hits;
 
     gen = new(seed + 7);
     model = new(TREES_DEFAULT, LEAVES_DEFAULT, SLOTS_DEFAULT, OVERFLOW_DEFAULT);
-    model.cross_check_period = 1;
     for (int unsigned tree = 0; tree < TREES_DEFAULT; tree++) begin
       got = model.execute(cz_ref_model::tree_cut_command(
           tree, PROFILE_IPV4, gen.table_iii_cut(tree, PROFILE_IPV4, LEAVES_DEFAULT, single_field)));
@@ -613,15 +714,25 @@ module tb_ref_model;
       expect_completion(got, STATUS_FULL, "insert past 16,384 rules");
     end
 
-    // Index against the plain search at full size
+    // Search against the key index at full size
+    check_orders(model, "Table I");
+    disagreements = 0;
+    hits = 0;
     for (int unsigned lookup = 0; lookup < 300; lookup++) begin
       rule = gen.table_i_rule(0);
-      model.lookup(model.epoch(), gen.key_for_rule(rule), PROFILE_IPV4, hit, rule_id, action,
-                   counter_index);
+      key = gen.key_for_rule(rule);
+      model.lookup(model.epoch(), key, PROFILE_IPV4, hit, rule_id, action, counter_index);
+      model.lookup_indexed(model.epoch(), key, PROFILE_IPV4, index_hit, index_rule_id,
+                           index_action, index_counter_index);
+      if (hit) hits++;
+      if (hit !== index_hit || rule_id !== index_rule_id || action !== index_action ||
+          counter_index !== index_counter_index) begin
+        disagreements++;
+      end
     end
-    check(model.cross_checks == 300 && model.cross_check_mismatches == 0,
-          $sformatf("index against brute force: %0d of 300 lookups searched, %0d disagreements",
-                    model.cross_checks, model.cross_check_mismatches));
+    check(disagreements == 0,
+          $sformatf("search against key index: %0d of 300 lookups disagree", disagreements));
+    $display("ref_model: Table I search, %0d of 300 lookups hit", hits);
     $display("ref_model: Table I, %s tree 2: %0d of %0d rules refused, %0d in overflow",
              single_field ? "single-field" : "two-field", rejected, RULES, model.overflow_used());
   endtask
@@ -715,6 +826,7 @@ module tb_ref_model;
     if ($value$plusargs("seed=%d", seed)) $display("ref_model: seed %0d", seed);
     generator_checks();
     placement_cases();
+    search_order_cases();
     random_epochs(10, 1000);
     table_i_full(1'b1, rejected);
     check(rejected == 0, $sformatf("%0d Table I rules refused with tree 2 on one field", rejected));
