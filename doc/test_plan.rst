@@ -1153,49 +1153,109 @@ cycles).
 Reference model
 ~~~~~~~~~~~~~~~
 
-The reference model answers each lookup through an index on groups of key
-bits on which a rule is fully specified, with a linear bucket for the rules
-that have none. The top-level environment also searches lookups by brute
-force over every stored rule version and compares the two answers. Every
-lookup is searched in builds of at most 2,048 rule places (the minimum
-build has 1,056), and every 16th lookup in the larger builds.
-``+CZ_CROSS_CHECK_PERIOD`` sets another period, 0 for none. Every run
-prints how many lookups were searched, and a disagreement fails it. The
-unit bench ``ref_model_first`` searches each of the 300 lookups of its
-Table I check as well.
+The reference model answers every lookup by brute force. For each epoch
+that a lookup can still carry (the active epoch and the seven before it),
+and for the epoch being built, it keeps the visible rule versions of each
+profile in search order: higher priority first, then the lower rule ID. The
+search walks the lookup's epoch in that order and stops at the first
+version that matches, which is the winner that the interface specification
+(Results) defines. A miss therefore compares the key with every rule of its
+profile in that epoch.
 
-The brute-force search costs time in proportion to the rules stored. The
-runs below were made one at a time (``JOBS=1``) on one minimum build.
+The order is kept up to date as commands run, and no lookup sorts anything.
+An insert or a modify places its new version by binary search in the order
+of the epoch being built, and a delete or a modify takes the old version out
+of it. A commit starts the order of the next epoch as a copy of the one just
+committed, and the order of an epoch is dropped once no lookup can carry it.
+
+The model also answers every lookup through an index on groups of key bits
+on which a rule is fully specified, with a linear bucket for the rules that
+have none. The scoreboard compares the two answers on every lookup at every
+build. A disagreement fails the run, and its error line gives the seed, the
+lookup's cycle, lane, epoch and key, the search's answer as expected and the
+index's answer as seen. A result from the block that differs from the search
+fails the run with the same fields. Every run prints how many lookups were
+compared and how many disagreed.
+
+The unit bench ``ref_model_first`` (``make unit-ref_model``) checks the
+search against the index and against a second matcher of its own, which
+decodes rules field by field and keeps the lowest rule ID on a tie. After
+every batch and every commit of its random rounds it checks that the order
+of each kept epoch holds exactly the versions visible in that epoch, sorted.
+Hand-worked cases cover a tie inserted out of rule ID order, a modify that
+lowers the winner, a delete and reinsert of one ID in a batch, and older
+epochs read after later commits.
+
+The checks were shown to fail with two deliberate test bugs, each applied to
+a copy of the testbench and not in the repository:
+
+* A tie in the search order broken on the higher rule ID. ``make
+  unit-ref_model`` failed 338 of its 35,080 checks, the first on the
+  hand-worked tie (rule 50 found where 30 was expected). The minimum-build
+  runs ``random_mix_min_birch`` and ``rule_id_span_min_tamarack`` passed on
+  the same copy, because in neither does a tie between two matching rules
+  decide a lookup (Known issues).
+* The search order reversed on priority. ``random_mix_min_birch`` (seed
+  2202) stopped at the error limit. Its first error was the lookup of cycle
+  42,166 on lane 1, where the search gave rule 28 and the key index rule
+  389, and the block's result (rule 389) was reported against the search in
+  the next error line.
+
+Searching every lookup costs little, because hits stop early and the search
+reads only the versions of one epoch and one profile. The figures below are
+CPU seconds of plain (not coverage) builds, measured with the runner of
+``make test-top`` (``dv/run_list.sh``, at most three jobs) on lists holding
+chosen lines of ``dv/tests/cases/top.list``, while other jobs kept the load
+average of the 8-core machine between 7 and 29. The side-by-side rows
+started both binaries at once with the runner's arguments. Before the
+change the model searched every lookup at the minimum build, by a plain
+scan of every stored version, and every 16th lookup at the larger builds.
 
 .. list-table::
    :header-rows: 1
 
-   * - run
-     - lookups
-     - CPU seconds, no search
-     - every 16th lookup
-     - every lookup
-   * - ``random_mix_min_birch`` (up to 852 live rules)
-     - 61,537
-     - 7.1
-     - 6.9
-     - 12.3
-   * - ``free_list_scrub_min_marten``
-     - 710,111
-     - 69.0
-     - not run
-     - 71.8
-   * - ``index_wrap_min_spindle``
-     - 2,628,044
-     - 171.0
-     - not run
-     - 163.3
+   * - runs
+     - CPU seconds before
+     - after
+   * - the 59 default-build runs of the list, summed (``make test-top``)
+     - 3,120
+     - 2,937
+   * - ``random_mix_default_amber`` (286 live rules at most)
+     - 46.7
+     - 61.7
+   * - the same, both binaries run side by side
+     - 52.9
+     - 52.7
+   * - ``update_rate_mix_default_delta`` (116,083 lookups)
+     - 85.4
+     - 101.8
+   * - the same, both binaries run side by side
+     - 85.0
+     - 78.7
+   * - ``update_rate_mix_latency_default_fathom``
+     - 89.3
+     - 99.2
+   * - ``table1_placement_default_ember`` (16,384 rules)
+     - 178.1
+     - 171.8
+   * - ``rule_limit_default_verbena``
+     - 156.2
+     - 171.2
+   * - ``random_mix_min_birch``
+     - 33.0
+     - 21.1
+   * - ``random_mix_quiet_min_hawthorn``
+     - 54.7
+     - 29.0
 
-The default and maximum builds were not built for this measurement. At
-every 16th lookup, a search over the 16,384 rules of the rule limit costs
-about as much per lookup as a search of every lookup over the rules of the
-minimum build. The two ``index_wrap_min_spindle`` runs differ by less than
-the spread between runs, because that test holds few rules.
+The load moved the figures of single runs in either direction, also in
+runs with few lookups, by up to about 15 seconds in runs under a minute
+(``irq_clear_race_default_ibex`` went from 24.6 to 39.7 and
+``first_cycle_default_willow`` from 40.8 to 26.0) and by over 40 in the
+longest (``reset_mid_fetch_default_tundra`` went from 117.5 to 75.9). No
+cost of the search at the default build stands out from that spread. At
+the minimum build the ordered search is cheaper than the plain scan it
+replaced. Every run in the table passed before and after the change.
 
 Assertion probes
 ----------------
@@ -2347,13 +2407,14 @@ Four measures keep the cost down:
   twentieth. The killed runs measured took under 7 CPU seconds either way
   (6 s for m09 with both limits), so this saves little.
 
-The brute-force search of the reference model (Host checks and the
-reference model) came after the two-core run above, which has not been
-repeated. It added 5.2 CPU seconds to ``random_mix_min_birch``, 2.8 to
-``free_list_scrub_min_marten`` and nothing measurable to
-``index_wrap_min_spindle``. By an estimate from these runs and the lookups
-and rules of the others, it adds at most about 100 CPU seconds to the
-regression, under 2% of the 5,927 CPU seconds of that run.
+The ordered search of every lookup in the reference model (Host checks and
+the reference model) came after the two-core run above, which has not been
+repeated. Its plain-build runs added no CPU time that stands out from the
+spread of a loaded machine. The 59 default-build runs took 3,120 CPU
+seconds before it and 2,937 after, and the two minimum-build random_mix runs
+took 38 fewer. By these figures the change keeps ``bash .ci/run`` within
+its 100 minutes on two cores. Note that CI runs coverage builds, in which
+the testbench lines are counted as well, and their cost was not measured.
 
 No test, run, mutant or target was dropped to save time, and no stimulus
 was shortened. The largest remaining duplicate is the mutants' own plain
