@@ -1247,6 +1247,9 @@ scan of every stored version, and every 16th lookup at the larger builds.
    * - ``random_mix_quiet_min_hawthorn``
      - 54.7
      - 29.0
+   * - ``random_mix_max_cobalt`` (4,161 live rules at most)
+     - 203.1
+     - 297.5
 
 The load moved the figures of single runs in either direction, also in
 runs with few lookups, by up to about 15 seconds in runs under a minute
@@ -1255,7 +1258,10 @@ runs with few lookups, by up to about 15 seconds in runs under a minute
 longest (``reset_mid_fetch_default_tundra`` went from 117.5 to 75.9). No
 cost of the search at the default build stands out from that spread. At
 the minimum build the ordered search is cheaper than the plain scan it
-replaced. Every run in the table passed before and after the change.
+replaced. The maximum build is where the search costs time, because its
+random_mix run holds over 4,000 rules and 54% of its 94,512 lookups miss,
+so each miss compares the key with every rule of its profile. Every run in
+the table passed before and after the change.
 
 Assertion probes
 ----------------
@@ -2409,11 +2415,12 @@ Four measures keep the cost down:
 
 The ordered search of every lookup in the reference model (Host checks and
 the reference model) came after the two-core run above, which has not been
-repeated. Its plain-build runs added no CPU time that stands out from the
-spread of a loaded machine. The 59 default-build runs took 3,120 CPU
-seconds before it and 2,937 after, and the two minimum-build random_mix runs
-took 38 fewer. By these figures the change keeps ``bash .ci/run`` within
-its 100 minutes on two cores. Note that CI runs coverage builds, in which
+repeated. At the default build its plain-build runs added no CPU time
+that stands out from the spread of a loaded machine. The 59 default-build
+runs took 3,120 CPU seconds before it and 2,937 after, the two
+minimum-build random_mix runs took 38 fewer, and ``random_mix_max_cobalt``
+took 94 more. Counting only that increase, about 47 seconds on two cores,
+the change keeps ``bash .ci/run`` within its 100 minutes. Note that CI runs coverage builds, in which
 the testbench lines are counted as well, and their cost was not measured.
 
 No test, run, mutant or target was dropped to save time, and no stimulus
