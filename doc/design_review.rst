@@ -151,8 +151,9 @@ Second review
      - State changes of the next batch wait until the cleanup has pushed its
        last write. Both are built from the shadow visibility word, so every
        later word already holds the cleanup's change.
-     - ``cleanup_overlap_default_sierra``, ``make model`` (epoch protocol),
-       ``make model-hazards`` (copy ``busy_early``)
+     - ``cleanup_overlap_default_sierra``, ``hazard_busy_early_min_thistle``
+       with probe ``epoch_busy_drops_before_cleanup_writes``, ``make model``
+       (epoch protocol), ``make model-hazards`` (copy ``busy_early``)
    * - S2
      - high
      - A reset arrives while descriptor bursts are outstanding. Read data of

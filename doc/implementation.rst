@@ -361,12 +361,11 @@ are timed against the block's port budgets and are pessimistic wherever the
 neighbour unit has a flop at the port. Each figure is from ``make synth
 SYNTH_TOP=<top> SYNTH_BUILD=<build>`` on the commit given. At ``max`` only
 the bucket bank group, the overflow array's two parts and the placement have
-a result (Known issues). Only the rows of ``cz_result_resolver`` at
-``min``, ``cz_descriptor_reader`` and ``cz_placement`` at ``min`` are on
-the current files of their unit. The other units have
-changed since their row, some only in the shared package ``cz_acl_pkg``,
+a result (Known issues). Only the row of ``cz_descriptor_reader`` is on
+the current logic of its unit, whose files have since changed only in where
+the ring widths are defined. The other units have changed since their row,
 and their current figures at ``default`` are those of ``make synth-top``
-on commit ``d21929e`` (Top-level timing).
+(Top-level timing).
 
 =======================  =======  ========  ========================  ===========  ==============  ==============
 top                      build    commit    cells (macros)            flops        internal slack  port-path slack
@@ -835,6 +834,60 @@ ps, BC setup +1093.4 ps).
        +1345.8 ps, BC hold +50.6 ps, 3,835 cells with 16 macros. The wall
        time adds two runs: to global route, then detailed routing (13 min 2 s,
        three threads) to the end
+
+Changes that keep the logic
+---------------------------
+
+Named constants replaced literals, register fields got package names and
+top-level nets were renamed after release 1.0. Each of these changes was
+compared before and after, on the unit alone, with one of two methods:
+Yosys statistics (``read_slang``, ``proc``, ``flatten``, ``opt``, then
+``stat``, with the RAM macros as black boxes where needed), which must give
+the same cell count of every type, or a proof of equal outputs (eqy, or
+Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``).
+
+==============================  ==========================  =============================================
+unit and change                 method                      result
+==============================  ==========================  =============================================
+``cz_update_fifo``,             statistics                  16, 3,708, 82 and 381 cells, every type equal
+``cz_placement``,
+``cz_rule_directory``,
+``cz_update_front``, constants
+``cz_write_queue``,             statistics after            119, 13,703, 32,082 (``default``), 44,670
+``cz_update_lanes``,            ``techmap``                 (``min``) and 83,101 (``default``) cells,
+``cz_update_back``,                                         equal
+``cz_update_engine``,
+constants
+``cz_update_lanes``, constants  Yosys equivalence           17,853 of 17,853 points proved
+``cz_update_engine``,           Yosys equivalence           not finished in 20 minutes, no result
+constants
+``cz_regs``, register fields    Yosys equivalence           3,203 of 3,203 (``default``) and 3,078 of
+                                                            3,078 (``min``) points proved
+``cz_protection_regs``,         Yosys equivalence           1,014 of 1,014 points proved
+register fields
+``cz_regs``, ring widths moved  statistics                  556 cells, every type equal
+to the package
+``cz_acl_top``, net renames     statistics (``min``)        28,126 cells, every type equal
+``cz_ring_fetch``,              statistics                  36,176 and 6,395 cells, every type equal
+``cz_hit_counter_bank``,
+constants
+``cz_ring_fetch``,              eqy                         stopped after 313 of 4,996 partitions, all
+``cz_hit_counter_bank``,                                    proved, no result
+constants
+``cz_bucket_match``,            statistics                  8,303, 2,324 and 354 cells, every type equal
+``cz_overflow_array``,
+``cz_result_resolver``,
+constants (``min``)
+``cz_epoch_free_list``,         eqy (sat, depth 5)          equal, 6 s and 388 s
+``cz_epoch_cleanup``
+(``min``), constants
+``cz_epoch_ctrl``, constants    statistics                  every type equal
+==============================  ==========================  =============================================
+
+The flop enables added in the same change do alter the logic, because a
+data flop now holds its value in cycles when its stage is empty. Those
+flops are read only behind the valid of their stage, and the tests and
+proofs of each unit were run again instead of an equivalence check.
 
 Top-level timing
 ----------------

@@ -26,12 +26,14 @@ Function
   consecutive cycles, so the counter banks' event merge (32,767 waiting
   reports per bank and kind) is tested only by the unit run
   ``hit_counters_ecc_bursts`` (``make unit-hit_counters``).
-- A bucket word with a stuck bit is the lowest corrected bank of its leaf
-  on every read, so the scrubber spends all BANKS write-backs of each visit
-  on it and never writes back a single-bit error in a higher bank of that
-  leaf, which stays until a table write replaces it. This was found by
-  reasoning, and ``bucket_match_scrub_leaf_all_banks`` sticks only the
-  highest planted bank.
+- While a bucket word reads corrected on every read (a stuck bit), a
+  single-bit error in a higher bank of the same leaf is written back but
+  never reported, because each scrub read reports only the lowest corrected
+  bank of the leaf (``make unit-bucket_match``, run
+  ``bucket_match_scrub_leaf_stuck_lowest``).
+- A bucket scrub write-back that is dropped because a table write was
+  pushed after its read is not tried again in the same visit, so under
+  continuous table writes that word waits for the next scrub pass.
 - The result resolver's scrubber never rewrites an uncorrectable action
   entry, so lookups that hit that rule keep returning the fail action until
   the rule is modified.
@@ -52,22 +54,26 @@ Function
   returns the fail result, so one such error in a visibility word fails
   every lookup of its leaf. The visibility word could be rebuilt from the
   shadow visibility RAM, which holds both planes.
-- The ECC injection mask is gated by each RAM's write enable, so every
-  write enable reaches all write-data pins of its RAM. In the descriptor
-  reader this puts ``m_axi_rvalid`` and ``m_axi_bvalid`` on the buffer's
-  write-data pins, the design's worst port path (+276.0 ps at ``min``,
-  ``make synth SYNTH_TOP=cz_descriptor_reader``). Building the mask from the
-  armed request and the memory match alone would remove the path.
-- Some queue depths and widths are written as literals in more than one
-  file (``LANE_DEPTH`` and the depth of ``cz_write_queue``,
-  ``BATCH_COUNT_W`` and the package's batch count, ``COMPLETION_DEPTH`` and
-  ``PAYLOAD_DEPTH``), so changing one copy alone breaks the credits or
-  truncates a count with no lint or elaboration error.
-- A few data flops load every cycle with no explicit enable (for example in
-  ``cz_update_front``, ``cz_placement`` and ``cz_epoch_ctrl``), some
-  register field positions in ``cz_regs`` and ``cz_protection_regs`` are
-  literals, and the top level's init-done and match queue nets do not
-  follow the source_destination_meaning naming.
+- A few widths are still written as literals in more than one place,
+  because they are fixed by a protocol or sit outside the unit that names
+  them. The AXI length, size, burst and response fields, the 32-bit
+  register word with its LO and HI halves, the ECC event address (16 bits)
+  and the 32-bit ECC counts, the two-cycle RAM read latency (the ``[1:0]``
+  pending flags of the epoch units), the two adjust ports of the placement,
+  and the back pipeline's stage positions are among them, and the package
+  function ``memory_id()`` builds memory identifiers from literal slices.
+  The testbench and the formal harnesses repeat some engine constants (back
+  pipeline stages, free-list depth) as literals.
+- ``cz_update_lanes`` counts its queue entries from the full and empty
+  flags, so it works only with two-entry lane queues. An elaboration check
+  stops any other depth.
+- An elaboration check written as ``$fatal`` in a generate block stops
+  ``make lint``, slang and Yosys, but the simulation builds of ``make
+  test`` run Verilator with ``-Wno-fatal``, which turns it into a warning.
+- The epoch controller's ECC event register loads its location every
+  cycle, because gating it on the event flags would change the reported
+  memory and address in cycles with no event. ``idle_violation_sum_q`` in
+  ``cz_regs`` also loads every cycle, as an event register.
 - Batches of a single command take 49.9 cycles per update (``make
   test-top-r6_single_batches``), above the 40 cycles of the update-rate
   target, although one command lies inside the target's batch range of 1 to
@@ -120,11 +126,19 @@ Verification
   passing). That is within the 100 minutes allowed on two cores but past
   the aim of about 30 minutes on eight. The eight-core time has not been
   measured on this tree.
-- At the default and maximum builds the reference model searches only
-  every 16th lookup by brute force and answers the others through its key
-  index alone, because a search over up to 16,384 rules on every lookup was
-  judged too slow for CI. The cost was measured at the minimum build only,
-  where every lookup is searched (Test plan, Host checks and the reference
+- In ``random_mix_min_birch`` and ``rule_id_span_min_tamarack`` no lookup
+  is decided by a priority tie between two matching rules, because their
+  keys each aim at one rule. A copy of the reference model that broke ties
+  on the higher rule ID passed both runs and was caught only by the unit
+  bench (``make unit-ref_model``). The other top-level runs were not tried
+  with that copy.
+- The cost of the ordered search on every lookup was measured beside other
+  builds (load average 7 to 29 on eight cores), where single runs moved by
+  15 to 45 CPU seconds, more than any change at the default build. Its
+  cost in the coverage builds was not measured apart from the CI run. At
+  the maximum build it adds about 94 CPU seconds to
+  ``random_mix_max_cobalt`` (203 to 297), because a miss compares the key
+  with every rule of its profile (Test plan, Host checks and the reference
   model).
 - ``make mutants`` builds its five testbenches plain (981 CPU seconds on two
   cores) beside the coverage builds of the same benches (734 CPU seconds),
@@ -264,12 +278,19 @@ Verification
   beside the list RAM instead of flipping a stored code word, and leaves out
   the engine stop that follows a drop. Exclusive ownership of slots and
   overflow entries has no proof of its own.
-- The counterexamples of the model copies ``busy_early`` (the cleanup's
-  writes still in its pipeline when ``busy`` drops) and ``no_drain`` (an
-  insert into the overflow right after an empty commit with a lookup in
-  flight) have no top-level test written from them, although every
-  counterexample should become a test. ``cleanup_overlap`` and
-  ``r2_commits`` come nearest.
+- ``hazard_no_drain`` passes on RTL whose epoch controller skips the drain
+  (probe ``epoch_drain_skipped`` with assertions off), because an old-epoch
+  lookup compares the overflow by stage 3 and the insert's overflow write
+  lands 27 to 28 cycles after the flip. The probe is caught only by
+  ``cz_epoch_checker`` (``assert_drain_quiet``). At the ports the drain
+  matters for an action entry freed by cleanup and handed out again within
+  ``DRAIN_CYCLES``, which needs a nearly empty free list, and no test
+  builds that case.
+- ``hazard_busy_early`` counts a round as meeting the trace when the next
+  batch's first command was waiting at the flip and touches a leaf that the
+  last delete or modify before the commit touched. The ports do not show
+  when the engine takes that command, so this is a stand-in for the cycle
+  at which ``busy`` drops.
 - The pipeline model (``make model``) covers one tree of two leaves without
   slot pairs, the overflow view, action entries or errors, so it does not
   check the least-filled choice between trees.
@@ -365,24 +386,18 @@ Physical
   array (+2269.7 ps, ``make synth-top SYNTH_BUILD=min``).
 - The port-path survey covers the ``min`` build only. Its closest top is
   ``cz_hit_counter_bank``, whose feedthrough from ``inject`` through the
-  injection to ``group_write_code_p5`` has +118.1 ps (``make synth
-  SYNTH_TOP=cz_hit_counter_bank SYNTH_BUILD=min``), 18.1 ps outside the
+  injection mask to ``group_write_code_p5`` has +122.3 ps since the mask no
+  longer waits for the write enable (``make synth
+  SYNTH_TOP=cz_hit_counter_bank SYNTH_BUILD=min``), 22.3 ps outside the
   margin at which a port path gets a register. The injection cannot be
   registered in the bank without moving the cycle in which the bank takes
   it. The next is ``cz_bucket_control``, whose feedthrough from
-  ``in_valid_s3`` to ``port_enable_s3`` has +145.2 ps (``make synth
-  SYNTH_TOP=cz_bucket_control SYNTH_BUILD=min``, commit ``b23f8aa``).
-- ``cz_hit_counter_bank`` has 1,903 port bits, 1,536 of them the read code
-  words of its 16 RAM groups, on a die of about 53 um a side at the default
-  40% utilization (1,114 um2 of cells, ``make synth
-  SYNTH_TOP=cz_hit_counter_bank SYNTH_BUILD=min``). The pins then take about
-  86% of the M4 and M5 pin positions at two tracks apart, so pin placement
-  or routing at the die edge may need a lower utilization. Global routing
-  of the 54.8 um die had no overflow (20.6% of the routing resources), but
-  detailed routing has not been run.
+  ``in_valid_s3`` to ``port_enable_s3`` has +237.7 ps (``make synth
+  SYNTH_TOP=cz_bucket_control SYNTH_BUILD=min``).
 - The hit counter bank's feedthrough from ``inject`` to
   ``group_write_code_p5`` (the injection mask folded into the write code)
-  is its closest path. It had +118.1 ps at synthesis and missed its 550 ps
+  is its closest path. It had +118.1 ps at synthesis before the injection
+  mask change and missed its 550 ps
   port budget by 1.2 ps after global routing (``make pnr
   PNR_TOP=cz_hit_counter_bank PNR_STAGE=grt``, commit ``106fde9``), because
   ``buffer_ports`` had buffered both ports with hold buffer cells. With

@@ -217,9 +217,14 @@ WC and BC corners.
 | `cz_descriptor_reader` | pass, routed with 0 DRC, commit `80f503c` | +59.9 ps, +920.9 ps | +63.8 ps, +18.1 ps | `make pnr PNR_TOP=cz_descriptor_reader`, `make pnr-check` |
 | `cz_update_front` | pass, routed with 0 DRC, commit `5337b56` | +160.1 ps, +372.4 ps | +95.7 ps, +26.6 ps | `make pnr PNR_TOP=cz_update_front`, `make pnr-check` |
 
-Every top has been routed and checked on files that differ from the current
-ones at most in the shared package, and doc/implementation.rst gives the
-die, wall time and memory of each run.
+Every top was routed and checked on the release 1.0 RTL, on files that
+differ from it at most in the shared package, and doc/implementation.rst
+gives the die, wall time and memory of each run. The review changes after
+the release (named constants, flop enables, the injection mask, the
+bucket scrub mask) touch the files of twelve tops. `cz_key_intake`,
+`cz_tree_index`, `cz_priority_tree` and `cz_hit_counter_group` are
+unchanged since their runs. The other tops have not been laid out again on
+the current RTL.
 
 The gate-level checks run on the netlist of the whole design at the minimum
 build (841,216 cells, `make gate-synth`, commit `106fde9`, the current
