@@ -690,9 +690,13 @@ first pass to 1,197, 929, 18 and 0 in the passes after it, so the passes
 converge once the router has the memory it needs. Give each layout about
 12 GB to itself while it routes.
 
-Apart from the shared package ``cz_acl_pkg``, which has since gained only
-the constants of the hit counter groups, the source files of every top are
-unchanged since its run. The epoch controller passed with the cell padding
+Each top passed on the release 1.0 RTL, on files that differ from it at
+most in the shared package ``cz_acl_pkg``. The review changes after the
+release touch the files of every top except ``cz_key_intake``,
+``cz_tree_index``, ``cz_priority_tree`` and ``cz_hit_counter_group``.
+Of the changed tops only ``cz_bucket_control`` has been laid out again,
+on commit ``41b8a49``, whose files differ from the current ones only in
+the shared package. The epoch controller passed with the cell padding
 and derating of the macro tops but before their hold margin was raised to 70
 ps. The result resolver and the front end passed with that margin. The
 resolver's first routed run, with the 20 ps margin, ended at -22.1 ps of BC
@@ -744,13 +748,15 @@ ps, BC setup +1093.4 ps).
      - pass: routed, 0 DRC, WC setup +432.4 ps, WC hold +85.8 ps, BC setup
        +1106.3 ps, BC hold +26.1 ps
    * - ``cz_bucket_control``
-     - e772286
-     - 93.6 x 93.6
-     - 0:29:09
-     - 9.20 GB
-     - pass: routed, 0 DRC, WC setup +66.7 ps, WC hold +70.4 ps, BC setup
-       +328.7 ps, BC hold +21.0 ps, 24,067 cells, detailed routing 18 min
-       48 s with five threads
+     - 41b8a49
+     - 93.2 x 93.2
+     - 0:45:04
+     - 10.05 GB
+     - pass: routed, 0 DRC, WC setup +78.2 ps, WC hold +69.8 ps, BC setup
+       +326.8 ps, BC hold +21.1 ps, 24,979 cells, detailed routing 25 min
+       32 s beside a gate-level build. On the release RTL (commit
+       ``e772286``) it passed with WC setup +66.7 ps, WC hold +70.4 ps, BC
+       setup +328.7 ps and BC hold +21.0 ps
    * - ``cz_completion_writer``
      - 6e6e8e9
      - 67.9 x 67.9

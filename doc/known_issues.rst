@@ -364,12 +364,16 @@ Physical
   macros, so each bank's address register drives 20 macro pins, above the 16
   aimed at. The bank group meets 3.0 ns there at synthesis (+913.3 ps
   between flops), but it has not been placed.
-- All sixteen layout tops pass ``make pnr-check`` on files that differ
-  from the current ones at most in the shared package ``cz_acl_pkg``,
-  which has gained only the counter group constants since the oldest of
-  those runs (Implementation, Layout results). ``cz_epoch_ctrl`` passed
-  before the hold margin of the macro tops was raised from 20 to 70 ps and
-  has not been run with it.
+- All sixteen layout tops passed ``make pnr-check`` on the release 1.0
+  RTL, but the review changes after the release (named constants, flop
+  enables, the injection mask and the bucket scrub mask) touch the files
+  of twelve of them. Only ``cz_bucket_control`` has been laid out again
+  (commit ``41b8a49``, pass). ``cz_descriptor_reader``, whose worst port
+  path changed most, and the other ten are left for the next layout sweep,
+  because one layout at a time did not leave machine time for them
+  (Implementation, Layout results). ``cz_epoch_ctrl`` passed before the
+  hold margin of the macro tops was raised from 20 to 70 ps and has not
+  been run with it.
 - Detailed routing time and memory grow with die area, not thread count,
   and the macro tops have dies sized to their RAM arrays (up to about eight
   times the area of the bucket bank group). On one thread the epoch

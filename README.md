@@ -204,7 +204,7 @@ WC and BC corners.
 | `cz_key_intake` | pass, routed with 0 DRC | +1194.8 ps, +1479.9 ps | +82.6 ps, +30.7 ps | `make pnr PNR_TOP=cz_key_intake`, `make pnr-check` |
 | `cz_priority_tree` | pass, routed with 0 DRC | +1051.1 ps, +1437.1 ps | +70.2 ps, +24.2 ps | `make pnr PNR_TOP=cz_priority_tree`, `make pnr-check` |
 | `cz_regs` | pass, routed with 0 DRC, commit `8ef35ff` | +1000.3 ps, +1409.1 ps | +65.0 ps, +18.6 ps | `make pnr PNR_TOP=cz_regs`, `make pnr-check` |
-| `cz_bucket_control` | pass, routed with 0 DRC, commit `e772286` | +66.7 ps, +328.7 ps | +70.4 ps, +21.0 ps | `make pnr PNR_TOP=cz_bucket_control`, `make pnr-check` |
+| `cz_bucket_control` | pass, routed with 0 DRC, commit `41b8a49` (after the review changes) | +78.2 ps, +326.8 ps | +69.8 ps, +21.1 ps | `make pnr PNR_TOP=cz_bucket_control`, `make pnr-check` |
 | `cz_completion_writer` | pass, routed with 0 DRC, commit `6e6e8e9` | +284.1 ps, +1073.6 ps | +71.7 ps, +27.6 ps | `make pnr PNR_TOP=cz_completion_writer`, `make pnr-check` |
 | `cz_result_resolver` | pass, routed with 0 DRC, commit `5337b56` | +493.8 ps, +1080.5 ps | +74.0 ps, +21.7 ps | `make pnr PNR_TOP=cz_result_resolver`, `make pnr-check` |
 | `cz_epoch_ctrl` | pass, routed with 0 DRC, commit `8ef35ff` | +101.5 ps, +347.7 ps | +55.9 ps, +18.2 ps | `make pnr PNR_TOP=cz_epoch_ctrl`, `make pnr-check` |
@@ -223,7 +223,8 @@ gives the die, wall time and memory of each run. The review changes after
 the release (named constants, flop enables, the injection mask, the
 bucket scrub mask) touch the files of twelve tops. `cz_key_intake`,
 `cz_tree_index`, `cz_priority_tree` and `cz_hit_counter_group` are
-unchanged since their runs. The other tops have not been laid out again on
+unchanged since their runs, and `cz_bucket_control` was laid out again on
+commit `41b8a49`. The other eleven tops have not been laid out again on
 the current RTL.
 
 The gate-level checks run on the netlist of the whole design at the minimum
