@@ -695,8 +695,10 @@ most in the shared package ``cz_acl_pkg``. The review changes after the
 release touch the files of every top except ``cz_key_intake``,
 ``cz_tree_index``, ``cz_priority_tree`` and ``cz_hit_counter_group``.
 Of the changed tops only ``cz_bucket_control`` has been laid out again,
-on commit ``41b8a49``, whose files differ from the current ones only in
-the shared package. The epoch controller passed with the cell padding
+on commit ``41b8a49``, whose files differ from the current ones in the
+shared package and in ``cz_write_queue``, which now takes its depth as a
+parameter with the same logic at two entries (Changes that keep the
+logic). The epoch controller passed with the cell padding
 and derating of the macro tops but before their hold margin was raised to 70
 ps. The result resolver and the front end passed with that margin. The
 resolver's first routed run, with the 20 ps margin, ended at -22.1 ps of BC

@@ -368,7 +368,8 @@ Physical
   RTL, but the review changes after the release (named constants, flop
   enables, the injection mask and the bucket scrub mask) touch the files
   of twelve of them. Only ``cz_bucket_control`` has been laid out again
-  (commit ``41b8a49``, pass). ``cz_descriptor_reader``, whose worst port
+  (commit ``41b8a49``, pass, before the write queue took its depth as a
+  parameter with the same logic). ``cz_descriptor_reader``, whose worst port
   path changed most, and the other ten are left for the next layout sweep,
   because one layout at a time did not leave machine time for them
   (Implementation, Layout results). ``cz_epoch_ctrl`` passed before the
