@@ -631,37 +631,38 @@ as a block used 361 MiB, but its first pass reads the whole netlist (360 MB
 on this unit), so on the whole design it would need the memory that the
 libraries avoid.
 
-The table gives each step on commit ``106fde9``, whose RTL is the current
-RTL, run on six cores of the 8-core build machine beside a CI run on the
-other two, so the wall times vary with its load. The cell expansion is the
-first step of both checks, and the libraries are the first step of ``make
-gate-test``. Memory is the peak resident size of the largest process.
+The table gives each step on commit ``f6ea58c``, whose RTL is the current
+RTL, run on the 8-core build machine beside a layout in detailed routing
+and the unit builds of other work, so the wall times vary with its load.
+The cell expansion is the first step of both checks, and the libraries are
+the first step of ``make gate-test``. Memory is the peak resident size of
+the largest process.
 
 ==================================  ========  =========  ========================================
 step                                wall      memory     result
 ==================================  ========  =========  ========================================
-``make gate-synth``                 404 s     2.6 GiB    841,216 cells in 60 modules
-cell expansion                      67 s      0.5 GiB    60 modules
+``make gate-synth``                 917 s     2.7 GiB    851,818 cells in 60 modules
+cell expansion                      127 s     0.5 GiB    60 modules
 ``make gate-reset`` primitives                           pass: UDPs equal the Yosys cell models
                                                          over 200,000 steps
-``make gate-reset`` build           46 s      4.7 GiB    Icarus build of the expanded netlist
-``make gate-reset`` run             29 s      1.7 GiB    pass: every control output known on each
+``make gate-reset`` build           95 s      4.7 GiB    Icarus build of the expanded netlist
+``make gate-reset`` run             47 s      1.7 GiB    pass: every control output known on each
                                                          of the 200 cycles after reset
-``make gate-test`` libraries        186 s     0.5 GiB    ten libraries, verilated and compiled
+``make gate-test`` libraries        419 s     0.5 GiB    ten libraries, verilated and compiled
                                                          one after another
-``make gate-test`` verilation       66 s      1.2 GiB    testbench, top-level glue and the
+``make gate-test`` verilation       102 s     1.2 GiB    testbench, top-level glue and the
                                                          library wrappers
-``make gate-test`` C++ build        31 s      0.9 GiB    testbench and glue, two jobs
-``make gate-test`` run              243 s     43 MiB     pass: 9,223 lookups and 211 completions
+``make gate-test`` C++ build        67 s      1.0 GiB    testbench and glue, three jobs
+``make gate-test`` run              359 s     43 MiB     pass: 9,223 lookups and 211 completions
                                                          checked, every lookup also matched by
                                                          brute force, ends at cycle 38,574
 ==================================  ========  =========  ========================================
 
-Both checks pass on this netlist, and ``make gate-test`` took 8 min 48 s
+Both checks pass on this netlist, and ``make gate-test`` took 15 min 47 s
 with no process over 1.3 GiB. The random mix (seed 2202, 200 commands)
 checks every lookup and completion against the reference model and ends at
 cycle 38,574 with the same lookup and completion counts as the same run on
-the RTL at ``min`` on commit ``f75b554`` (through ``dv/run_list.sh``, same
+the current RTL at ``min`` (the plain build of ``dv/run_list.sh``, same
 plus-args).
 
 Without the merge, ``make gate-synth`` took 4,324 s on commit ``5765bf6``

@@ -228,8 +228,9 @@ commit `41b8a49`. The other eleven tops have not been laid out again on
 the current RTL.
 
 The gate-level checks run on the netlist of the whole design at the minimum
-build (841,216 cells, `make gate-synth`, commit `106fde9`, the current
-RTL). `make gate-reset` passes (every control output known for 200 cycles
+build (851,818 cells, `make gate-synth`, commit `f6ea58c`, the current
+RTL). On the release 1.0 RTL (commit `106fde9`, 841,216 cells) both checks
+passed with the same counts. `make gate-reset` passes (every control output known for 200 cycles
 after reset from X, in Icarus), and `make gate-test` passes (the random mix
 with seed 2202 and 200 commands, 9,223 lookups and 211 completions checked
 against the reference model, the same counts as on the RTL).
