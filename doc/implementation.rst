@@ -970,154 +970,160 @@ the pair list, ``top`` is the top's own logic and ``port`` a top port, so
 a path from one unit through the top's own logic into another appears
 under two pairs.
 
-The table gives the last run of ``make synth-top`` at each build, on the
-8-core, 23 GiB build machine. The ``min`` run is on commit ``b23f8aa``,
-started with no unit netlist, beside the port-path survey of the layout
-tops and the builds of other work (load average near 28). The ``default``
-run is on commit ``a9a8241``, whose RTL is that of ``106fde9``, started
-with no unit netlist beside the unit builds of other work (load average
-near 29). Synthesis
-is the sum of the Yosys steps of every unit and the top's own logic, with
-the wall time of each as ``/usr/bin/time`` gives it. No Yosys step took
-more than 263 MiB at ``min`` or 286 MB at ``default``. OpenSTA memory is the
-peak resident size that ``/usr/bin/time`` reports.
+The table gives the last runs of ``make synth-top`` on the 8-core, 23 GiB
+build machine. The ``min`` run is on commit ``b23f8aa``, started with no
+unit netlist, beside the port-path survey of the layout tops and the builds
+of other work (load average near 28). The two ``default`` runs are on the
+release 1.0 RTL (commit ``a9a8241``, whose RTL is that of ``106fde9``) and
+on the current RTL (commit ``a24fa15``, after the review changes), each
+started with no unit netlist beside other builds (load average near 29,
+and a CI run on the same cores for the second). Synthesis is the sum of the
+Yosys steps of every unit and the top's own logic, with the wall time of
+each as ``/usr/bin/time`` gives it. No Yosys step took more than 263 MiB at
+``min`` or 288 MB at ``default``. OpenSTA memory is the peak resident size
+that ``/usr/bin/time`` reports.
 
-===============================  ======================  ==========================
-figure                           ``min``                 ``default``
-===============================  ======================  ==========================
-cells (of them macros)           820,258 (687)           2,319,958 (1,199)
-flops                            121,475                 312,343
-unit instances                   41                      137
-cells of the top's own logic     10,951                  15,461
-synthesis, all units             1,099 s                 26 min 10 s of wall time
-                                                         on a loaded machine
-OpenSTA                          293 s, 3.0 GiB          1,097 s, 8.3 GiB
-whole run                        23 min 17 s             44 min 37 s
-second run, every unit reused    not run                 not run
-worst internal path              +293.7 ps               +285.7 ps
-worst path through a unit port   +276.0 ps               +390.7 ps
-worst path out of a macro        +2389.3 ps              +2389.0 ps
-worst top input, top output      +276.0 ps, +1178.4 ps   +390.7 ps, +1178.4 ps
-endpoints within 100 ps          none                    none
-===============================  ======================  ==========================
+===============================  ======================  ======================  ======================
+figure                           ``min``                 ``default``, release    ``default``, current
+===============================  ======================  ======================  ======================
+cells (of them macros)           820,258 (687)           2,319,958 (1,199)       2,310,774 (1,199)
+flops                            121,475                 312,343                 312,496
+unit instances                   41                      137                     137
+cells of the top's own logic     10,951                  15,461                  15,481
+synthesis, all units             1,099 s                 1,570 s                 1,339 s
+OpenSTA                          293 s, 3.0 GiB          1,097 s, 8.3 GiB        821 s, 8.3 GiB
+whole run                        23 min 17 s             44 min 37 s             36 min 10 s
+second run, every unit reused    not run                 not run                 not run
+worst internal path              +293.7 ps               +285.7 ps               +556.9 ps
+worst path through a unit port   +276.0 ps               +390.7 ps               +942.7 ps
+worst path out of a macro        +2389.3 ps              +2389.0 ps              +2389.0 ps
+worst top input, top output      +276.0 ps, +1178.4 ps   +390.7 ps, +1178.4 ps   +942.7 ps, +1178.4 ps
+endpoints within 100 ps          none                    none                    none
+===============================  ======================  ======================  ======================
 
 No path misses the 3.0 ns clock and no endpoint comes within 100 ps of it
-at either build, so no RTL was changed for timing. At both builds the worst
-internal path runs in the result resolver from its write queue's
+in any run, so no RTL was changed for timing. Before the review changes
+the worst internal path ran in the result resolver from its write queue's
 ``count_q[0]`` to the write data pins of the action RAM. Yosys buffered one
 net of it (30 loads, 136 fF) with a single ``HB1xp67`` hold buffer, which
-takes 1,328 ps alone. The
-config lets the HB cells through the dont-use list for hold repair (see
-Constraints), so synthesis uses them too. The worst path through a unit
-port runs from ``m_axi_rvalid`` at the top port into the descriptor
-buffer's register files, and the worst path out of a macro from a hit
-counter register file to its read decode. At ``min`` the worst path
-between two units runs from the update back end's ``lookup_head_q`` into
-the epoch controller's free list RAM (+736.3 ps), and every other path
-between units has more than 1,100 ps.
+takes 1,328 ps alone. The config lets the HB cells through the dont-use
+list for hold repair (see Constraints), so synthesis uses them too. With
+the injection mask built without the write enable, that net no longer
+reaches the write data pins, and the worst internal path of the current
+RTL runs in the resolver from the write queue's ``count_q[1]`` to
+``read_address_s1`` (+556.9 ps). The worst path through a unit port ran
+from ``m_axi_rvalid`` into the descriptor buffer's register files, and on
+the current RTL runs from ``m_axi_rdata`` to the same register files
+(+942.7 ps). The worst path out of a macro runs from a hit counter register
+file to its read decode. At ``min`` the worst path between two units runs
+from the update back end's ``lookup_head_q`` into the epoch controller's
+free list RAM (+736.3 ps), and every other path between units has more
+than 1,100 ps.
 
-The worst slack through the ports of each unit:
+The worst slack through the ports of each unit, with ``default`` on the
+current RTL:
 
 =========================  ============  ============  ============  ============
 unit                       inputs,       outputs,      inputs,       outputs,
                            ``min``       ``min``       ``default``   ``default``
 =========================  ============  ============  ============  ============
 ``cz_key_intake``          +2645.6 ps    +2208.0 ps    +2645.6 ps    +2164.1 ps
-``cz_tree_index``          +2184.6 ps    +2167.9 ps    +2148.3 ps    +1730.2 ps
+``cz_tree_index``          +2184.6 ps    +2167.9 ps    +2153.6 ps    +1673.1 ps
 ``cz_priority_tree``       +2402.1 ps    +2803.0 ps    +2304.0 ps    +2803.0 ps
-``cz_bucket_bank_group``   +1999.4 ps    +2311.0 ps    +1730.2 ps    +2250.3 ps
-``cz_overflow_group``      +1604.0 ps    +2269.7 ps    +1117.5 ps    +1743.8 ps
-``cz_bucket_control``      +1490.1 ps    +1195.5 ps    +1185.9 ps    +1185.9 ps
-``cz_completion_writer``   +970.8 ps     +1178.4 ps    +970.8 ps     +1178.4 ps
-``cz_descriptor_reader``   +276.0 ps     +1626.3 ps    +390.7 ps     +1624.4 ps
-``cz_regs``                +1471.9 ps    +1408.3 ps    +1471.8 ps    +1492.4 ps
-``cz_result_resolver``     +2008.1 ps    +1117.1 ps    +1984.5 ps    +1522.3 ps
-``cz_epoch_ctrl``          +736.3 ps     +1305.7 ps    +953.5 ps     +1185.9 ps
-``cz_update_front``        +1227.0 ps    +1227.0 ps    +1327.7 ps    +1327.7 ps
-``cz_placement``           +1472.5 ps    +1909.0 ps    +1146.5 ps    +1819.8 ps
-``cz_update_back``         +1720.3 ps    +736.3 ps     +1672.3 ps    +953.5 ps
-``cz_hit_counter_bank``    +1999.5 ps    +1407.3 ps    +2008.5 ps    +1327.7 ps
-``cz_hit_counter_group``   not run       not run       +2008.5 ps    +2364.5 ps
+``cz_bucket_bank_group``   +1999.4 ps    +2311.0 ps    +1673.1 ps    +2228.4 ps
+``cz_overflow_group``      +1604.0 ps    +2269.7 ps    +1270.0 ps    +1750.0 ps
+``cz_bucket_control``      +1490.1 ps    +1195.5 ps    +1221.1 ps    +1221.1 ps
+``cz_completion_writer``   +970.8 ps     +1178.4 ps    +970.7 ps     +1178.4 ps
+``cz_descriptor_reader``   +276.0 ps     +1626.3 ps    +942.7 ps     +1626.3 ps
+``cz_regs``                +1471.9 ps    +1408.3 ps    +1420.1 ps    +1507.0 ps
+``cz_result_resolver``     +2008.1 ps    +1117.1 ps    +1983.4 ps    +1626.2 ps
+``cz_epoch_ctrl``          +736.3 ps     +1305.7 ps    +996.9 ps     +1175.3 ps
+``cz_update_front``        +1227.0 ps    +1227.0 ps    +1175.3 ps    +1175.3 ps
+``cz_placement``           +1472.5 ps    +1909.0 ps    +1182.8 ps    +1834.9 ps
+``cz_update_back``         +1720.3 ps    +736.3 ps     +1605.8 ps    +996.9 ps
+``cz_hit_counter_bank``    +1999.5 ps    +1407.3 ps    +1954.4 ps    +1387.0 ps
+``cz_hit_counter_group``   not run       not run       +1954.4 ps    +2364.5 ps
 =========================  ============  ============  ============  ============
 
-The worst path between each pair of neighbours at ``default``, worst
+The worst path between each pair of neighbours at ``default`` on the
+current RTL, worst
 first, with the instance and register at each end:
 
 ========================  ========================  ==========  =========================================================================================================================
 from                      to                        slack (ps)  start and end point
 ========================  ========================  ==========  =========================================================================================================================
-top port                  ``cz_descriptor_reader``  +390.7      ``m_axi_rvalid`` (port) to ``u_reader/u_descriptor_buffer`` (macro wdata_in)
-top logic                 ``cz_descriptor_reader``  +444.2      ``m_axi_bvalid`` (port) to ``u_reader/u_descriptor_buffer`` (macro wdata_in)
-``cz_update_back``        ``cz_epoch_ctrl``         +953.5      ``u_back/lookup_head_q`` to ``u_epoch_ctrl/g_shadow[1]`` (macro wd_in)
-top port                  ``cz_completion_writer``  +970.8      ``m_axi_bvalid`` (port) to ``u_writer/ring_full_q``
-top logic                 ``cz_overflow_group``     +1117.5     ``u_back/u_write.overflow_pending_q_write[741]`` to ``u_group/entry_word_q[2902]``
-``cz_update_back``        top logic                 +1117.5     ``u_back/u_write.overflow_pending_q_write[741]`` to ``u_group/entry_word_q[2902]``
-``cz_update_back``        ``cz_placement``          +1146.5     ``u_back/u_issue.write_stage[232]`` to ``u_placement/g_counter[1]`` (macro wdata_in)
+top port                  ``cz_descriptor_reader``  +942.7      ``m_axi_rdata[1]`` (port) to ``u_reader/u_descriptor_buffer`` (macro wdata_in)
+top port                  ``cz_completion_writer``  +970.7      ``m_axi_bvalid`` (port) to ``u_writer/ring_full_q``
+``cz_update_back``        ``cz_epoch_ctrl``         +996.9      ``u_back/lookup_head_q`` to ``u_epoch_ctrl/u_free_ram`` (macro wd_in)
+top logic                 ``cz_descriptor_reader``  +1039.0     ``m_axi_bvalid`` (port) to ``u_reader/u_descriptor_buffer`` (macro wen_in)
+``cz_update_front``       ``cz_descriptor_reader``  +1175.3     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
+``cz_epoch_ctrl``         top logic                 +1175.3     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
+top logic                 ``cz_update_front``       +1175.3     ``u_epoch_ctrl/init_done`` to ``u_reader/command_head[15]``
 ``cz_completion_writer``  top port                  +1178.4     ``u_writer/u_record_buffer.head_q[1]`` to ``m_axi_wdata[104]`` (port)
-top logic                 ``cz_bucket_control``     +1185.9     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
-``cz_bucket_control``     top logic                 +1185.9     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
-``cz_epoch_ctrl``         top logic                 +1185.9     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
-top logic                 ``cz_epoch_ctrl``         +1185.9     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
-``cz_update_front``       ``cz_descriptor_reader``  +1327.7     ``u_bank/init_done`` to ``u_reader/command_head[15]``
-top logic                 ``cz_update_front``       +1327.7     ``u_bank/init_done`` to ``u_reader/command_head[15]``
-``cz_hit_counter_bank``   top logic                 +1327.7     ``u_bank/init_done`` to ``u_reader/command_head[15]``
-``cz_completion_writer``  top logic                 +1434.8     ``u_writer/write_draining`` to ``u_reader/u_descriptor_buffer`` (macro wdata_in)
-top port                  ``cz_regs``               +1471.8     ``s_axil_wvalid`` (port) to ``u_regs/u_axil_subordinate.write_data[25]``
-``cz_regs``               ``cz_update_front``       +1492.4     ``u_regs/u_protection_regs.inject_bit_second_q[0]`` to ``u_front/u_directory`` (macro wd_in)
-``cz_result_resolver``    top logic                 +1522.3     ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_epoch_ctrl/u_log_ram`` (macro wd_in)
-``cz_regs``               ``cz_descriptor_reader``  +1541.4     ``u_regs/control_q[0]`` to ``u_reader/u_descriptor_buffer`` (macro wdata_in)
-``cz_update_front``       ``cz_placement``          +1566.4     ``u_front/decode_command_q[867]`` to ``u_placement/eligible[1]``
-``cz_update_front``       ``cz_epoch_ctrl``         +1570.3     ``u_back/u_issue.back_valid_q[1]`` to ``u_epoch_ctrl/u_log_ram`` (macro wd_in)
-``cz_update_back``        ``cz_update_front``       +1570.3     ``u_back/u_issue.back_valid_q[1]`` to ``u_epoch_ctrl/u_log_ram`` (macro wd_in)
+``cz_update_back``        ``cz_placement``          +1182.8     ``u_back/u_issue.write_stage[232]`` to ``u_placement/g_counter[3]`` (macro wdata_in)
+``cz_bucket_control``     top logic                 +1221.1     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+top logic                 ``cz_bucket_control``     +1221.1     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+top logic                 ``cz_epoch_ctrl``         +1221.1     ``u_control/u_queue.count_q[0]`` to ``u_control/u_queue.entry_q[1293]``
+top logic                 ``cz_overflow_group``     +1270.0     ``u_back/u_issue.back_valid_q[6]`` to ``u_group/entry_word_q[2902]``
+``cz_update_back``        top logic                 +1270.0     ``u_back/u_issue.back_valid_q[6]`` to ``u_group/entry_word_q[2902]``
+``cz_hit_counter_bank``   top logic                 +1387.0     ``u_bank/init_done`` to ``u_reader/command_head[15]``
+top port                  ``cz_regs``               +1420.1     ``s_axil_arvalid`` (port) to ``u_regs/cut_selected_q[0]``
+``cz_regs``               ``cz_update_front``       +1507.0     ``u_regs/u_protection_regs.inject_bit_second_q[3]`` to ``u_front/u_directory`` (macro wd_in)
+``cz_update_front``       ``cz_epoch_ctrl``         +1511.5     ``u_back/u_issue.back_valid_q[4]`` to ``u_epoch_ctrl/u_free_ram`` (macro wd_in)
+``cz_update_back``        ``cz_update_front``       +1511.5     ``u_back/u_issue.back_valid_q[4]`` to ``u_epoch_ctrl/u_free_ram`` (macro wd_in)
+``cz_update_front``       ``cz_placement``          +1523.9     ``u_front/decode_command_q[867]`` to ``u_placement/eligible[0]``
 ``cz_regs``               top port                  +1599.0     ``u_regs/u_axil_subordinate.port_open_q`` to ``s_axil_awready`` (port)
-``cz_epoch_ctrl``         top port                  +1617.9     ``u_epoch_ctrl/epoch[10]`` to ``acl_action_epoch[10]`` (port)
-``cz_descriptor_reader``  top port                  +1624.4     ``u_reader/u_descriptor_buffer.ecc_event[25]`` to ``m_axi_rready`` (port)
+top logic                 ``cz_update_back``        +1605.8     ``u_epoch_ctrl/init_done`` to ``u_back/u_lanes.u_free.entry_q[10]``
+``cz_epoch_ctrl``         top port                  +1618.4     ``u_epoch_ctrl/epoch[6]`` to ``acl_action_epoch[6]`` (port)
 ``cz_result_resolver``    top port                  +1626.2     ``u_result_resolver/out_result[96]`` to ``acl_action_tag[15]`` (port)
-``cz_update_front``       ``cz_update_back``        +1672.3     ``u_front/u_payload.head_q[1]`` to ``u_group/g_entry_terms[2].profile``
-``cz_update_front``       top logic                 +1727.2     ``u_front/u_directory.sweep_q`` to ``u_reader/command_head[15]``
-``cz_bucket_control``     ``cz_bucket_bank_group``  +1730.2     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[16]``
-``cz_tree_index``         ``cz_bucket_control``     +1730.2     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[16]``
-``cz_overflow_group``     ``cz_update_back``        +1743.8     ``u_group/visibility[8]`` to ``u_group/visibility[6]``
-``cz_regs``               ``cz_epoch_ctrl``         +1758.1     ``u_regs/u_protection_regs.inject_memory_q[11]`` to ``u_epoch_ctrl/u_free_ram`` (macro wd_in)
-top logic                 ``cz_update_back``        +1762.6     ``u_bank/init_done`` to ``u_back/u_lanes.u_free.entry_q[10]``
-``cz_placement``          ``cz_update_front``       +1819.8     ``u_placement/sweep_q`` to ``u_reader/command_head[15]``
-``cz_regs``               ``cz_completion_writer``  +1834.2     ``u_regs/completion_size[3]`` to ``u_writer/beats_left_q[2]``
-``cz_regs``               ``cz_bucket_control``     +1892.9     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_bank_group/g_bank[1].u_slot_ram`` (macro wd_in)
-``cz_update_back``        ``cz_completion_writer``  +1984.0     ``u_back/u_write.u_completion.count[0]`` to ``u_writer/ring_full_q``
-``cz_regs``               ``cz_result_resolver``    +1984.5     ``u_regs/u_protection_regs.inject_bit_second_q[2]`` to ``u_result_resolver/u_action_ram`` (macro wd_in)
-top logic                 ``cz_regs``               +1991.1     ``u_bank/init_done`` to ``u_regs/u_axil_subordinate.s_axil_rdata[0]``
-``cz_regs``               ``cz_hit_counter_bank``   +2008.5     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_group/write_data_q[95]``
-``cz_hit_counter_bank``   ``cz_hit_counter_group``  +2008.5     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_group/write_data_q[95]``
+``cz_descriptor_reader``  top port                  +1626.3     ``u_reader/m_axi_arlen[6]`` to ``m_axi_arlen[7]`` (port)
+``cz_result_resolver``    top logic                 +1627.6     ``u_result_resolver/u_write_queue.count_q[1]`` to ``u_epoch_ctrl/u_free_ram`` (macro wd_in)
+``cz_regs``               ``cz_descriptor_reader``  +1638.3     ``u_regs/command_size[2]`` to ``u_reader/requested_q[2]``
+``cz_bucket_control``     ``cz_bucket_bank_group``  +1673.1     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[16]``
+``cz_tree_index``         ``cz_bucket_control``     +1673.1     ``u_tree_index/out_valid_s3`` to ``u_bank_group/bank_address_q[16]``
+``cz_update_front``       ``cz_update_back``        +1711.9     ``u_front/u_payload.head_q[1]`` to ``u_group/g_entry_terms[2].profile``
+``cz_update_front``       top logic                 +1735.4     ``u_front/u_directory.sweep_q`` to ``u_reader/command_head[15]``
+``cz_regs``               ``cz_epoch_ctrl``         +1746.3     ``u_regs/u_protection_regs.inject_bit_first_q[3]`` to ``u_epoch_ctrl/u_free_ram`` (macro wd_in)
+``cz_overflow_group``     ``cz_update_back``        +1750.0     ``u_group/visibility[8]`` to ``u_group/visibility[6]``
+top logic                 ``cz_regs``               +1759.6     ``u_epoch_ctrl/init_done`` to ``u_regs/u_axil_subordinate.s_axil_rdata[0]``
+``cz_regs``               ``cz_completion_writer``  +1833.1     ``u_regs/completion_size[3]`` to ``u_writer/beats_left_q[2]``
+``cz_placement``          ``cz_update_front``       +1834.9     ``u_placement/sweep_q`` to ``u_reader/command_head[15]``
+``cz_regs``               ``cz_bucket_control``     +1862.5     ``u_regs/u_protection_regs.inject_memory_q[5]`` to ``u_bank_group/g_bank[1].u_slot_ram`` (macro wd_in)
+``cz_regs``               ``cz_hit_counter_bank``   +1954.4     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_group/write_data_q[95]``
+``cz_hit_counter_bank``   ``cz_hit_counter_group``  +1954.4     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_group/write_data_q[95]``
+``cz_update_back``        ``cz_completion_writer``  +1982.8     ``u_back/u_write.u_completion.count[0]`` to ``u_writer/ring_full_q``
+``cz_regs``               ``cz_result_resolver``    +1983.4     ``u_regs/u_protection_regs.inject_memory_q[8]`` to ``u_result_resolver/u_action_ram`` (macro wd_in)
 ``cz_tree_index``         ``cz_overflow_group``     +2014.9     ``u_tree_index/out_valid_s3`` to ``u_group/g_lane[1].match_s4[0]``
-``cz_bucket_control``     ``cz_result_resolver``    +2030.2     ``u_control/u_priority_tree.out_candidate[16]`` to ``u_result_resolver/u_priority_tree.g_level[0].stage_candidate_q[26]``
-top logic                 ``cz_result_resolver``    +2040.4     ``u_back/u_lanes.u_action_queue.head_q`` to ``u_result_resolver/u_write_queue.entry_q[186]``
-``cz_update_front``       ``cz_regs``               +2045.9     ``u_placement/ecc_event[30]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_pick_memory_q[10]``
-``cz_epoch_ctrl``         ``cz_update_back``        +2056.1     ``u_epoch_ctrl/g_shadow[1].u_ram.u_decode.read_code_q[23]`` to ``u_back/u_issue.decide_stage[0]``
-top logic                 ``cz_hit_counter_bank``   +2056.6     ``u_bank/init_done`` to ``u_bank/request_pending_q``
-``cz_result_resolver``    ``cz_hit_counter_bank``   +2104.2     ``u_result_resolver/context_valid_q[20]`` to ``u_bank/scrub_address_q[13]``
-``cz_epoch_ctrl``         ``cz_placement``          +2144.6     ``u_epoch_ctrl/u_cleanup.release_valid`` to ``u_placement/tree_count[26]``
-``cz_update_back``        ``cz_tree_index``         +2148.3     ``u_back/u_issue.cut[802]`` to ``u_tree_index/out_leaf_s3[38]``
+``cz_completion_writer``  top logic                 +2029.6     ``u_writer/write_draining`` to ``u_reader/u_descriptor_buffer`` (macro wen_in)
+top logic                 ``cz_result_resolver``    +2036.4     ``u_back/u_lanes.u_action_queue.head_q`` to ``u_result_resolver/u_write_queue.entry_q[186]``
+``cz_update_front``       ``cz_regs``               +2046.6     ``u_placement/ecc_event[30]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_pick_memory_q[10]``
+``cz_bucket_control``     ``cz_result_resolver``    +2059.5     ``u_control/u_priority_tree.out_candidate[15]`` to ``u_result_resolver/u_priority_tree.g_level[0].stage_candidate_q[51]``
+``cz_regs``               ``cz_placement``          +2082.2     ``u_regs/u_protection_regs.inject_bit_second_q[1]`` to ``u_placement/g_counter[3]`` (macro wdata_in)
+``cz_epoch_ctrl``         ``cz_update_back``        +2082.2     ``u_epoch_ctrl/g_shadow[0].u_ram.u_decode.read_code_q[10]`` to ``u_back/u_issue.decide_stage[0]``
+``cz_result_resolver``    ``cz_hit_counter_bank``   +2104.4     ``u_result_resolver/context_valid_q[20]`` to ``u_bank/scrub_address_q[13]``
+top logic                 ``cz_hit_counter_bank``   +2114.5     ``u_bank/init_done`` to ``u_bank/request_pending_q``
+``cz_epoch_ctrl``         ``cz_placement``          +2149.3     ``u_epoch_ctrl/u_cleanup.release_valid`` to ``u_placement/tree_count[44]``
+``cz_update_back``        ``cz_tree_index``         +2153.6     ``u_back/u_issue.cut[802]`` to ``u_tree_index/out_leaf_s3[38]``
 ``cz_key_intake``         ``cz_tree_index``         +2164.1     ``u_key_intake/out_lookup_s2[352]`` to ``u_tree_index/out_leaf_s3[26]``
 ``cz_tree_index``         ``cz_result_resolver``    +2170.2     ``u_tree_index/out_valid_s3`` to ``u_result_resolver/context_q[28]``
-``cz_regs``               ``cz_placement``          +2180.5     ``u_regs/u_protection_regs.inject_memory_q[9]`` to ``u_placement/g_counter[2]`` (macro wdata_in)
-``cz_update_back``        ``cz_result_resolver``    +2195.4     ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_result_resolver/scrub_address_q[3]``
-``cz_completion_writer``  ``cz_descriptor_reader``  +2200.1     ``u_writer/u_write_bursts.head_q[1]`` to ``u_reader/error_address[54]``
-``cz_bucket_bank_group``  ``cz_bucket_control``     +2250.3     ``u_regs/u_protection_regs.inject_memory_q[6]`` to ``u_control/u_inject_once.inject_taken``
-``cz_epoch_ctrl``         ``cz_regs``               +2284.0     ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_regs/u_axil_subordinate.s_axil_rdata[5]``
-``cz_descriptor_reader``  ``cz_regs``               +2290.8     ``u_reader/running`` to ``u_regs/u_axil_subordinate.s_axil_rdata[1]``
+``cz_completion_writer``  ``cz_descriptor_reader``  +2221.3     ``u_writer/u_write_bursts.head_q[1]`` to ``u_reader/error_address[3]``
+``cz_bucket_bank_group``  ``cz_bucket_control``     +2228.4     ``u_bank_group/out_corrected_s7[0]`` to ``u_control/walk_leaf_q[4]``
+``cz_update_back``        ``cz_result_resolver``    +2229.8     ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_result_resolver/scrub_address_q[8]``
+``cz_descriptor_reader``  ``cz_regs``               +2287.6     ``u_reader/running`` to ``u_regs/u_axil_subordinate.s_axil_rdata[1]``
+``cz_result_resolver``    ``cz_regs``               +2290.5     ``u_result_resolver/u_ecc_event.ecc_event[29]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_pick_memory_q[10]``
+``cz_epoch_ctrl``         ``cz_regs``               +2295.7     ``u_epoch_ctrl/u_ecc_event.ecc_event[29]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_uncorrectable_sum_q[2]``
 ``cz_overflow_group``     ``cz_priority_tree``      +2304.0     ``u_group/g_lane[0].u_priority_tree.out_candidate[45]`` to ``u_priority_tree/g_level[0].stage_candidate_q[228]``
-``cz_epoch_ctrl``         ``cz_update_front``       +2310.7     ``u_result_resolver/u_write_queue.count_q[0]`` to ``u_front/u_directory.scrub_state_q[0]``
-``cz_result_resolver``    ``cz_regs``               +2351.1     ``u_result_resolver/u_ecc_event.ecc_event[30]`` to ``u_regs/u_protection_regs.u_ecc_log.ecc_pick_memory_q[10]``
 ``cz_hit_counter_group``  ``cz_hit_counter_bank``   +2364.5     ``u_group/u_ram.g_macro.read_row_q[0]`` to ``u_bank/u_decode.read_code_q[79]``
-``cz_overflow_group``     ``cz_epoch_ctrl``         +2411.2     ``u_group/visibility[9]`` to ``u_epoch_ctrl/u_cleanup.overflow_write[2]``
-``cz_completion_writer``  ``cz_update_back``        +2421.2     ``u_writer/u_record_buffer.count[1]`` to ``u_back/u_write.u_completion.count[3]``
-``cz_descriptor_reader``  ``cz_update_front``       +2473.9     ``u_reader/command_valid`` to ``u_front/decode_valid_q``
-``cz_update_back``        ``cz_regs``               +2520.1     ``u_back/u_write.live_rules[6]`` to ``u_regs/u_axil_subordinate.s_axil_rdata[6]``
-``cz_placement``          ``cz_update_back``        +2561.1     ``u_placement/tree_count[50]`` to ``u_back/tree_empty_q[0]``
-``cz_completion_writer``  ``cz_regs``               +2578.4     ``u_writer/completion_tail[8]`` to ``u_regs/u_axil_subordinate.s_axil_rdata[8]``
-``cz_descriptor_reader``  top logic                 +2594.5     ``u_reader/u_inject_once.inject_taken`` to ``u_regs/u_protection_regs.inject_armed_q``
+``cz_epoch_ctrl``         ``cz_update_front``       +2376.8     ``u_control/u_queue.count_q[0]`` to ``u_front/u_directory.u_scrub_credit.credit_q``
+``cz_overflow_group``     ``cz_epoch_ctrl``         +2389.8     ``u_group/visibility[11]`` to ``u_epoch_ctrl/u_cleanup.overflow_write[2]``
+``cz_completion_writer``  ``cz_update_back``        +2421.3     ``u_writer/u_record_buffer.count[1]`` to ``u_back/u_write.u_completion.count[3]``
+``cz_update_back``        ``cz_regs``               +2426.4     ``u_back/u_issue.batch_count[5]`` to ``u_regs/u_axil_subordinate.s_axil_rdata[6]``
+``cz_descriptor_reader``  ``cz_update_front``       +2467.5     ``u_reader/command_valid`` to ``u_front/decode_valid_q``
+``cz_placement``          ``cz_update_back``        +2540.6     ``u_placement/tree_count[5]`` to ``u_back/tree_empty_q[3]``
+``cz_completion_writer``  ``cz_regs``               +2585.6     ``u_writer/completion_tail[3]`` to ``u_regs/u_axil_subordinate.s_axil_rdata[3]``
+``cz_descriptor_reader``  top logic                 +2589.5     ``u_reader/u_inject_once.inject_taken`` to ``u_regs/u_protection_regs.inject_armed_q``
 ``cz_regs``               top logic                 +2619.6     ``u_regs/counter_request_valid`` to ``request_q[10]/D``
-top logic                 ``cz_key_intake``         +2645.6     ``lookup_valid_s1[0]/QN`` to ``u_key_intake/out_lookup_s2[278]``
+top logic                 ``cz_key_intake``         +2645.6     ``top_intake_valid_s1[0]/QN`` to ``u_key_intake/out_lookup_s2[278]``
 ``cz_key_intake``         ``cz_regs``               +2774.8     ``u_key_intake/idle_violation`` to ``u_regs/idle_violation_sum_q[0]``
 ``cz_priority_tree``      ``cz_result_resolver``    +2803.0     ``u_priority_tree/out_candidate[43]`` to ``u_result_resolver/u_priority_tree.g_level[0].stage_candidate_q[137]``
 ========================  ========================  ==========  =========================================================================================================================
@@ -1129,25 +1135,25 @@ The units and their synthesis, with the Yosys time of each at ``min`` and
 unit                       instances  cells, min      time    cells, default  time
                            (default)
 =========================  =========  ==============  ======  ==============  ======
-top's own logic            1          10,951          26 s    15,461          96 s
-``cz_key_intake``          2          1,185           5 s     1,185           11 s
-``cz_tree_index``          2          8,974           17 s    24,062          78 s
+top's own logic            1          10,951          26 s    15,481          123 s
+``cz_key_intake``          2          1,185           5 s     1,185           10 s
+``cz_tree_index``          2          8,974           17 s    24,062          79 s
 ``cz_priority_tree``       2          1,734           6 s     5,811           24 s
-``cz_bucket_bank_group``   64         18,835 (4)      53 s    20,565 (8)      93 s
-``cz_overflow_group``      16         27,599          70 s    27,599          97 s
-``cz_bucket_control``      8          22,367          30 s    21,287 (4)      45 s
-``cz_completion_writer``   1          12,966          23 s    12,966          49 s
-``cz_descriptor_reader``   1          44,886 (13)     269 s   45,111 (13)     257 s
-``cz_regs``                1          5,598           29 s    6,291           39 s
-``cz_result_resolver``     2          8,896 (27)      28 s    9,662 (27)      32 s
-``cz_epoch_ctrl``          1          21,912 (12)     138 s   14,929 (28)     89 s
-``cz_update_front``        1          44,847 (32)     118 s   45,011 (32)     109 s
-``cz_placement``           1          25,472          128 s   50,323 (16)     290 s
-``cz_update_back``         1          30,471          74 s    50,899          206 s
-``cz_hit_counter_bank``    2          40,197 (256)    85 s    8,876           39 s
-``cz_hit_counter_group``   32         not run                 1,621 (16)      16 s
+``cz_bucket_bank_group``   64         18,835 (4)      53 s    20,470 (8)      108 s
+``cz_overflow_group``      16         27,599          70 s    27,599          100 s
+``cz_bucket_control``      8          22,367          30 s    20,355 (4)      33 s
+``cz_completion_writer``   1          12,966          23 s    12,966          37 s
+``cz_descriptor_reader``   1          44,886 (13)     269 s   44,881 (13)     175 s
+``cz_regs``                1          5,598           29 s    6,470           27 s
+``cz_result_resolver``     2          8,896 (27)      28 s    9,824 (27)      24 s
+``cz_epoch_ctrl``          1          21,912 (12)     138 s   15,044 (28)     74 s
+``cz_update_front``        1          44,847 (32)     118 s   45,449 (32)     82 s
+``cz_placement``           1          25,472          128 s   51,214 (16)     243 s
+``cz_update_back``         1          30,471          74 s    53,276          159 s
+``cz_hit_counter_bank``    2          40,197 (256)    85 s    8,995           29 s
+``cz_hit_counter_group``   32         not run                 1,621 (16)      12 s
 =========================  =========  ==============  ======  ==============  ======
 
 The ``min`` columns are from commit ``b23f8aa``, before the hit counter
 RAM groups were split from the bank, and the ``default`` columns from
-``a9a8241``. The times vary with the load of the shared machine.
+``a24fa15``, the current RTL. The times vary with the load of the shared machine.

@@ -122,10 +122,11 @@ Verification
 - ``r7_adversarial_idle`` places each lane's idle cycles 31 cycles apart
   but does not time the batch ends against those gaps, so the worst case of
   design review R7 is met only where a batch happens to end inside one.
-- ``bash .ci/run`` took 62 min 22 s on two cores (commit ``106fde9``,
-  passing). That is within the 100 minutes allowed on two cores but past
-  the aim of about 30 minutes on eight. The eight-core time has not been
-  measured on this tree.
+- ``bash .ci/run`` took 37 min 59 s on eight cores (commit ``a24fa15``,
+  passing, beside a ``make synth-top`` run), past the aim of about 30
+  minutes. On two cores it took 62 min 22 s on commit ``106fde9``, before
+  the ordered search of every lookup and the two hazard tests, and it has
+  not been timed on two cores since (Test plan, CI cost).
 - In ``random_mix_min_birch`` and ``rule_id_span_min_tamarack`` no lookup
   is decided by a priority tie between two matching rules, because their
   keys each aim at one rule. A copy of the reference model that broke ties
@@ -323,9 +324,10 @@ Physical
 
 - A flat ``make synth`` of the whole design does not finish on the build
   machine, so the whole design is timed from its linked unit netlists
-  (``make synth-top``), where no path misses 3.0 ns. The ``default`` run is
-  on the release 1.0 RTL (commit ``a9a8241``, +285.7 ps worst internal
-  path). The ``min`` run (commit ``b23f8aa``) predates the split of the hit
+  (``make synth-top``), where no path misses 3.0 ns. The ``default`` runs
+  are on the release 1.0 RTL (commit ``a9a8241``, +285.7 ps worst internal
+  path) and on the current RTL (commit ``a24fa15``, +556.9 ps). The ``min``
+  run (commit ``b23f8aa``) predates the split of the hit
   counter bank from its RAM groups, the bounded scrub loop of
   ``cz_bucket_control``, the ECC event merge and the register and
   descriptor reader fixes, and the whole design has not been timed at
@@ -342,10 +344,12 @@ Physical
   registered ``epoch_busy``. It is not a layout top and has not been
   synthesized again, nor ever at ``min`` or ``max``.
 - Synthesis uses the ``HB1xp67`` hold buffer, which the config lets past the
-  dont-use list for hold repair, and in the result resolver one drives the
-  30 action RAM write enable pins in 1,328 ps, the worst internal path of
-  the whole design (+285.7 ps at ``default`` and +293.7 ps at ``min``,
-  ``make synth-top``). Keeping
+  dont-use list for hold repair. On the release 1.0 RTL one drove the 30
+  action RAM write enable pins of the result resolver in 1,328 ps, the
+  worst internal path of the whole design (+285.7 ps at ``default`` and
+  +293.7 ps at ``min``, ``make synth-top``). On the current RTL that net no
+  longer reaches the write data pins, and the worst internal path at
+  ``default`` has +556.9 ps. Keeping
   the HB cells out of synthesis alone has not been tried.
 - ``cz_bucket_bank_group`` at the maximum build had +15.7 ps on a port path
   (``make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max``, commit

@@ -2513,6 +2513,19 @@ was not measured (3.4 GiB on commit ``f75b554``).
      - 4,560
      - ``make coverage``
 
+On eight cores, on commit ``a24fa15`` (after the ordered search and the
+two hazard tests), a clean clone run as CI runs it (``env -i PATH="$PATH"
+HOME=<empty folder> /usr/bin/time -v bash .ci/run``) passed in 37 min 59 s
+of wall time and 14,428 CPU seconds, with no process over 2.5 GiB. A
+``make synth-top`` run shared the machine throughout, and a gate-level
+build for its first ten minutes. Its parts took lint 74 s (78 CPU
+seconds), elab 142 s (138), formal 604 s (1,341), mutants 1,886 s (3,820)
+and coverage 2,279 s (9,050), with 117 top-level and 23 unit runs. Every
+part used about twice the CPU seconds of the two-core run, the proofs and
+lint included, whose work did not change, so the figure reflects the load
+of eight busy cores rather than a larger regression. The two-core time of
+this tree was not measured.
+
 The five targets run side by side at nice 10 for coverage and mutants, so
 the wall time is set by coverage, which starts its top-level runs as soon as
 each build is done.

@@ -152,27 +152,27 @@ The simulation figures are from the regression of `bash .ci/run` (`make
 coverage`, whose runs give the same results as the plain builds of the named
 targets). The RTL has changed since commit `253ab84` in the ECC report
 counting, the ring fetch start, the reset of the counter results, the hit
-counter partition and the bucket scrub loop. Each
-test of the first table fails when its target is missed, and every test
-below passed again in the `bash .ci/run` run on commit `106fde9`, whose RTL
-is the current RTL. The figures in rows marked `253ab84` were not taken
+counter partition, the bucket scrub loop and the review changes after
+release 1.0. Each test of the first table fails when its target is missed,
+and every test below passed again in the `bash .ci/run` run on commit
+`a24fa15`, whose RTL is the current RTL. The figures in rows marked `253ab84` were not taken
 again. The targets are the requirements' figures.
 
 | target | required | measured | commit | make target |
 |---|---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 116,083 lookups in 61,911 cycles on two lanes at 15 in 16, both lanes taken in all 54,419 cycles both offered, `acl_parser_ready` never low outside reset, 0 off 24 cycles | `106fde9` | `make test-top-update_rate_mix` |
-| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 18.83 cycles per accepted update (3,287 inserts, deletes and modifies completed OK, commits not counted), 15.11 cycles per command | `106fde9` | `make test-top-update_rate_mix` |
-| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 19.54 cycles per accepted update (3,254 completed OK), 15.52 cycles per command | `106fde9` | `make test-top-update_rate_mix_latency` |
-| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 42, mean 26.8 cycles over 33 batches | `106fde9` | `make test-top-update_rate_mix` |
-| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 39, mean 30.2 cycles over 29 batches | `106fde9` | `make test-top-update_rate_mix_latency` |
-| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 35 cycles over 64 batches, each lane's idle cycles 31 cycles apart | `106fde9` | `make test-top-r7_adversarial_idle` |
-| Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `106fde9` | `make test-top-table1_placement` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 116,083 lookups in 61,911 cycles on two lanes at 15 in 16, both lanes taken in all 54,419 cycles both offered, `acl_parser_ready` never low outside reset, 0 off 24 cycles | `a24fa15` | `make test-top-update_rate_mix` |
+| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 18.83 cycles per accepted update (3,287 inserts, deletes and modifies completed OK, commits not counted), 15.11 cycles per command | `a24fa15` | `make test-top-update_rate_mix` |
+| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 19.54 cycles per accepted update (3,254 completed OK), 15.52 cycles per command | `a24fa15` | `make test-top-update_rate_mix_latency` |
+| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 42, mean 26.8 cycles over 33 batches | `a24fa15` | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 39, mean 30.2 cycles over 29 batches | `a24fa15` | `make test-top-update_rate_mix_latency` |
+| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 35 cycles over 64 batches, each lane's idle cycles 31 cycles apart | `a24fa15` | `make test-top-r7_adversarial_idle` |
+| Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `a24fa15` | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `253ab84` | `make unit-placement` |
-| RTL lines hit by the regression | at least 90% | 2,690 of 2,695 (99.8%) | `106fde9` | `make coverage` |
-| RTL branches hit by the regression | at least 90% | 3,049 of 3,063 (99.5%) | `106fde9` | `make coverage` |
-| cover point bins of the test plan | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason | `106fde9` | `make coverage` |
-| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving | `106fde9` | `make mutants` |
-| CI wall time | about 30 minutes (the requirements' aim), and CI stops at 120 minutes | two cores: 62 min 22 s, passing, 7,365 CPU seconds (Test plan, CI cost). Eight cores: not measured on this tree | `106fde9` | `bash .ci/run` |
+| RTL lines hit by the regression | at least 90% | 2,750 of 2,755 (99.8%) | `a24fa15` | `make coverage` |
+| RTL branches hit by the regression | at least 90% | 3,125 of 3,139 (99.6%) | `a24fa15` | `make coverage` |
+| cover point bins of the test plan | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason | `a24fa15` | `make coverage` |
+| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving | `a24fa15` | `make mutants` |
+| CI wall time | about 30 minutes (the requirements' aim), and CI stops at 120 minutes | eight cores: 37 min 59 s, passing, 14,428 CPU seconds, beside a `make synth-top` run (`a24fa15`). Two cores: 62 min 22 s, passing, 7,365 CPU seconds (`106fde9`), not measured since (Test plan, CI cost) | `a24fa15`, `106fde9` | `bash .ci/run` |
 
 Further figures have no target.
 
@@ -245,7 +245,7 @@ the placement have been synthesized.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,319,958 cells (1,199 macros), worst internal path +285.7 ps, worst path through a unit port +390.7 ps, no endpoint within 100 ps, commit `a9a8241` (release 1.0 RTL) | `make synth-top` |
+| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,310,774 cells (1,199 macros), worst internal path +556.9 ps, worst path through a unit port +942.7 ps, no endpoint within 100 ps, commit `a24fa15` (current RTL). On the release 1.0 RTL (commit `a9a8241`): 2,319,958 cells, +285.7 ps and +390.7 ps | `make synth-top` |
 | the same at the minimum build | no path misses 3.0 ns | 820,258 cells (687 macros), worst internal path +293.7 ps, worst path through a unit port +276.0 ps, no endpoint within 100 ps, commit `b23f8aa` (before the hit counter split and the ECC event merge) | `make synth-top SYNTH_BUILD=min` |
 
 ## Known issues
