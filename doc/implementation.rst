@@ -775,7 +775,11 @@ ps, BC setup +1093.4 ps).
      - pass: routed, 0 DRC, WC setup +59.9 ps, WC hold +63.8 ps, BC setup
        +920.9 ps, BC hold +18.1 ps. The wall time adds two runs: to global
        route on two threads beside the routing of other tops, then detailed
-       routing (35 min 43 s, six threads) to the end
+       routing (35 min 43 s, six threads) to the end. On the current RTL (commit
+       ``78dba9b``, six cores) the first attempt stopped in clock tree
+       synthesis after 26 minutes: detailed placement could not place the
+       dummy clock load ``clkload1`` (DPL-0036), one of 400 that CTS
+       inserted for 8,124 sinks
    * - ``cz_regs``
      - 8ef35ff
      - 45.8 x 45.8

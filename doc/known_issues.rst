@@ -373,10 +373,14 @@ Physical
   enables, the injection mask and the bucket scrub mask) touch the files
   of twelve of them. Only ``cz_bucket_control`` has been laid out again
   (commit ``41b8a49``, pass, before the write queue took its depth as a
-  parameter with the same logic). ``cz_descriptor_reader``, whose worst port
-  path changed most, and the other ten are left for the next layout sweep,
-  because one layout at a time did not leave machine time for them
-  (Implementation, Layout results). ``cz_epoch_ctrl`` passed before the
+  parameter with the same logic). The first attempt at
+  ``cz_descriptor_reader`` on the current RTL (commit ``78dba9b``, ``make pnr
+  PNR_TOP=cz_descriptor_reader``, on six cores beside a two-core CI run)
+  stopped in clock tree synthesis after 26 minutes, because detailed
+  placement could not place one of the 400 dummy clock loads
+  (``clkload1``, DPL-0036) on the 160.3 um die that passed on the release
+  RTL. It has had no second attempt. The other ten changed tops are left
+  for the next layout sweep (Implementation, Layout results). ``cz_epoch_ctrl`` passed before the
   hold margin of the macro tops was raised from 20 to 70 ps and has not
   been run with it.
 - Detailed routing time and memory grow with die area, not thread count,
