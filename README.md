@@ -225,7 +225,8 @@ bucket scrub mask) touch the files of twelve tops. `cz_key_intake`,
 `cz_tree_index`, `cz_priority_tree` and `cz_hit_counter_group` are
 unchanged since their runs, and `cz_bucket_control` was laid out again on
 commit `41b8a49`. The other eleven tops have not been laid out again on
-the current RTL.
+the current RTL, and a first attempt at `cz_descriptor_reader` stopped in
+clock tree synthesis (Known issues).
 
 The gate-level checks run on the netlist of the whole design at the minimum
 build (851,818 cells, `make gate-synth`, commit `f6ea58c`, the current
