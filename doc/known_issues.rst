@@ -125,8 +125,13 @@ Verification
 - ``bash .ci/run`` took 37 min 59 s on eight cores (commit ``a24fa15``,
   passing, beside a ``make synth-top`` run), past the aim of about 30
   minutes. On two cores it took 62 min 22 s on commit ``106fde9``, before
-  the ordered search of every lookup and the two hazard tests, and it has
-  not been timed on two cores since (Test plan, CI cost).
+  the ordered search of every lookup and the two hazard tests. A two-core
+  run of commit ``78dba9b`` (``taskset -c 6,7``, nothing else on the
+  machine after its first 26 minutes) was still running when it had to be
+  stopped, and its finished parts took 1.6 to 1.9 times their wall time on
+  ``106fde9`` (lint 153 s, elab 226 s, formal 1,730 s), lint included,
+  whose work did not change. The two-core total of this tree is therefore
+  unknown and may pass 100 minutes (Test plan, CI cost).
 - In ``random_mix_min_birch`` and ``rule_id_span_min_tamarack`` no lookup
   is decided by a priority tie between two matching rules, because their
   keys each aim at one rule. A copy of the reference model that broke ties
