@@ -895,6 +895,10 @@ constants (``min``)
 ``cz_epoch_cleanup``
 (``min``), constants
 ``cz_epoch_ctrl``, constants    statistics                  every type equal
+``cz_acl_top`` (``min``), ECC   statistics                  28,155 cells, every type equal
+event address, memory ID and
+code bit widths taken from
+one package constant each
 ==============================  ==========================  =============================================
 
 The flop enables added in the same change do alter the logic, because a

@@ -57,9 +57,9 @@ Function
 - A few widths are still written as literals in more than one place,
   because they are fixed by a protocol or sit outside the unit that names
   them. The AXI length, size, burst and response fields, the 32-bit
-  register word with its LO and HI halves, the ECC event address (16 bits)
-  and the 32-bit ECC counts, the two-cycle RAM read latency (the ``[1:0]``
-  pending flags of the epoch units), the two adjust ports of the placement,
+  register word with its LO and HI halves, the 32-bit ECC counts, the
+  two-cycle RAM read latency (the ``[1:0]`` pending flags of the epoch
+  units), the two adjust ports of the placement,
   and the back pipeline's stage positions are among them, and the package
   function ``memory_id()`` builds memory identifiers from literal slices.
   The testbench and the formal harnesses repeat some engine constants (back

@@ -565,6 +565,11 @@ package cz_acl_pkg;
   localparam int unsigned IRQ_IDLE_VIOLATION = 5;
   localparam int unsigned IRQ_CAUSES = 6;
 
+  // Memory ID, code bit index and word address of error injection and reports
+  localparam int unsigned MEMORY_ID_W = 13;
+  localparam int unsigned CODE_BIT_W = 10;
+  localparam int unsigned ECC_EVENT_ADDRESS_W = 16;
+
   // Register fields under the names of the register header. A one-bit field
   // is its bit position, a wider field has a shift and a width.
   localparam int unsigned BUILD_TREES_SHIFT = 0;
@@ -590,19 +595,19 @@ package cz_acl_pkg;
   localparam int unsigned COUNTER_STATUS_BUSY = 0;
   localparam int unsigned COUNTER_STATUS_DONE = 1;
 
-  localparam int unsigned ECC_LAST_MEMORY_W = 13;
+  localparam int unsigned ECC_LAST_MEMORY_W = MEMORY_ID_W;
   localparam int unsigned ECC_LAST_UNCORRECTABLE = 16;
-  localparam int unsigned ECC_LAST_ADDRESS_W = 16;
+  localparam int unsigned ECC_LAST_ADDRESS_W = ECC_EVENT_ADDRESS_W;
 
-  localparam int unsigned ECC_INJECT_MEMORY_W = 13;
+  localparam int unsigned ECC_INJECT_MEMORY_W = MEMORY_ID_W;
   localparam int unsigned ECC_INJECT_DOUBLE = 16;
   localparam int unsigned ECC_INJECT_ARMED = 31;
   localparam int unsigned ECC_INJECT_FIRST_SHIFT = 0;
-  localparam int unsigned ECC_INJECT_FIRST_W = 10;
+  localparam int unsigned ECC_INJECT_FIRST_W = CODE_BIT_W;
   localparam int unsigned ECC_INJECT_SECOND_SHIFT = 16;
-  localparam int unsigned ECC_INJECT_SECOND_W = 10;
+  localparam int unsigned ECC_INJECT_SECOND_W = CODE_BIT_W;
 
-  localparam int unsigned CUT_SELECT_TREE_W = 3;
+  localparam int unsigned CUT_SELECT_TREE_W = TREE_W;
   localparam int unsigned CUT_SELECT_PROFILE = 8;
 
   // Protected memory classes, the top four bits of a memory ID
@@ -621,8 +626,6 @@ package cz_acl_pkg;
 
   // Memory ID: class, lane, tree, bank. Callers pass loop indices, whose
   // upper bits are zero by the parameter ranges.
-  localparam int unsigned MEMORY_ID_W = 13;
-
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [MEMORY_ID_W-1:0] memory_id(input memory_class_e memory_class, input int unsigned lane,
                                                        input int unsigned tree, input int unsigned bank);
@@ -635,8 +638,6 @@ package cz_acl_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam int unsigned CODE_BIT_W = 10;
-
   // Error injection request, broadcast to every protected RAM
   typedef struct packed {
     logic                   armed;
@@ -648,10 +649,10 @@ package cz_acl_pkg;
 
   // Error report of one unit in one cycle
   typedef struct packed {
-    logic                   corrected;
-    logic                   uncorrectable;
-    logic [MEMORY_ID_W-1:0] memory;
-    logic [15:0]            address;
+    logic                           corrected;
+    logic                           uncorrectable;
+    logic [MEMORY_ID_W-1:0]         memory;
+    logic [ECC_EVENT_ADDRESS_W-1:0] address;
   } ecc_event_t;
 
   // Host counter access

@@ -453,9 +453,8 @@ module cz_bucket_control
   logic       [MEMORY_ID_W-1:0] event_memory;
   ecc_event_t                   read_event;
 
-  localparam int unsigned EVENT_ADDRESS_W = $bits(read_event.address);
 
-  if (ADDRESS_W > EVENT_ADDRESS_W) begin : g_event_address
+  if (ADDRESS_W > ECC_EVENT_ADDRESS_W) begin : g_event_address
     $error("a leaf address does not fit the ECC event address");
   end
 
@@ -474,7 +473,7 @@ module cz_bucket_control
   assign read_event.corrected = !(|all_uncorrectable_s7) && |all_corrected_s7;
   assign read_event.uncorrectable = |all_uncorrectable_s7;
   assign read_event.memory = event_memory;
-  assign read_event.address = EVENT_ADDRESS_W'(leaf_s7);
+  assign read_event.address = ECC_EVENT_ADDRESS_W'(leaf_s7);
 
   cz_ecc_event_reg u_ecc_event (
     .clk          (clk),

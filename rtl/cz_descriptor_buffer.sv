@@ -33,7 +33,6 @@ module cz_descriptor_buffer
 );
 
   localparam int unsigned CHECK_W = secded_check_bits(WIDTH);
-  localparam int unsigned EVENT_ADDRESS_W = $bits(ecc_event.address);
 
   // The RAM answers two cycles after a read, so a head queue of four
   // entries keeps one descriptor per cycle flowing to the engine
@@ -202,7 +201,7 @@ module cz_descriptor_buffer
     read_event.corrected = ram_read_valid && ram_read_corrected;
     read_event.uncorrectable = ram_read_valid && ram_read_uncorrectable;
     read_event.memory = MEMORY;
-    read_event.address = EVENT_ADDRESS_W'(read_address_q);
+    read_event.address = ECC_EVENT_ADDRESS_W'(read_address_q);
   end
 
   cz_ecc_event_reg u_ecc_event (

@@ -25,8 +25,8 @@ module cz_ecc_event_merge
   localparam logic [WAIT_W-1:0] WAIT_FULL = '1;
 
   typedef struct packed {
-    logic [MEMORY_ID_W-1:0] memory;
-    logic [15:0]            address;
+    logic [MEMORY_ID_W-1:0]         memory;
+    logic [ECC_EVENT_ADDRESS_W-1:0] address;
   } report_location_t;
 
   // Reports arriving in this cycle

@@ -14,13 +14,13 @@ module cz_ecc_log
   input logic clear_corrected,
   input logic clear_uncorrectable,
 
-  output logic [           31:0] corrected_count,
-  output logic [           31:0] uncorrectable_count,
-  output logic                   last_uncorrectable,
-  output logic [MEMORY_ID_W-1:0] last_memory,
-  output logic [           15:0] last_address,
-  output logic                   corrected_seen,
-  output logic                   uncorrectable_seen
+  output logic [                   31:0] corrected_count,
+  output logic [                   31:0] uncorrectable_count,
+  output logic                           last_uncorrectable,
+  output logic [        MEMORY_ID_W-1:0] last_memory,
+  output logic [ECC_EVENT_ADDRESS_W-1:0] last_address,
+  output logic                           corrected_seen,
+  output logic                           uncorrectable_seen
 );
 
   localparam int unsigned ECC_COUNT_W = $clog2(ECC_SOURCES + 1);
@@ -71,12 +71,12 @@ module cz_ecc_log
   end
 
   // Register the event summary
-  logic [ECC_COUNT_W-1:0] ecc_corrected_sum_q;
-  logic [ECC_COUNT_W-1:0] ecc_uncorrectable_sum_q;
-  logic                   ecc_any_q;
-  logic                   ecc_pick_uncorrectable_q;
-  logic [MEMORY_ID_W-1:0] ecc_pick_memory_q;
-  logic [           15:0] ecc_pick_address_q;
+  logic [        ECC_COUNT_W-1:0] ecc_corrected_sum_q;
+  logic [        ECC_COUNT_W-1:0] ecc_uncorrectable_sum_q;
+  logic                           ecc_any_q;
+  logic                           ecc_pick_uncorrectable_q;
+  logic [        MEMORY_ID_W-1:0] ecc_pick_memory_q;
+  logic [ECC_EVENT_ADDRESS_W-1:0] ecc_pick_address_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,11 +100,11 @@ module cz_ecc_log
 
   // Event counters and last location. A clearing write keeps the events
   // of its own cycle, so none is lost.
-  logic [           31:0] ecc_corrected_count_q;
-  logic [           31:0] ecc_uncorrectable_count_q;
-  logic                   ecc_last_uncorrectable_q;
-  logic [MEMORY_ID_W-1:0] ecc_last_memory_q;
-  logic [           15:0] ecc_last_address_q;
+  logic [                   31:0] ecc_corrected_count_q;
+  logic [                   31:0] ecc_uncorrectable_count_q;
+  logic                           ecc_last_uncorrectable_q;
+  logic [        MEMORY_ID_W-1:0] ecc_last_memory_q;
+  logic [ECC_EVENT_ADDRESS_W-1:0] ecc_last_address_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

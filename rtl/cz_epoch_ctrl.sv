@@ -74,7 +74,6 @@ module cz_epoch_ctrl
   localparam int unsigned LOG_COUNT_W = $clog2(BATCH_LIMIT + 1);
   localparam int unsigned FREE_ADDRESS_W = $clog2(ACTION_DEPTH);
   localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_CYCLES + 1);
-  localparam int unsigned EVENT_ADDRESS_W = $bits(ecc_event.address);
 
   // Scrub and error report targets: shadow RAMs, then free list, then batch log
   localparam int unsigned TARGET_FREE = TREES;
@@ -92,7 +91,7 @@ module cz_epoch_ctrl
   if (ACTION_DEPTH < LEAVES || ACTION_DEPTH < BATCH_LIMIT) begin : g_sweep_depth
     $error("ACTION_DEPTH must be at least LEAVES and BATCH_LIMIT");
   end
-  if (SCRUB_ADDRESS_W > EVENT_ADDRESS_W) begin : g_event_address
+  if (SCRUB_ADDRESS_W > ECC_EVENT_ADDRESS_W) begin : g_event_address
     $error("the free list address does not fit the ECC event address");
   end
 
@@ -101,87 +100,87 @@ module cz_epoch_ctrl
     STATE_RUN   = 1'b1
   } state_e;
 
-  state_e                                                   state_q;
-  logic          [        SWEEP_W-1:0]                      sweep_address_q;
-  logic                                                     sweep;
+  state_e                                                       state_q;
+  logic          [        SWEEP_W-1:0]                          sweep_address_q;
+  logic                                                         sweep;
 
-  logic          [        EPOCH_W-1:0]                      epoch_q;
-  logic                                                     commit_done_q;
-  logic                                                     commit_accept;
-  logic          [  DRAIN_COUNT_W-1:0]                      drain_count_q;
-  logic                                                     drain_done;
-  logic                                                     cleanup_active;
-  logic                                                     idle_now;
-  logic                                                     engine_allowed;
+  logic          [        EPOCH_W-1:0]                          epoch_q;
+  logic                                                         commit_done_q;
+  logic                                                         commit_accept;
+  logic          [  DRAIN_COUNT_W-1:0]                          drain_count_q;
+  logic                                                         drain_done;
+  logic                                                         cleanup_active;
+  logic                                                         idle_now;
+  logic                                                         engine_allowed;
 
-  logic          [    LOG_COUNT_W-1:0]                      log_count_q;
-  logic                                                     log_accept;
+  logic          [    LOG_COUNT_W-1:0]                          log_count_q;
+  logic                                                         log_accept;
 
-  logic                                                     fatal_q;
-  logic          [        TARGETS-1:0]                      target_uncorrectable;
-  logic          [        TARGETS-1:0]                      target_corrected;
-  logic          [        TARGETS-1:0]                      target_access;
-  logic          [        TARGETS-1:0]                      target_write;
-  logic          [        TARGETS-1:0]                      target_read;
-  logic          [        TARGETS-1:0]                      target_read_d1_q;
-  logic          [        TARGETS-1:0][EVENT_ADDRESS_W-1:0] target_address;
-  logic          [        TARGETS-1:0][EVENT_ADDRESS_W-1:0] target_address_d1_q;
-  logic          [        TARGETS-1:0][EVENT_ADDRESS_W-1:0] target_address_d2_q;
-  logic          [        TARGETS-1:0][   SCRUB_DATA_W-1:0] target_read_data;
-  logic          [        TARGETS-1:0][    MEMORY_ID_W-1:0] target_memory;
-  logic          [        TARGETS-1:0]                      target_inject_taken;
-  ecc_inject_t                                              inject_once;
-  ecc_event_t                                               ecc_event_next;
+  logic                                                         fatal_q;
+  logic          [        TARGETS-1:0]                          target_uncorrectable;
+  logic          [        TARGETS-1:0]                          target_corrected;
+  logic          [        TARGETS-1:0]                          target_access;
+  logic          [        TARGETS-1:0]                          target_write;
+  logic          [        TARGETS-1:0]                          target_read;
+  logic          [        TARGETS-1:0]                          target_read_d1_q;
+  logic          [        TARGETS-1:0][ECC_EVENT_ADDRESS_W-1:0] target_address;
+  logic          [        TARGETS-1:0][ECC_EVENT_ADDRESS_W-1:0] target_address_d1_q;
+  logic          [        TARGETS-1:0][ECC_EVENT_ADDRESS_W-1:0] target_address_d2_q;
+  logic          [        TARGETS-1:0][       SCRUB_DATA_W-1:0] target_read_data;
+  logic          [        TARGETS-1:0][        MEMORY_ID_W-1:0] target_memory;
+  logic          [        TARGETS-1:0]                          target_inject_taken;
+  ecc_inject_t                                                  inject_once;
+  ecc_event_t                                                   ecc_event_next;
 
   // Scrub sequencer
-  logic                                                     scrub_allowed;
-  logic          [       TARGET_W-1:0]                      scrub_target_q;
-  logic          [SCRUB_ADDRESS_W-1:0]                      scrub_address_q;
-  logic          [                1:0]                      scrub_pending_q;
-  logic                                                     scrub_writeback_q;
-  logic                                                     scrub_dirty_q;
-  logic          [   SCRUB_DATA_W-1:0]                      scrub_data_q;
-  logic                                                     scrub_ready;
-  logic                                                     scrub_issue;
-  logic                                                     scrub_store;
-  logic                                                     scrub_advance;
-  logic          [SCRUB_ADDRESS_W-1:0]                      scrub_last;
-  logic          [        TARGETS-1:0]                      scrub_read;
-  logic          [        TARGETS-1:0]                      scrub_write;
+  logic                                                         scrub_allowed;
+  logic          [       TARGET_W-1:0]                          scrub_target_q;
+  logic          [SCRUB_ADDRESS_W-1:0]                          scrub_address_q;
+  logic          [                1:0]                          scrub_pending_q;
+  logic                                                         scrub_writeback_q;
+  logic                                                         scrub_dirty_q;
+  logic          [   SCRUB_DATA_W-1:0]                          scrub_data_q;
+  logic                                                         scrub_ready;
+  logic                                                         scrub_issue;
+  logic                                                         scrub_store;
+  logic                                                         scrub_advance;
+  logic          [SCRUB_ADDRESS_W-1:0]                          scrub_last;
+  logic          [        TARGETS-1:0]                          scrub_read;
+  logic          [        TARGETS-1:0]                          scrub_write;
 
   // Cleanup walk signals
-  logic                                                     cleanup_log_read;
-  logic          [  LOG_ADDRESS_W-1:0]                      cleanup_log_address;
-  logic          [          TREES-1:0]                      cleanup_shadow_read;
-  logic          [ LEAF_ADDRESS_W-1:0]                      cleanup_shadow_read_leaf;
-  logic          [          TREES-1:0]                      cleanup_shadow_write;
-  logic          [ LEAF_ADDRESS_W-1:0]                      cleanup_shadow_write_leaf;
-  logic          [        PLANE_W-1:0]                      cleanup_shadow_write_data;
-  logic          [          TREES-1:0][        PLANE_W-1:0] shadow_ram_read_data;
-  logic                                                     cleanup_free_push;
-  logic          [ ACTION_INDEX_W-1:0]                      cleanup_free_index;
+  logic                                                         cleanup_log_read;
+  logic          [  LOG_ADDRESS_W-1:0]                          cleanup_log_address;
+  logic          [          TREES-1:0]                          cleanup_shadow_read;
+  logic          [ LEAF_ADDRESS_W-1:0]                          cleanup_shadow_read_leaf;
+  logic          [          TREES-1:0]                          cleanup_shadow_write;
+  logic          [ LEAF_ADDRESS_W-1:0]                          cleanup_shadow_write_leaf;
+  logic          [        PLANE_W-1:0]                          cleanup_shadow_write_data;
+  logic          [          TREES-1:0][            PLANE_W-1:0] shadow_ram_read_data;
+  logic                                                         cleanup_free_push;
+  logic          [ ACTION_INDEX_W-1:0]                          cleanup_free_index;
 
   // Free list RAM
-  logic                                                     list_ram_enable;
-  logic                                                     list_ram_write;
-  logic          [ FREE_ADDRESS_W-1:0]                      list_ram_address;
-  logic          [ ACTION_INDEX_W-1:0]                      list_ram_write_data;
-  logic                                                     free_ram_enable;
-  logic                                                     free_ram_write;
-  logic          [ FREE_ADDRESS_W-1:0]                      free_ram_address;
-  logic          [ ACTION_INDEX_W-1:0]                      free_ram_write_data;
-  logic          [ ACTION_INDEX_W-1:0]                      free_ram_read_data;
+  logic                                                         list_ram_enable;
+  logic                                                         list_ram_write;
+  logic          [ FREE_ADDRESS_W-1:0]                          list_ram_address;
+  logic          [ ACTION_INDEX_W-1:0]                          list_ram_write_data;
+  logic                                                         free_ram_enable;
+  logic                                                         free_ram_write;
+  logic          [ FREE_ADDRESS_W-1:0]                          free_ram_address;
+  logic          [ ACTION_INDEX_W-1:0]                          free_ram_write_data;
+  logic          [ ACTION_INDEX_W-1:0]                          free_ram_read_data;
 
   // Batch log RAM
-  logic                                                     log_ram_enable;
-  logic                                                     log_ram_write;
-  logic          [  LOG_ADDRESS_W-1:0]                      log_ram_address;
-  batch_record_t                                            log_ram_write_data;
-  batch_record_t                                            log_ram_read_data;
+  logic                                                         log_ram_enable;
+  logic                                                         log_ram_write;
+  logic          [  LOG_ADDRESS_W-1:0]                          log_ram_address;
+  batch_record_t                                                log_ram_write_data;
+  batch_record_t                                                log_ram_read_data;
 
   // Each reader follows its own reads with a tag pipeline, so the wrappers' valid is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [        TARGETS-1:0]                      target_read_valid;
+  logic          [        TARGETS-1:0]                          target_read_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Initialization sweep
@@ -362,7 +361,7 @@ module cz_epoch_ctrl
     assign target_access[tree] = other_access;
     assign target_write[tree] = ram_enable && ram_write && !scrub_write[tree];
     assign target_read[tree] = ram_enable && !ram_write;
-    assign target_address[tree] = EVENT_ADDRESS_W'(ram_address);
+    assign target_address[tree] = ECC_EVENT_ADDRESS_W'(ram_address);
     assign target_read_data[tree] = SCRUB_DATA_W'(shadow_ram_read_data[tree]);
     assign target_memory[tree] = MEMORY;
   end
@@ -448,7 +447,7 @@ module cz_epoch_ctrl
   assign target_access[TARGET_FREE] = sweep || list_ram_enable;
   assign target_write[TARGET_FREE] = sweep || (list_ram_enable && list_ram_write);
   assign target_read[TARGET_FREE] = free_ram_enable && !free_ram_write;
-  assign target_address[TARGET_FREE] = EVENT_ADDRESS_W'(free_ram_address);
+  assign target_address[TARGET_FREE] = ECC_EVENT_ADDRESS_W'(free_ram_address);
   assign target_read_data[TARGET_FREE] = SCRUB_DATA_W'(free_ram_read_data);
   assign target_memory[TARGET_FREE] = memory_id(MEMORY_FREE_LIST, 0, 0, 0);
 
@@ -515,7 +514,7 @@ module cz_epoch_ctrl
   assign target_access[TARGET_LOG] = sweep || cleanup_log_read || log_accept;
   assign target_write[TARGET_LOG] = sweep || log_accept;
   assign target_read[TARGET_LOG] = log_ram_enable && !log_ram_write;
-  assign target_address[TARGET_LOG] = EVENT_ADDRESS_W'(log_ram_address);
+  assign target_address[TARGET_LOG] = ECC_EVENT_ADDRESS_W'(log_ram_address);
   assign target_read_data[TARGET_LOG] = SCRUB_DATA_W'(log_ram_read_data);
   assign target_memory[TARGET_LOG] = memory_id(MEMORY_BATCH_LOG, 0, 0, 0);
 

@@ -379,13 +379,12 @@ module cz_hit_counter_bank
   // Report an error only when the word as read was used
   ecc_event_t bank_event;
 
-  localparam int unsigned EVENT_ADDRESS_W = $bits(bank_event.address);
 
   always_comb begin
     bank_event.corrected = valid_p4 && !forwarded_p4 && read_corrected_p4;
     bank_event.uncorrectable = valid_p4 && !forwarded_p4 && read_uncorrectable_p4;
     bank_event.memory = bank_memory;
-    bank_event.address = EVENT_ADDRESS_W'(operation_p4.index);
+    bank_event.address = ECC_EVENT_ADDRESS_W'(operation_p4.index);
   end
 
   cz_ecc_event_reg u_ecc_event (

@@ -370,16 +370,15 @@ module cz_result_resolver
   // Report one read error per cycle
   ecc_event_t read_event;
 
-  localparam int unsigned EVENT_ADDRESS_W = $bits(read_event.address);
 
-  if (ACTION_ADDRESS_W > EVENT_ADDRESS_W) begin : g_event_address
+  if (ACTION_ADDRESS_W > ECC_EVENT_ADDRESS_W) begin : g_event_address
     $error("an action table address does not fit the ECC event address");
   end
 
   assign read_event.corrected = ram_read_valid && ram_read_corrected;
   assign read_event.uncorrectable = ram_read_valid && ram_read_uncorrectable;
   assign read_event.memory = action_memory;
-  assign read_event.address = EVENT_ADDRESS_W'(read_address_s2);
+  assign read_event.address = ECC_EVENT_ADDRESS_W'(read_address_s2);
 
   cz_ecc_event_reg u_ecc_event (
     .clk          (clk),
