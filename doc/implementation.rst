@@ -901,6 +901,10 @@ code bit widths taken from
 one package constant each
 ==============================  ==========================  =============================================
 
+The last row came after the CI, synthesis, gate-level and layout runs on
+commits ``f6ea58c``, ``a24fa15`` and ``78dba9b``, so those runs are on the
+logic of the current RTL but not on its files.
+
 The flop enables added in the same change do alter the logic, because a
 data flop now holds its value in cycles when its stage is empty. Those
 flops are read only behind the valid of their stage, and the tests and

@@ -433,7 +433,7 @@ Physical
 - The gate-level checks cover only the ``min`` build and one random mix
   (seed 2202, 200 commands), because no other build has been synthesized at
   gate level. ``make gate-reset`` and ``make gate-test`` pass on commit
-  ``f6ea58c``, whose RTL is the current RTL.
+  ``f6ea58c``, whose RTL has the logic of the current RTL.
 - ``make gate-test`` links the ten largest units as Verilator libraries
   (``--lib-create``), whose wrappers pass values across the unit boundaries
   on clock, reset and input changes instead of in one scheduled model. The

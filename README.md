@@ -155,7 +155,9 @@ counting, the ring fetch start, the reset of the counter results, the hit
 counter partition, the bucket scrub loop and the review changes after
 release 1.0. Each test of the first table fails when its target is missed,
 and every test below passed again in the `bash .ci/run` run on commit
-`a24fa15`, whose RTL is the current RTL. The figures in rows marked `253ab84` were not taken
+`a24fa15`, whose RTL has the logic of the current RTL (a later commit only
+moved three widths into the package, Implementation, Changes that keep the
+logic). The figures in rows marked `253ab84` were not taken
 again. The targets are the requirements' figures.
 
 | target | required | measured | commit | make target |
