@@ -110,5 +110,15 @@ ifeq ($(CZ_TOP),cz_hit_counter_bank)
 export BUFFER_PORTS_ARGS = -buffer_cell BUFx2_ASAP7_75t_R
 endif
 
+# Lay out the descriptor reader without CTS dummy loads. On the RTL with the
+# injection mask off the write enable, clock tree synthesis added 400 dummy
+# loads to the 8,124 sinks of the register clock, and detailed placement
+# failed on one of them (DPL-0036): CTS had put it in the 4 um channel
+# between two buffer RAMs, which their 2 um halos fill. The other options
+# are the ORFS defaults.
+ifeq ($(CZ_TOP),cz_descriptor_reader)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+endif
+
 # Per-corner sign-off report for make pnr-check
 export POST_FINAL_REPORT_TCL = $(CZ_ROOT)/syn/pnr_signoff.tcl
