@@ -100,7 +100,11 @@ port buffer) for                               smallest buffer that the dont-use
                                                (``syn/pnr_signoff.tcl``)
 =============================================  ==========================================
 
-The clock tree options are the ORFS defaults. Left to the macro placer, the
+The clock tree options are the ORFS defaults, except that the descriptor
+reader is built without dummy loads (``-dont_use_dummy_load``). With them,
+on the RTL after the injection mask change, CTS put one of its 400 dummy
+loads in the 4 um channel between two buffer RAMs, which their 2 um halos
+fill, and detailed placement stopped on it (DPL-0036). Left to the macro placer, the
 27 action RAMs of the result resolver spread around a 484 um die, away from
 the flops, and their clock pins arrive about 470 ps after the flops, which
 hold repair cannot recover. Buffering each macro clock pin like a flop
@@ -768,18 +772,17 @@ ps, BC setup +1093.4 ps).
      - pass: routed, 0 DRC, WC setup +284.1 ps, WC hold +71.7 ps, BC setup
        +1073.6 ps, BC hold +27.6 ps
    * - ``cz_descriptor_reader``
-     - 80f503c
+     - 1658c7d
      - 160.4 x 160.4
-     - 1:28:44
-     - 18.78 GB
-     - pass: routed, 0 DRC, WC setup +59.9 ps, WC hold +63.8 ps, BC setup
-       +920.9 ps, BC hold +18.1 ps. The wall time adds two runs: to global
-       route on two threads beside the routing of other tops, then detailed
-       routing (35 min 43 s, six threads) to the end. On the current RTL (commit
-       ``78dba9b``, six cores) the first attempt stopped in clock tree
-       synthesis after 26 minutes: detailed placement could not place the
-       dummy clock load ``clkload1`` (DPL-0036), one of 400 that CTS
-       inserted for 8,124 sinks
+     - 1:42:18
+     - 19.44 GB
+     - pass: routed, 0 DRC, WC setup +64.9 ps, WC hold +71.8 ps, BC setup
+       +951.7 ps, BC hold +20.3 ps, without CTS dummy loads, beside small
+       simulation builds. On the release RTL (commit ``80f503c``, with dummy
+       loads) it passed with WC setup +59.9 ps, WC hold +63.8 ps, BC setup
+       +920.9 ps and BC hold +18.1 ps in 1:28:44 and 18.78 GB. The first
+       attempt on the current RTL (commit ``78dba9b``) stopped in clock tree
+       synthesis on a dummy load that detailed placement could not place
    * - ``cz_regs``
      - 8ef35ff
      - 45.8 x 45.8

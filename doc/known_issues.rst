@@ -376,15 +376,10 @@ Physical
 - All sixteen layout tops passed ``make pnr-check`` on the release 1.0
   RTL, but the review changes after the release (named constants, flop
   enables, the injection mask and the bucket scrub mask) touch the files
-  of twelve of them. Only ``cz_bucket_control`` has been laid out again
-  (commit ``41b8a49``, pass, before the write queue took its depth as a
-  parameter with the same logic). The first attempt at
-  ``cz_descriptor_reader`` on the current RTL (commit ``78dba9b``, ``make pnr
-  PNR_TOP=cz_descriptor_reader``, on six cores beside a two-core CI run)
-  stopped in clock tree synthesis after 26 minutes, because detailed
-  placement could not place one of the 400 dummy clock loads
-  (``clkload1``, DPL-0036) on the 160.3 um die that passed on the release
-  RTL. It has had no second attempt. The other ten changed tops are left
+  of twelve of them. ``cz_bucket_control`` (commit ``41b8a49``, before the
+  write queue took its depth as a parameter with the same logic) and
+  ``cz_descriptor_reader`` (commit ``1658c7d``, second attempt, without
+  clock tree dummy loads) passed again. The other ten changed tops are left
   for the next layout sweep (Implementation, Layout results). ``cz_epoch_ctrl`` passed before the
   hold margin of the macro tops was raised from 20 to 70 ps and has not
   been run with it.

@@ -216,7 +216,7 @@ WC and BC corners.
 | `cz_update_back` | pass, routed with 0 DRC, commit `5765bf6` | +21.7 ps, +305.9 ps | +68.5 ps, +20.6 ps | `make pnr PNR_TOP=cz_update_back`, `make pnr-check` |
 | `cz_hit_counter_bank` | pass, routed with 0 DRC, commit `3517b04` | +57.9 ps, +313.1 ps | +61.1 ps, +22.4 ps | `make pnr PNR_TOP=cz_hit_counter_bank`, `make pnr-check` |
 | `cz_hit_counter_group` | pass, routed with 0 DRC, commit `106fde9` | +940.8 ps, +1345.8 ps | +122.6 ps, +50.6 ps | `make pnr PNR_TOP=cz_hit_counter_group`, `make pnr-check` |
-| `cz_descriptor_reader` | pass, routed with 0 DRC, commit `80f503c` | +59.9 ps, +920.9 ps | +63.8 ps, +18.1 ps | `make pnr PNR_TOP=cz_descriptor_reader`, `make pnr-check` |
+| `cz_descriptor_reader` | pass, routed with 0 DRC, commit `1658c7d` (after the review changes) | +64.9 ps, +951.7 ps | +71.8 ps, +20.3 ps | `make pnr PNR_TOP=cz_descriptor_reader`, `make pnr-check` |
 | `cz_update_front` | pass, routed with 0 DRC, commit `5337b56` | +160.1 ps, +372.4 ps | +95.7 ps, +26.6 ps | `make pnr PNR_TOP=cz_update_front`, `make pnr-check` |
 
 Every top was routed and checked on the release 1.0 RTL, on files that
@@ -225,10 +225,10 @@ gives the die, wall time and memory of each run. The review changes after
 the release (named constants, flop enables, the injection mask, the
 bucket scrub mask) touch the files of twelve tops. `cz_key_intake`,
 `cz_tree_index`, `cz_priority_tree` and `cz_hit_counter_group` are
-unchanged since their runs, and `cz_bucket_control` was laid out again on
-commit `41b8a49`. The other eleven tops have not been laid out again on
-the current RTL, and a first attempt at `cz_descriptor_reader` stopped in
-clock tree synthesis (Known issues).
+unchanged since their runs, and `cz_bucket_control` (commit `41b8a49`) and
+`cz_descriptor_reader` (commit `1658c7d`, without clock tree dummy loads)
+were laid out again after them. The other ten tops have not been laid out
+again on the current RTL (Known issues).
 
 The gate-level checks run on the netlist of the whole design at the minimum
 build (851,818 cells, `make gate-synth`, commit `f6ea58c`, the current
