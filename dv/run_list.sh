@@ -54,8 +54,10 @@ repeated=$(grep -v '^ *#' "$runs" | grep -oE '\+(CZ_SEED|seed)=[0-9]+' | sort | 
 # Keep coverage builds apart from plain ones. The run-once code (constructors,
 # coverage point tables) is compiled without optimization, because at -O1 its
 # largest unit took over twenty minutes at the default build with coverage.
-build_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  -O2 --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
+# The testbench raises ZERODLY and SYMRSVDWORD warnings, which must not stop
+# the build, while a $fatal or $error of an elaboration check must.
+build_flags=(--binary --timing --assert -Wno-fatal -Werror-USERFATAL -Werror-USERERROR
+  -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
 coverage_flags=(--coverage-line --coverage-user dv/coverage.vlt)
 [ "$coverage" = 1 ] && mkdir -p "$coverage_dir"
 

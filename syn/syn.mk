@@ -201,7 +201,8 @@ GATE_BLOCKS ?= cz_bucket_bank_group cz_overflow_group cz_bucket_control cz_compl
 GATE_MODULES = $(GATE_DIR)/modules
 GATE_LIBRARIES = $(GATE_DIR)/libraries
 GATE_LIMIT = prlimit --as=$$(($(GATE_MEMORY) << 30))
-GATE_VERILATOR = $(GATE_LIMIT) verilator -Wno-fatal -Wno-lint -Wno-style -O1 -fno-dfg \
+GATE_VERILATOR = $(GATE_LIMIT) verilator -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
+  -O1 -fno-dfg \
   --x-assign unique --x-initial unique -CFLAGS -O0 --output-split 20000 --output-split-cfuncs 2000 \
   -y $(GATE_MODULES) -y syn/models +libext+.v+.sv
 space := $(subst ,, )

@@ -97,7 +97,8 @@ build() {
 build_steps() {
   local test=$1 out=$2 base=${3:-} fields
   mapfile -t fields < <(describe "$test")
-  (cd "$out/source" && verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  (cd "$out/source" && verilator --cc --exe --main --timing --assert \
+      -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
       -O2 --x-assign unique --x-initial unique --output-groups 0 \
       --top-module "${fields[0]}" dv/sim.vlt -f "${fields[1]}" ${fields[2]} --Mdir ../obj) \
     > "$out/build.log" 2>&1 || return 1
@@ -107,7 +108,8 @@ build_steps() {
   # a few large files than as the single files kept for reuse
   if [ -n "$base" ] && [ "$(cat "$out/reuse")" -lt $(( $(ls "$base"/*.o | wc -l) / 2 )) ]; then
     rm -rf "$out/obj"
-    (cd "$out/source" && verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    (cd "$out/source" && verilator --cc --exe --main --timing --assert \
+        -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
         -O2 --x-assign unique --x-initial unique --output-groups 4 \
         --top-module "${fields[0]}" dv/sim.vlt -f "${fields[1]}" ${fields[2]} --Mdir ../obj) \
       >> "$out/build.log" 2>&1 || return 1
