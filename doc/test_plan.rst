@@ -6,6 +6,19 @@ runs in ``dv/tests/cases/top.list``. Every run checks itself against the
 reference model or, in a unit bench, against an independent implementation.
 This guide lists what the regression must reach and how you measure it.
 
+Build warnings
+--------------
+
+Every Verilator simulation build stops with an error when an elaboration
+check of the RTL fires, whether the check is written as ``$fatal`` or
+``$error``. That holds for the runs of ``make test`` and ``make coverage``,
+the mutant and probe copies, and the gate-level testbench of ``make
+gate-test``. Any other Verilator warning is printed in the build log and
+does not stop the build, because the testbenches raise ``ZERODLY`` and
+``SYMRSVDWORD`` warnings and the netlist raises ``UNOPTFLAT``. The builds
+therefore pass ``-Wno-fatal`` together with ``-Werror-USERFATAL`` and
+``-Werror-USERERROR``.
+
 Running the coverage
 --------------------
 
