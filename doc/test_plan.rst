@@ -2562,8 +2562,46 @@ that stands out from the spread of a loaded machine. The 59 default-build
 runs took 3,120 CPU seconds before it and 2,937 after, the two
 minimum-build random_mix runs took 38 fewer, and ``random_mix_max_cobalt``
 took 94 more. Counting only that increase, about 47 seconds on two cores,
-the change keeps ``bash .ci/run`` within its 100 minutes. Note that CI runs coverage builds, in which
-the testbench lines are counted as well, and their cost was not measured.
+the change keeps ``bash .ci/run`` within its 100 minutes. CI runs coverage builds, and the report counts the
+RTL only. Coverage builds therefore leave the lines and branches of every
+file under ``dv/`` uninstrumented (``coverage_off`` in ``dv/coverage.vlt``),
+which keeps the covergroups and the checker cover properties.
+
+The effect was measured with one coverage build at a time, before and
+after, through ``COVERAGE=1 JOBS=2 dv/run_list.sh top cz_tb_top
+dv/tb/files.f <list> <build dir>`` on a list of two runs per build, while a
+layout routed on the same machine (load average near 10). The RTL line and
+branch points, the covergroup bins and the cover property counts of all
+four runs were identical before and after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - CPU seconds before
+     - CPU seconds after
+   * - minimum build, with coverage
+     - 357
+     - 330
+   * - ``random_mix_min_birch``
+     - 29.4
+     - 20.2
+   * - ``register_readback_min_lantern``
+     - 12.0
+     - 11.2
+   * - default build, with coverage
+     - 489
+     - 523
+   * - ``random_mix_default_amber``
+     - 67.0
+     - 62.6
+   * - ``r2_commits_default_garnet``
+     - 38.2
+     - 37.0
+
+The runs took 10% less CPU in total (146 to 131 seconds), most of it in the
+minimum-build random run. The build times moved by less than the spread of
+a loaded machine. The effect on the whole regression has not been measured.
 
 No test, run, mutant or target was dropped to save time, and no stimulus
 was shortened. The largest remaining duplicate is the mutants' own plain
