@@ -97,6 +97,7 @@ First review
        rule with its visibility word. The 64 cycles run from the engine's
        last push to the epoch change.
      - ``r7_adversarial_idle_default_kestrel``,
+       ``r7_adversarial_idle_min_linnet``,
        ``update_rate_mix_default_delta``
    * - R8
      - medium

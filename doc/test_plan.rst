@@ -372,7 +372,8 @@ builds.
 
 The row of ``r7_adversarial_idle_default_kestrel`` predates the idle
 placement that swaps ends every window (Reset, lookup rate and drain
-checks), which changes its stimulus, and the new run has not been compared.
+checks) and the batches aimed at the worst idle phase, which change its
+stimulus, and the new run has not been compared.
 
 Cover points
 ------------
@@ -891,7 +892,23 @@ test                        what must be reached, or the run fails
                             the first and lane 1 with the last, so every second
                             gap between idle cycles on a lane is 31 cycles.
                             Each lane must reach that spacing, measured at the
-                            ports, and never a wider one.
+                            ports, and never a wider one. Phases are counted in
+                            the 32-cycle period from a lane 0 idle cycle that
+                            opens a 31-cycle gap. The memory model holds the
+                            last descriptor of a batch and releases it so that
+                            its last beat is taken at a chosen phase. Two sweeps
+                            of batches of one insert over all 32 phases find the
+                            phase with the longest delay from that beat to the
+                            change of ``acl_action_epoch``, taking the shorter
+                            delay of the two sweeps at each phase. Then 64
+                            batches of 1 to 32 random commands, each ending on
+                            an insert of a fresh rule ID and written with its
+                            commit, release their last descriptor at that phase
+                            once STATUS.epoch_idle shows the earlier writes have
+                            landed. A batch is aligned when its last beat is
+                            taken at that phase and the epoch changes no sooner
+                            than the worst sweep delay after it. At least 48 of
+                            the 64 batches must be aligned.
 ``reset_mid_fetch``,        Before each of the two resets the test waits up to
 ``reset_mid_batch``,        20,000 cycles for work of its kind at the ports:
 ``reset_mid_traffic``       read bursts and write transfers outstanding on the

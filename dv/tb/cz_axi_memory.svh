@@ -105,6 +105,12 @@ class cz_axi_memory;
   longint unsigned read_release_cycle;
   longint unsigned last_beat_cycle;
 
+  // With hold_beat set, the read beat of word hold_word and the beats behind
+  // it wait for beat_release_cycle. The hold ends when that beat is taken.
+  bit              hold_beat;
+  longint unsigned hold_word;
+  longint unsigned beat_release_cycle;
+
   burst_t          read_queue[$];
   burst_t          write_queue[$];
   write_beat_t     write_beats[$];
@@ -231,6 +237,8 @@ class cz_axi_memory;
       if (read_queue.size() > 0 && read_queue[0].ready_cycle <= cycle) begin
         if (hold_reads) begin
           if (cycle >= read_release_cycle) present_read();
+        end else if (holding_beat() && cycle < beat_release_cycle) begin
+          vif.rvalid = 1'b0;
         end else if (cz_tb_log::chance(valid_percent)) begin
           present_read();
         end
@@ -253,6 +261,17 @@ class cz_axi_memory;
         end
       end
     end
+  endfunction
+
+  // The held beat is the next one to go out
+  function bit holding_beat();
+    if (!hold_beat || read_queue.size() == 0) return 0;
+    return (read_queue[0].address >> 4) + read_queue[0].beat == hold_word;
+  endfunction
+
+  // The block has asked for the held beat and its latency has passed
+  function bit held_beat_due(longint unsigned cycle);
+    return holding_beat() && read_queue[0].ready_cycle <= cycle;
   endfunction
 
   function void present_read();
@@ -314,6 +333,7 @@ class cz_axi_memory;
       read_holding = 0;
       read_beats++;
       if (vif.rlast) last_beat_cycle = cycle;
+      if (holding_beat()) hold_beat = 0;
       read_cycle[(read_queue[0].address >> 4) + read_queue[0].beat] = cycle;
       read_queue[0].beat++;
       if (read_queue[0].beat == read_queue[0].beats) void'(read_queue.pop_front());

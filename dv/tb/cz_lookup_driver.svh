@@ -57,6 +57,10 @@ class cz_lookup_driver;
   longint unsigned     longest_idle_gap[LANES];
   longint unsigned     widest_gaps[LANES];
 
+  // Idle cycle that opened the latest gap of 31 cycles on each lane
+  bit                  gap_open_known[LANES];
+  longint unsigned     gap_open_cycle[LANES];
+
   function new(virtual cz_lookup_if vif, cz_key_source source, cz_scoreboard scoreboard);
     this.vif = vif;
     this.source = source;
@@ -147,7 +151,11 @@ class cz_lookup_driver;
     if (idle_known[lane]) begin
       gap = cycle - last_idle_cycle[lane];
       if (gap > longest_idle_gap[lane]) longest_idle_gap[lane] = gap;
-      if (gap == WIDEST_GAP) widest_gaps[lane]++;
+      if (gap == WIDEST_GAP) begin
+        widest_gaps[lane]++;
+        gap_open_known[lane] = 1;
+        gap_open_cycle[lane] = last_idle_cycle[lane];
+      end
     end
     idle_known[lane] = 1;
     last_idle_cycle[lane] = cycle;

@@ -652,19 +652,187 @@ endclass
 
 // Design review R6: batches of one command, and R7: adversarial idle phases
 class cz_test_single_batches extends cz_test;
-  bit adversarial;
+  // The adversarial idle schedule repeats every two windows
+  localparam int unsigned PERIOD = 32;
+  localparam int unsigned SWEEPS = 2;
+  localparam int unsigned ALIGNED_BATCHES = 64;
+  localparam int unsigned ALIGNED_MIN = 48;
+  localparam int unsigned FRESH_ID_BASE = 8192;
+
+  bit          adversarial;
+  int unsigned fresh_ids;
+  int unsigned sweep_delay[PERIOD];
+  int unsigned worst_phase;
+  int unsigned worst_delay;
+  int unsigned aim_phase;
 
   function new(cz_tb_env env, string name, bit adversarial);
     super.new(env, name);
     this.adversarial = adversarial;
   endfunction
 
+  // Phase of a cycle from the lane 0 idle cycle that opens a 31-cycle gap
+  function int unsigned phase_of(longint unsigned cycle);
+    return int'((cycle + PERIOD - env.lookups.gap_open_cycle[0] % PERIOD) % PERIOD);
+  endfunction
+
+  function longint unsigned first_word(int unsigned index);
+    return (env.host.command_base + DESCRIPTOR_BYTES * (index % env.host.command_entries())) >> 4;
+  endfunction
+
+  task wait_quiet(string what);
+    logic [31:0] value;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      env.wait_cycles(8);
+      read_register(REG_STATUS, value);
+      polls++;
+      if (polls > 4000) cz_tb_log::fatal($sformatf("%s: engine or epoch controller never idle, STATUS 0x%0h", what, value));
+    end while (!value[STATUS_ENGINE_IDLE] || !value[STATUS_EPOCH_IDLE]);
+  endtask
+
+  // Run a batch whose last command is held on the memory port and released
+  // so that its descriptor's last beat is taken at the given phase. The
+  // earlier commands of the batch are let in first, and their writes must
+  // have landed before the release.
+  task aimed_batch(command_t commands[$], int unsigned phase, string what,
+                   output longint unsigned arrival, output longint unsigned flip, output bit ok);
+    int unsigned     last_index;
+    int unsigned     commit_index;
+    longint unsigned word;
+    longint unsigned release_cycle;
+    logic [31:0]     value;
+    int unsigned     waited;
+
+    ok = 0;
+    arrival = 0;
+    flip = 0;
+    wait_quiet(what);
+    last_index = env.host.tail + commands.size() - 2;
+    commit_index = last_index + 1;
+    word = first_word(last_index);
+    env.memory.hold_word = word;
+    env.memory.beat_release_cycle = '1;
+    env.memory.hold_beat = 1;
+    env.host.submit(commands);
+
+    // Wait for the block to ask for the held descriptor
+    waited = 0;
+    while (!env.memory.held_beat_due(env.cycle)) begin
+      env.wait_cycles(1);
+      waited++;
+      if (waited > 20000) cz_tb_log::fatal($sformatf("%s: held descriptor never requested", what));
+    end
+
+    // Let the earlier writes land
+    if (commands.size() > 2) begin
+      env.wait_cycles(16);
+      do begin
+        read_register(REG_STATUS, value);
+        waited++;
+        if (waited > 40000) cz_tb_log::fatal($sformatf("%s: table writes still waiting, STATUS 0x%0h", what, value));
+      end while (!value[STATUS_EPOCH_IDLE]);
+    end
+
+    // Release so that the last beat lands on the phase
+    release_cycle = env.cycle + 4;
+    while (phase_of(release_cycle + DESCRIPTOR_BEATS - 1) != phase) release_cycle++;
+    env.memory.beat_release_cycle = release_cycle;
+    env.host.wait_complete(400000, what);
+    env.memory.hold_beat = 0;
+
+    if (!env.memory.read_cycle.exists(word + DESCRIPTOR_BEATS - 1)) begin
+      cz_tb_log::error($sformatf("%s: last descriptor's last beat never taken", what));
+      return;
+    end
+    arrival = env.memory.read_cycle[word + DESCRIPTOR_BEATS - 1];
+    if (env.host.received[commit_index].status != STATUS_OK ||
+        !env.host.epoch_shown.exists(env.host.received[commit_index].epoch)) begin
+      cz_tb_log::error($sformatf("%s: commit status %0d, or its epoch never shown", what,
+                                 env.host.received[commit_index].status));
+      return;
+    end
+    flip = env.host.epoch_shown[env.host.received[commit_index].epoch];
+    ok = 1;
+  endtask
+
+  function command_t fresh_insert();
+    command_t command;
+    command = env.insert(env.stimulus.random_rule(FRESH_ID_BASE + fresh_ids));
+    fresh_ids++;
+    return command;
+  endfunction
+
+  // Sweep the last arrival over every phase, each single insert batch twice,
+  // and keep each phase's shorter delay from arrival to flip
+  task sweep_phases();
+    for (int unsigned phase = 0; phase < PERIOD; phase++) sweep_delay[phase] = '1;
+    for (int unsigned sweep = 0; sweep < SWEEPS; sweep++) begin
+      for (int unsigned phase = 0; phase < PERIOD; phase++) begin
+        command_t        commands[$];
+        longint unsigned arrival;
+        longint unsigned flip;
+        bit              ok;
+        int unsigned     delay;
+        commands.push_back(fresh_insert());
+        commands.push_back(cz_tb_stimulus::commit_command());
+        aimed_batch(commands, phase, $sformatf("sweep %0d phase %0d", sweep, phase), arrival, flip, ok);
+        if (!ok) continue;
+        delay = int'(flip - arrival);
+        if (phase_of(arrival) != phase) begin
+          cz_tb_log::error($sformatf("sweep %0d: last beat aimed at phase %0d taken at phase %0d (cycle %0d)", sweep,
+                                     phase, phase_of(arrival), arrival));
+          continue;
+        end
+        if (delay < sweep_delay[phase]) sweep_delay[phase] = delay;
+      end
+    end
+
+    // Pick the phase with the longest delay
+    worst_phase = 0;
+    worst_delay = 0;
+    for (int unsigned phase = 0; phase < PERIOD; phase++) begin
+      cz_tb_log::info($sformatf("phase %2d: flip %0d cycles after the last descriptor", phase, sweep_delay[phase]));
+      if (sweep_delay[phase] != '1 && sweep_delay[phase] > worst_delay) begin
+        worst_phase = phase;
+        worst_delay = sweep_delay[phase];
+      end
+    end
+    cz_tb_log::info($sformatf("worst phase %0d, flip %0d cycles after the last descriptor; lane 1 opens its 31-cycle gaps at phase %0d",
+                              worst_phase, worst_delay, phase_of(env.lookups.gap_open_cycle[1])));
+  endtask
+
+  // Random batches that end on a fresh insert aimed at the worst phase
+  task aimed_traffic(int unsigned batches, output int unsigned aligned);
+    aligned = 0;
+    for (int unsigned batch = 0; batch < batches; batch++) begin
+      command_t        commands[$];
+      longint unsigned arrival;
+      longint unsigned flip;
+      bit              ok;
+      int unsigned     size;
+      size = cz_tb_log::range(1, 32);
+      repeat (size - 1) commands.push_back(random_command());
+      commands.push_back(fresh_insert());
+      commands.push_back(cz_tb_stimulus::commit_command());
+      aimed_batch(commands, aim_phase, $sformatf("batch %0d of %0d commands", batch, size), arrival, flip, ok);
+      if (!ok) continue;
+      if (phase_of(arrival) == aim_phase && flip - arrival >= worst_delay) aligned++;
+      else cz_tb_log::info($sformatf("batch %0d of %0d commands: last descriptor at phase %0d, flip %0d cycles later, not aligned",
+                                     batch, size, phase_of(arrival), flip - arrival));
+      if (batch % 16 == 15) cz_tb_log::info($sformatf("%0d of %0d aimed batches done, %0d aligned", batch + 1, batches,
+                                                      aligned));
+    end
+  endtask
+
   virtual task run();
     int unsigned     batches;
+    int unsigned     aligned;
     longint unsigned start;
     longint unsigned finish;
     real             rate;
-    batches = plusarg("CZ_BATCHES", 200);
+    batches = plusarg("CZ_BATCHES", adversarial ? ALIGNED_BATCHES : 200);
     env.memory.latency_min = 1;
     env.memory.latency_max = 6;
     env.host.poll_interval = 2;
@@ -676,7 +844,13 @@ class cz_test_single_batches extends cz_test;
     env.reset_visibility();
     start = env.cycle;
     if (adversarial) begin
-      random_traffic(plusarg("CZ_COMMANDS", 1000), 32);
+      // Present read data in every cycle so that a released beat keeps its aim
+      env.memory.valid_percent = 100;
+      env.wait_cycles(4 * PERIOD);
+      if (!env.lookups.gap_open_known[0]) cz_tb_log::fatal("lane 0 idle cycles never 31 apart");
+      sweep_phases();
+      aim_phase = worst_phase;
+      aimed_traffic(batches, aligned);
     end else begin
       for (int unsigned batch = 0; batch < batches; batch++) begin
         command_t commands[$];
@@ -702,6 +876,13 @@ class cz_test_single_batches extends cz_test;
           cz_tb_log::error($sformatf("lane %0d idle cycles never %0d apart or wider apart (longest gap %0d)", lane,
                                      cz_lookup_driver::WIDEST_GAP, env.lookups.longest_idle_gap[lane]));
         end
+      end
+
+      // Check enough batches ended at the worst phase
+      cz_tb_log::info($sformatf("%0d of %0d batches had their last descriptor at phase %0d and the flip at least %0d cycles later, %0d required",
+                                aligned, batches, aim_phase, worst_delay, ALIGNED_MIN));
+      if (aligned < ALIGNED_MIN) begin
+        cz_tb_log::error($sformatf("only %0d batches ended at the worst idle phase, %0d required", aligned, ALIGNED_MIN));
       end
       cz_tb_log::info($sformatf("%s: worst %0d cycles over %0d batches with each lane idle at the start of one window and the end of the next, the other lane the other way round, measured from the engine's last lane push to the epoch change: %s",
                                 target("batch visibility at adversarial idle phases"), env.visibility_worst,
