@@ -633,3 +633,239 @@ class cz_test_hazard_no_drain extends cz_hazard_test;
     finish_checks();
   endtask
 endclass
+
+// A modify whose old action entry the cleanup frees while lookups of the old
+// epoch that hit the rule are still in flight, and right behind the commit a
+// modify that takes that entry again. The table is filled so that each batch
+// of modifies empties the free queue, so the entry freed first by a cleanup
+// is the next one handed out.
+class cz_test_hazard_drain_reuse extends cz_hazard_test;
+  localparam int unsigned HOT_RULES = 4;
+  localparam int unsigned HOT_ID_BASE = 30000;
+
+  rule_t       fill[$];
+  rule_t       hot[HOT_RULES];
+  int unsigned next_fill;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Same match fields, fresh action and counter index
+  function command_t remodify(ref rule_t rule);
+    cz_tb_stimulus::random_action(rule);
+    return env.modify(rule);
+  endfunction
+
+  function command_t filler_modify();
+    command_t command;
+    command = remodify(fill[next_fill]);
+    next_fill = (next_fill + 1) % fill.size();
+    return command;
+  endfunction
+
+  virtual task run();
+    cz_rule_gen      generator;
+    command_t        commands[$];
+    int unsigned     fill_rules;
+    int unsigned     rounds;
+    int unsigned     met;
+    int unsigned     reused;
+    int unsigned     waiting;
+    int unsigned     in_flight_rounds;
+    int unsigned     old_entry;
+    int unsigned     next_old_entry;
+    int unsigned     hot_modify;
+    int unsigned     in_batch;
+    int unsigned     fillers;
+    int              ahead[$];
+    int              record_delay[$];
+    int              push_delay[$];
+
+    fill_rules = plusarg("CZ_RULES", RULES - HOT_RULES);
+    rounds = plusarg("CZ_ROUNDS", 12);
+    generator = new(plusarg("CZ_SEED", 1));
+    met = 0;
+    reused = 0;
+    waiting = 0;
+    in_flight_rounds = 0;
+    next_fill = 0;
+
+    env.host.command_size = 10;
+    env.host.completion_size = 10;
+    env.bring_up();
+    fork
+      watch_engine();
+    join_none
+
+    // Set the Table III cuts
+    for (int unsigned tree = 0; tree < env.trees; tree++) begin
+      for (int profile = 0; profile < 2; profile++) begin
+        cut_config_t cut;
+        int unsigned positions[$];
+        cut = generator.table_iii_cut(tree, profile, env.leaves, 1'b1);
+        for (int index = 0; index < cut.count; index++) positions.push_back(cut.position[index]);
+        commands.push_back(cz_tb_stimulus::cut_command(tree, profile, cut.count, positions));
+      end
+    end
+    env.run(commands, "Table III cuts");
+
+    // Fill with Table I rules under light lookup load
+    env.lookups.source = keys;
+    env.lookups.load_percent = 10;
+    env.lookups.enabled = 1;
+    for (int unsigned batch = 0; batch * BATCH_MAX < fill_rules; batch++) begin
+      commands.delete();
+      for (int unsigned index = 0; index < BATCH_MAX && batch * BATCH_MAX + index < fill_rules; index++) begin
+        rule_t rule;
+        rule = generator.table_i_rule(RULE_ID_W'(batch * BATCH_MAX + index));
+        fill.push_back(rule);
+        commands.push_back(env.insert(rule));
+      end
+      commands.push_back(cz_tb_stimulus::commit_command());
+      env.host.submit(commands);
+      if (batch % 8 == 7) cz_tb_log::info($sformatf("%0d fill rules submitted, %0d commands complete",
+                                                   (batch + 1) * BATCH_MAX, env.host.executed));
+    end
+    env.host.wait_complete(2000000, "Table I fill");
+
+    // Top up with further Table I rules until the fill count is present
+    for (int unsigned extra = 0; extra < 4 && env.model.live_rules() < fill_rules; extra++) begin
+      int unsigned missing;
+      missing = fill_rules - env.model.live_rules();
+      if (missing > BATCH_MAX) missing = BATCH_MAX;
+      commands.delete();
+      repeat (missing) begin
+        rule_t rule;
+        rule = generator.table_i_rule(RULE_ID_W'(fill.size()));
+        fill.push_back(rule);
+        commands.push_back(env.insert(rule));
+      end
+      commands.push_back(cz_tb_stimulus::commit_command());
+      env.run(commands, "Table I top-up", 2000000);
+    end
+
+    // Keep the placed fill rules as modify targets
+    begin
+      rule_t placed[$];
+      foreach (fill[index]) begin
+        location_t location;
+        if (env.model.location_of(fill[index].rule_id, location)) placed.push_back(fill[index]);
+      end
+      fill = placed;
+    end
+
+    // Insert the hot rules, each alone on its VRF and above every fill rule
+    commands.delete();
+    for (int unsigned index = 0; index < HOT_RULES; index++) begin
+      hot[index] = env.stimulus.make_rule(HOT_ID_BASE + index, PROFILE_IPV4);
+      hot[index].priority_level = 16'hFFF0 + 16'(index);
+      tag(hot[index]);
+      commands.push_back(env.insert(hot[index]));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "hot rules");
+    for (int unsigned index = 0; index < HOT_RULES; index++) begin
+      if (!status_ok(env.host.tail - HOT_RULES - 1 + index)) begin
+        cz_tb_log::fatal($sformatf("hot rule %0d was not placed", HOT_ID_BASE + index));
+      end
+    end
+    env.wait_cycles(200);
+    cz_tb_log::info($sformatf("%0d rules present, %0d free action entries queued in the model",
+                              env.model.live_rules(), env.model.entries_queued()));
+
+    // Rounds: a batch that takes every queued entry, led by a modify of the
+    // hot rule, its commit, and at once a modify of the next hot rule
+    env.lookups.load_percent = 100;
+    keys.focus_percent = 100;
+    keys.aim_percent = 90;
+    commands.delete();
+    old_entry = env.model.action_entry(hot[0].rule_id);
+    hot_modify = env.host.tail;
+    commands.push_back(remodify(hot[0]));
+    for (int unsigned round = 0; round < rounds; round++) begin
+      rule_t           focus;
+      rule_t           next_hot;
+      int unsigned     batch_size;
+      int unsigned     commit;
+      int unsigned     reuse;
+      int unsigned     in_flight[LANES];
+      longint unsigned flip;
+      longint unsigned record_address;
+      bit              took_freed;
+      bit              arrived;
+
+      // Aim lookups at the hot rule as it stands before this batch
+      focus = hot[round % HOT_RULES];
+      keys.focus.delete();
+      keys.focus.push_back(focus);
+      keys.others.delete();
+      keys.aims.delete();
+      push_cycles.delete();
+      env.lookups.adversarial = (round / 2) % 2;
+
+      // Fill the batch up to the entries the model still has queued
+      in_batch = round == 0 ? 0 : 1;
+      fillers = env.model.entries_queued() > commands.size() ? env.model.entries_queued() - commands.size() : 0;
+      if (fillers > BATCH_MAX - in_batch - commands.size()) fillers = BATCH_MAX - in_batch - commands.size();
+      batch_size = in_batch + commands.size() + fillers;
+      repeat (fillers) commands.push_back(filler_modify());
+      commit = env.host.tail + commands.size();
+      commands.push_back(cz_tb_stimulus::commit_command());
+      next_hot = hot[(round + 1) % HOT_RULES];
+      next_old_entry = env.model.action_entry(next_hot.rule_id);
+      reuse = commit + 1;
+      commands.push_back(remodify(hot[(round + 1) % HOT_RULES]));
+      env.run(commands, $sformatf("round %0d", round));
+      env.wait_cycles(LOOKUP_LATENCY + $urandom % 16);
+
+      // Reuse at the earliest hand-out, with the modify waiting in the block
+      // at the flip and old-epoch lookups of the hot rule reading the action
+      // table after it
+      flip = flip_cycle(commit);
+      took_freed = status_ok(hot_modify) && status_ok(reuse) &&
+                   env.model.action_entry(next_hot.rule_id) == old_entry;
+      arrived = arrived_by(reuse, flip);
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        in_flight[lane] = keys.focused_between(lane, flip - (STAGE_ACTION_READ - STAGE_INPUT), flip - 1);
+      end
+      if (took_freed) reused++;
+      if (arrived) waiting++;
+      if (in_flight[0] + in_flight[1] > 0) in_flight_rounds++;
+      if (!took_freed) ahead.push_back(env.model.queued_ahead(old_entry));
+      if (took_freed && arrived && in_flight[0] + in_flight[1] > 0) begin
+        met++;
+        record_address = env.host.completion_address(reuse);
+        if (env.memory.write_cycle.exists(record_address >> 4)) begin
+          record_delay.push_back(int'(env.memory.write_cycle[record_address >> 4] - flip));
+        end
+        push_delay.push_back(first_after(push_cycles, flip));
+      end
+      cz_tb_log::info($sformatf("round %0d of %0d: batch of %0d, freed entry %0d %s, %0d rounds met so far",
+                                round + 1, rounds, batch_size, old_entry,
+                                took_freed ? "taken by the next modify" : "not taken next", met));
+
+      commands.delete();
+      old_entry = next_old_entry;
+      hot_modify = reuse;
+    end
+
+    // Close the open batch
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "last commit");
+    env.lookups.adversarial = 0;
+
+    cz_tb_log::info($sformatf("measured %0d of %0d rounds handed the freed entry out at once, %0d had the reusing modify in the block at the flip, %0d had old-epoch lookups of the hot rule reading the action table after the flip",
+                              reused, rounds, waiting, in_flight_rounds));
+    cz_tb_log::info($sformatf("measured hand-outs still queued ahead of the freed entry in the other rounds, %s",
+                              spread(ahead)));
+    cz_tb_log::info($sformatf("measured %0d rounds met the condition, cycles from the flip to the reusing modify's completion record, %s",
+                              met, spread(record_delay)));
+    cz_tb_log::info($sformatf("measured cycles from the flip to the first lane push of the next batch in those rounds, %s",
+                              spread(push_delay)));
+    if (met == 0) begin
+      cz_tb_log::error("no round handed the freed action entry out to a modify waiting at the flip with old-epoch lookups of its rule in flight");
+    end
+    finish_checks();
+  endtask
+endclass

@@ -233,6 +233,18 @@ class cz_ref_model;
     return freed;
   endfunction
 
+  function int unsigned entries_queued();
+    return action_queue.size();
+  endfunction
+
+  // Hand-outs still due before a free entry, or -1 when it is not queued
+  function int queued_ahead(int unsigned entry);
+    foreach (action_queue[index]) begin
+      if (action_queue[index] == entry) return index;
+    end
+    return -1;
+  endfunction
+
   // Free-list position of the k-th entry freed, which hand-out
   // ACTION_ENTRIES + k reads again
   static function int unsigned free_list_position(int unsigned count);

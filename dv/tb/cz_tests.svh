@@ -6870,6 +6870,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "idle_violations_clear": begin cz_test_idle_race test = new(env, name, 1'b1); return test; end
     "hazard_busy_early": begin cz_test_hazard_busy_early test = new(env, name); return test; end
     "hazard_no_drain": begin cz_test_hazard_no_drain test = new(env, name); return test; end
+    "hazard_drain_reuse": begin cz_test_hazard_drain_reuse test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction
