@@ -692,6 +692,11 @@ test                           builds            what it drives and checks
 ``hazard_no_drain``            min, default      An empty commit with lookups in flight, then an
                                                  insert into the overflow and its commit, in many
                                                  rounds (Idle and drain counterexamples).
+``hazard_drain_reuse``         min               Batches of modifies that take every queued action
+                                                 entry, each led by a modify of a rule that both
+                                                 lanes look up across the flip, and right behind
+                                                 the commit a modify that can take that rule's old
+                                                 entry again (Idle and drain counterexamples).
 ``bus_error_clear_busy``       min, default      Eight rounds of about 150 commands under full
                                                  lookup load, each with one completion burst
                                                  answered with SLVERR or DECERR. BUS_ERROR is
@@ -1046,6 +1051,36 @@ cycles after the flip. The package gives the drain as 19 cycles
 the write would still come about 8 cycles after the flip and the test would
 pass. The run of ``epoch_drain_skipped`` with assertions off bears this out
 (Probe results).
+
+At the ports the drain matters most for the action table, which a lookup
+reads at its stage 17 (``STAGE_ACTION_READ``), up to 16 cycles after the
+flip. ``hazard_drain_reuse`` builds the case in which a cleanup frees a
+modified rule's old action entry and the next modify takes it again at
+once. The test fills the table with Table I rules under Table III cuts
+(``+CZ_RULES``, 16,380 by default) and adds four rules that each have a VRF
+of their own and a priority above every fill rule. Each of its 12 rounds
+(``+CZ_ROUNDS``) is one batch, led by a modify of one of the four rules and
+followed by modifies of fill rules until the batch takes every free entry
+that the reference model has queued, or 256 commands. The batch's commit and
+a modify of the next of the four rules are written to the ring together,
+while both lanes aim 90% of their lookups at the rule of the round at full
+load. Every modify keeps the match fields and takes a new action, so the
+scoreboard expects the old action from every lookup presented before the
+flip. A round is met when the reference model shows that the next modify
+took the entry freed by the round's first modify, its descriptor had
+arrived by the flip, and a lookup aimed at the rule was presented in the 17
+cycles before the flip. The run fails when no round is met.
+
+The free queue holds 16,640 entries less those held by present rules and
+by the open batch, so a freed entry can be handed out at once only when
+16,384 rules are present and each batch takes 256 entries. The minimum
+build holds at most 1,056 rules. Its run (``hazard_drain_reuse_min_lichen``,
+600 fill rules) found 15,813 to 15,836 hand-outs queued ahead of the freed
+entry in all 12 rounds (15,806 to 15,832 in the run of the committed
+test), so it is listed as a known failure. The default
+build can hold the 16,384 rules but has not been run with this test. The
+ports do not show the cycle of an action table write, so the test prints
+the cycles from the flip to the reusing modify's completion record instead.
 
 Specification rules without stimulus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1992,6 +2027,16 @@ only ``assert_drain_quiet`` sees that fault. In that run of
 ``hazard_no_drain`` the insert's overflow write came 12 to 16 cycles after
 the empty commit's flip (median 14, over 138 rounds), which is still after
 every lookup of the old epoch has compared the overflow.
+
+The row was also run against ``hazard_drain_reuse_min_lichen``. Its fault
+was applied to a copy of the RTL in the build folder, as the probe runner
+does, and the run list line was run through ``dv/run_list.sh`` with
+``+verilator+noassert`` added. No lookup or completion record differed from
+the reference model (105,441 lookups and 3,705 records), and the run failed
+only on its own condition, with 15,806 to 15,832 hand-outs queued ahead of
+each freed entry. The same binary run with assertions on stopped at
+355,865 ps on ``assert_drain_quiet``, so the fault was in place. At the
+minimum build the scoreboard therefore cannot see the skipped drain.
 
 Single-row runs of the ring fetch probes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
