@@ -67,9 +67,6 @@ Function
 - ``cz_update_lanes`` counts its queue entries from the full and empty
   flags, so it works only with two-entry lane queues. An elaboration check
   stops any other depth.
-- An elaboration check written as ``$fatal`` in a generate block stops
-  ``make lint``, slang and Yosys, but the simulation builds of ``make
-  test`` run Verilator with ``-Wno-fatal``, which turns it into a warning.
 - The epoch controller's ECC event register loads its location every
   cycle, because gating it on the event flags would change the reported
   memory and address in cycles with no event. ``idle_violation_sum_q`` in
@@ -119,19 +116,22 @@ Verification
   review S1). In one run of each at the minimum build, through
   ``dv/run_list.sh`` with the seed of its ``top.list`` line, 8 of the 24
   rounds and 23 of the 23 batches met one.
-- ``r7_adversarial_idle`` places each lane's idle cycles 31 cycles apart
-  but does not time the batch ends against those gaps, so the worst case of
-  design review R7 is met only where a batch happens to end inside one.
+- ``r7_adversarial_idle`` aims only a last write made after the earlier
+  writes of its batch have landed, so a last push behind a full two-entry
+  lane queue is not aimed. Its alignment count can also credit a batch whose
+  epoch change was delayed by something other than the idle phase (5 of 64
+  in a copy aimed off-phase), and the cause was not traced.
 - ``bash .ci/run`` took 37 min 59 s on eight cores (commit ``a24fa15``,
   passing, beside a ``make synth-top`` run), past the aim of about 30
-  minutes. On two cores it took 62 min 22 s on commit ``106fde9``, before
-  the ordered search of every lookup and the two hazard tests. A two-core
-  run of commit ``78dba9b`` (``taskset -c 6,7``, nothing else on the
-  machine after its first 26 minutes) was still running when it had to be
-  stopped, and its finished parts took 1.6 to 1.9 times their wall time on
-  ``106fde9`` (lint 153 s, elab 226 s, formal 1,730 s), lint included,
-  whose work did not change. The two-core total of this tree is therefore
-  unknown and may pass 100 minutes (Test plan, CI cost).
+  minutes. On two cores (``taskset -c 6,7``, nothing else on the machine)
+  it passed in 64 min 30 s and 7,710 CPU seconds on commit ``a1e68e4``
+  (Test plan, CI cost). The longest top-level runs start late in
+  ``top.list``, so the end of the coverage target can leave a core idle.
+- ``hazard_drain_reuse_min_lichen`` is a listed known failure. The minimum
+  build holds at most 1,056 rules, so in all 12 rounds more than 15,000
+  free action entries are queued ahead of the freed one and none is handed
+  out again within the drain. The default build, which could reach the
+  case, has not run the test.
 - In ``random_mix_min_birch`` and ``rule_id_span_min_tamarack`` no lookup
   is decided by a priority tie between two matching rules, because their
   keys each aim at one rule. A copy of the reference model that broke ties
@@ -290,8 +290,9 @@ Verification
   lands 27 to 28 cycles after the flip. The probe is caught only by
   ``cz_epoch_checker`` (``assert_drain_quiet``). At the ports the drain
   matters for an action entry freed by cleanup and handed out again within
-  ``DRAIN_CYCLES``, which needs a nearly empty free list, and no test
-  builds that case.
+  ``DRAIN_CYCLES``, which needs a nearly empty free list.
+  ``hazard_drain_reuse`` aims at that case but cannot reach it at the
+  minimum build, its only run (see its known failure above).
 - ``hazard_busy_early`` counts a round as meeting the trace when the next
   batch's first command was waiting at the flip and touches a leaf that the
   last delete or modify before the commit touched. The ports do not show

@@ -167,14 +167,14 @@ again. The targets are the requirements' figures.
 | sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 19.54 cycles per accepted update (3,254 completed OK), 15.52 cycles per command | `a24fa15` | `make test-top-update_rate_mix_latency` |
 | batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 42, mean 26.8 cycles over 33 batches | `a24fa15` | `make test-top-update_rate_mix` |
 | batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 39, mean 30.2 cycles over 29 batches | `a24fa15` | `make test-top-update_rate_mix_latency` |
-| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 35 cycles over 64 batches, each lane's idle cycles 31 cycles apart | `a24fa15` | `make test-top-r7_adversarial_idle` |
+| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 32 cycles over 128 batches, each batch end aimed at the worst of 32 idle phases (64 of 64 aligned at the default build, 62 of 64 at the minimum) | `a1e68e4` | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `a24fa15` | `make test-top-table1_placement` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `253ab84` | `make unit-placement` |
 | RTL lines hit by the regression | at least 90% | 2,750 of 2,755 (99.8%) | `a24fa15` | `make coverage` |
 | RTL branches hit by the regression | at least 90% | 3,125 of 3,139 (99.6%) | `a24fa15` | `make coverage` |
 | cover point bins of the test plan | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason | `a24fa15` | `make coverage` |
 | one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving | `a24fa15` | `make mutants` |
-| CI wall time | about 30 minutes (the requirements' aim), and CI stops at 120 minutes | eight cores: 37 min 59 s, passing, 14,428 CPU seconds, beside a `make synth-top` run (`a24fa15`). Two cores: 62 min 22 s, passing, 7,365 CPU seconds (`106fde9`), not measured since (Test plan, CI cost) | `a24fa15`, `106fde9` | `bash .ci/run` |
+| CI wall time | about 30 minutes (the requirements' aim), and within 100 minutes on two cores | eight cores: 37 min 59 s, passing, 14,428 CPU seconds, beside a `make synth-top` run (`a24fa15`). Two cores: 64 min 30 s, passing, 7,710 CPU seconds (`a1e68e4`) | `a24fa15`, `a1e68e4` | `bash .ci/run` |
 
 Further figures have no target.
 
