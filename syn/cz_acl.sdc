@@ -4,9 +4,9 @@ set clk_period 3000.0
 set clk_uncertainty_setup 50.0
 set clk_uncertainty_hold 20.0
 set input_delay_max 1200.0
-set input_delay_min 100.0
+set input_delay_min 50.0
 set output_delay_max 1200.0
-set output_delay_min 100.0
+set output_delay_min -50.0
 
 # One clock shared by the lanes, the update engine and both AXI ports
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -32,7 +32,15 @@ if {[llength $reference_flops] == 0} {
 }
 set reference_pin [get_pins [get_full_name [lindex $reference_flops 0]]/CLK]
 
-# Separate minimum and maximum delays on every port
+# Separate minimum and maximum delays on every port. The layout tops meet
+# through plain wires, so the hold budgets of a boundary must add up: the
+# driving top holds its outputs for input_delay_min after the edge (the
+# negative minimum output delay), and the receiving top counts on exactly
+# that much. A positive minimum on both sides would let each top take the
+# same margin for itself, and no check would cover the path between them.
+if {$output_delay_min != -$input_delay_min} {
+  error "cz_acl.sdc: the minimum output delay must be the negated minimum input delay"
+}
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
 set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin $data_inputs

@@ -60,10 +60,23 @@ def signoff(report_file, problems):
     return routed, slack
 
 
+def stale(files, netlist, problems):
+    """Refuse a log or report left by an earlier run of the same top."""
+    if not netlist.is_file():
+        problems.append(f"missing {netlist}")
+        return
+    synthesized = netlist.stat().st_mtime
+    for path in files:
+        if path.is_file() and path.stat().st_mtime < synthesized:
+            problems.append(f"{path} is older than {netlist}, from an earlier run")
+
+
 def check_top(pnr_dir, build, top):
     problems = []
     logs = pnr_dir / "logs" / "asap7" / top / build
     reports = pnr_dir / "reports" / "asap7" / top / build
+    results = pnr_dir / "results" / "asap7" / top / build
+    stale((logs / "5_2_route.log", reports / "6_signoff.rpt"), results / "1_2_yosys.v", problems)
     violations = route_violations(logs / "5_2_route.log", problems)
     routed, slack = signoff(reports / "6_signoff.rpt", problems)
 

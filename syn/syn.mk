@@ -111,15 +111,20 @@ pnr: flow-home
 	$(call orfs,$(PNR_DIR),$(PNR_TOP),$(PNR_BUILD)) $(PNR_STAGE)
 	@echo "pnr: reports in $(PNR_DIR)/reports/asap7/$(PNR_TOP)/$(PNR_BUILD)"
 
-# Lay out every release top in turn, then check them all. A top whose flow
-# stops is reported by the check, so the others still run.
+# Lay out every release top in turn from clean stage folders, then check
+# them all. A top whose flow stops fails the target once the others have
+# run, and its stale reports cannot pass the check.
 pnr-release: flow-home
-	@for unit in $(PNR_UNITS); do \
-	  echo "pnr-release: $$unit"; \
-	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit PNR_BUILD=min || \
-	    echo "pnr-release: FAIL, the flow stopped on $$unit"; \
-	done
-	$(MAKE) --no-print-directory pnr-check PNR_BUILD=min
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  echo "pnr-release: $$unit, $$(free -g | awk '/^Mem/ {print $$7}') GiB available"; \
+	  rm -rf $(foreach stage,logs results reports objects,$(PNR_DIR)/$(stage)/asap7/$$unit/min); \
+	  /usr/bin/time -f "pnr-release: $$unit wall %e s, peak %M KiB" \
+	    $(MAKE) --no-print-directory pnr PNR_TOP=$$unit PNR_BUILD=min || \
+	    { echo "pnr-release: FAIL, the flow stopped on $$unit"; failed="$$failed $$unit"; }; \
+	done; \
+	$(MAKE) --no-print-directory pnr-check PNR_BUILD=min PNR_CHECK_TOPS="$(PNR_UNITS)" || failed="$$failed check"; \
+	if [ -n "$$failed" ]; then echo "pnr-release: FAIL:$$failed"; exit 1; fi; \
+	echo "pnr-release: PASS, $(words $(PNR_UNITS)) tops"
 
 # Routing, DRC and per-corner slack of every layout top, from the ORFS reports
 pnr-check:
