@@ -23,10 +23,28 @@ clock period (``clk``)    3000 ps
 clock uncertainty, setup  50 ps
 clock uncertainty, hold   20 ps
 input delay, maximum      1200 ps
-input delay, minimum      100 ps
+input delay, minimum      50 ps
 output delay, maximum     1200 ps
-output delay, minimum     100 ps
+output delay, minimum     -50 ps
 ========================  =========
+
+The minimum delays are one hold budget seen from both sides of a port. A
+top's outputs must not change until 50 ps after the clock edge (the
+negative minimum output delay), and a top's inputs are taken to change no
+earlier than 50 ps after the edge. The layout tops are joined by wires or
+through logic of the units above them, which only adds delay, so a pair of neighbours that each pass their own hold checks also
+passes the path between them, with the 20 ps hold uncertainty counted on
+both sides. The SDC stops with an error if the two minimum figures are
+changed apart. A positive minimum on both sides would let the driving and
+the receiving top each count the same 50 ps, and no layout would check the
+path between them.
+
+The block's own ports carry the same budgets. If you integrate the block,
+the logic that drives its inputs must hold them for at least 50 ps after
+the clock edge at the block's flops and settle them within 1,200 ps of it.
+The block holds its outputs for at least 70 ps (the 50 ps and the hold
+uncertainty) after the edge and settles them within 1,750 ps, so that your
+logic has 1,200 ps of the period after the 50 ps setup uncertainty.
 
 Hold has its own uncertainty of 20 ps, because hold is checked on one
 clock edge. With the 50 ps of setup, a direct flop-to-flop step (about 61 ps
@@ -280,8 +298,13 @@ count is the last violation count in the detailed-route log
 ``design_is_routed`` and ``report_checks -scenes <corner>``. Setup includes
 recovery and hold includes removal. A missing report, a missing figure or a
 line it cannot parse fails the top, and any failing top makes the target
-fail. ``make pnr-release`` lays out every release top in turn, goes on past
-a top whose flow stops, and then runs ``make pnr-check``.
+fail. A route log or sign-off report older than the synthesized netlist of
+its top fails the top too, because it is left from an earlier run.
+``make pnr-release`` clears the stage folders of each release top, lays it
+out, goes on past a top whose flow stops and then runs ``make pnr-check``
+over all of them. It fails if any top's flow stopped or any top fails the
+check. It lays out the tops one at a time, in the order of ``PNR_UNITS``,
+which you can set to a subset.
 
 Layout tops
 -----------

@@ -271,7 +271,8 @@ word  bits     field
 ====  =======  ===========================================================
 
 Placement word 2 is nonzero only when the command succeeded. For insert and
-modify it gives the new location, and for delete the location cleared. For
+modify it gives the new location, and for delete the location cleared, with
+tree and leaf 0 for an overflow entry. For
 a re-cut that succeeded, placed is 1 and the tree field is the new home tree,
 and the other bits are 0. The one exception is a re-cut that completes with
 UNREADABLE, whose word 2 gives the unreadable slot with placed 0. In every
@@ -458,14 +459,20 @@ and then runs.
 
 The phase in RECUT shows a running re-cut: check (every rule is tried
 against the spare without changing anything visible), clear (the spare's
-bookkeeping returns to empty), and move. A re-cut of a tree holding R rules
-in the epoch being built completes within 48 x R + 4 x LEAVES + 1,024
-cycles of the cycle it starts in, when both lanes are idle at least one
-cycle in every aligned 16. Each rule needs at most three accesses to the
-re-cut tree's lane memories (a read in each pass and its share of a
-visibility write), and when both lanes are idle in the same cycle only one
-of them is served in that cycle. Lookups keep their fixed latency
+bookkeeping returns to empty), and move. Lookups keep their fixed latency
 throughout.
+
+When both lanes are idle at least one cycle in every aligned 16 and
+scrubbing is off, a re-cut of a tree holding R rules in the epoch being
+built completes within 48 x R + 4 x LEAVES + 1,024 cycles of the cycle
+it starts in. Each rule needs at most three accesses to the re-cut tree's
+lane memories (a read in each pass and its share of a visibility write), and
+when both lanes are idle in the same cycle only one of them is served in
+that cycle. With CONTROL.scrub_enable set, the bucket scrubbers can take an
+aligned 16 from the re-cut's reads once per scrub tick and at most once per
+re-cut read (see Memory protection), so the re-cut then completes within
+80 x R + 4 x LEAVES + 1,040 cycles at every SCRUB_INTERVAL. Table writes
+and the other work of the re-cut are not delayed by the scrubbers.
 
 A reset at any point of a re-cut or its cleanup walk leaves the block as any
 reset does: no rules, every cut count 0, the spare back at tree TREES and
@@ -559,7 +566,8 @@ descriptors can be requested or buffered in the block at once, and at most
 Completion ring
 ~~~~~~~~~~~~~~~
 
-The completion ring holds 2^CPL_SIZE records from CPL_BASE, which is
+The completion ring holds 2^CPL_SIZE records, with CPL_SIZE from 0 to 15,
+from CPL_BASE, which is
 16-byte aligned because the block does not store its bits 3:0. Record i is at CPL_BASE + (i mod 2^CPL_SIZE) * 16. The block
 advances CPL_TAIL, and you write CPL_HEAD as you consume records. The ring is
 full when the records completed but not yet consumed, together with those
@@ -573,7 +581,8 @@ outstanding, a burst waits until it holds eight records or reaches the end
 of the ring or a 4 KB boundary. Records therefore go out one at a time while
 write responses are fast, and coalesce into longer bursts while they are
 slow. When a burst's OKAY response arrives, CPL_TAIL advances by its records
-and IRQ cause 0 is set.
+and reads the new value from the cycle after the B handshake, which is the
+event cycle of IRQ cause 0.
 
 Memory port
 ~~~~~~~~~~~
@@ -644,18 +653,23 @@ A SLVERR or DECERR response on R or B stops the ring. STATUS.ring_stopped
 and BUS_ERROR are set (bit 0 read error, bit 1 write error, bits 3:2 the
 response) from the cycle after the handshake of the response,
 BUS_ERROR_ADDR holds the burst address, and IRQ cause 1 is set.
-The block issues no new bursts, drains the outstanding ones and discards
+ARVALID of a new read burst can rise up to the cycle of the handshake, and
+never after it. The block drains the outstanding read bursts and discards
 their data. A read error response that arrives while STATUS.ring_running is
 clear is not reported. A descriptor already offered to the update engine is still
 executed. Later descriptors, including the buffered ones, are dropped, so
 CMD_HEAD stays at the first of them. Commands already in the engine finish.
-After a write error their completions are dropped until you clear BUS_ERROR,
+After a read error their completions are still written. After a write error
+they are dropped until you clear BUS_ERROR,
 and those that complete after the clear are written from CPL_TAIL, so wait
 for STATUS.engine_idle before the clear if you want every one of them
-dropped. After a write error the buffered records are discarded, a burst
-whose data has started is completed on the bus, and no write response that
-arrives after the error advances CPL_TAIL or reports an error. New write bursts wait until every
-earlier one has been answered, so you can restart before then. To restart,
+dropped. After a write error, AWVALID of a new write burst can still rise in
+the cycle after the handshake, and no later one rises before the clear. That
+burst and any burst whose data has started are completed on the bus, the
+other buffered records are discarded, and no write response that arrives
+after the error advances CPL_TAIL or reports an error. After the clear, new
+write bursts wait until every earlier one has been answered, so you can
+restart before then. To restart,
 clear BUS_ERROR by writing 1s and set ring_enable again (0, then 1). A write
 with a 1 in any of bits 3:0 clears all four bits, so a read error and a write
 error are cleared together. The clear acts at the end of the cycle after the
@@ -826,8 +840,8 @@ to the counter index of the winning rule. Both lanes count, each in its own
 bank, and each bank saturates. All counters are 0 after reset.
 
 To read a counter, write COUNTER_INDEX with the index, and with bit 31 set to
-clear it as well. COUNTER_STATUS.busy reads 1 from the cycle after the write
-cycle until the result registers hold the answer. In the cycle in which busy
+clear it as well. COUNTER_STATUS.busy reads 1 and done reads 0 from the cycle
+after the write cycle until the result registers hold the answer. In the cycle in which busy
 falls, done rises and the result registers show the answer. The value is
 the sum of both banks, saturated at 2^40 - 1 packets and 2^48 - 1 bytes. A
 write to COUNTER_INDEX while busy is ignored, and so is one with no WSTRB
@@ -894,8 +908,13 @@ counter bank, and the control memories) starts one scrub read per
 SCRUB_INTERVAL cycles. A read that finds its memory busy waits for the next
 free cycle, and a scrubber holds at most one waiting read, so a busy memory is
 scrubbed more slowly and never catches up in a burst. With SCRUB_INTERVAL at 0 or 1 a
-scrubber reads in every free cycle, except that the control memory scrubbers
-(below) have one word in hand at a time. A new value applies from the second cycle
+scrubber reads in every free cycle, with two exceptions. The control memory
+scrubbers (below) have one word in hand at a time. While a re-cut read
+waits, the bucket scrubber of the first lane copy that the read may use
+gives it the next free cycle after each of its own scrub reads, and the
+held scrub read keeps its credit. The other lane copy's scrubber is not held
+back, so at any interval a re-cut read loses a cycle that is free in both
+lane copies only when both make a scrub read in it. A new value applies from the second cycle
 after its write. While a hit counter bank sees no hits and no counter
 requests, its scrub reads are exactly SCRUB_INTERVAL cycles apart (one cycle
 at 0), one word each, in increasing address order.
@@ -1144,7 +1163,10 @@ a second re-cut in the batch of an OK re-cut   TREE_NOT_EMPTY
 a re-cut just after the commit of another      it waits for that commit's cleanup walk,
 re-cut                                         then runs
 a scrub read next to a re-cut read of one      a scrub read that holds its credit goes
-lane copy                                      first, so the scrub interval holds
+lane copy                                      first, and the first lane copy that the
+                                               re-cut read may use then leaves its next
+                                               free cycle to that read, see Memory
+                                               protection
 an insert or modify reusing a slot freed by    the slot is free for every command after
 the last commit                                the commit
 a host read-and-clear next to hits on the      each hit is counted once, in the returned

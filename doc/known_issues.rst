@@ -71,10 +71,10 @@ Function
   cycle, because gating it on the event flags would change the reported
   memory and address in cycles with no event. ``idle_violation_sum_q`` in
   ``cz_regs`` also loads every cycle, as an event register.
-- Batches of a single command take 49.9 cycles per update (``make
-  test-top-r6_single_batches``), above the 40 cycles of the update-rate
-  target, although one command lies inside the target's batch range of 1 to
-  256. The target is stated for the 4,096-command mix with batch sizes drawn
+- Batches of a single command take more than the 40 cycles per update of
+  the update-rate target (``make test-top-r6_single_batches``, figure in the
+  README, Measured results), although one command lies inside the target's
+  batch range of 1 to 256. The target is stated for the 4,096-command mix with batch sizes drawn
   evenly from 1 to 256, and that verdict stands.
 - A re-cut of a tree whose rules sit one to a bank group, with both lanes
   idle in the same cycle of every 16, needs about 40 cycles per rule,
@@ -94,14 +94,34 @@ Function
 - The top level ORs the returned re-cut words of every tree, each gated by
   its own valid. Only the re-cut tree is ever read, but no assertion checks
   that one tree returns at a time.
-- While a re-cut read waits, a lane's scrubber gives every second free
-  cycle to it, so at SCRUB_INTERVAL 0 a scrub pass runs at up to half speed
-  during a re-cut. At the reset interval a scrub read is late by one free
-  cycle at most. Neither figure was measured.
+- The re-cut time bounds (interface specification, Re-cut) are argued from
+  the re-cut sequencer, the lane control and the scrub credit, not proved,
+  and only for memories without ECC errors. A scrub read that finds a single-bit error adds a write-back
+  cycle, and an uncorrectable word adds a re-cut read of the other lane
+  copy, and the bounds count neither.
 
 Verification
 ------------
 
+- ``recut_time`` does not set the phase of the scrub tick against the lookup
+  windows, and that phase decides how many windows the scrubbers take. At
+  the default build with ``+CZ_SHARED_IDLE +CZ_RULES=200
+  +CZ_SCRUB_INTERVAL=32`` the re-cut took 10,667 cycles with seed 9117 and
+  13,787 to 13,791 cycles with seeds 9201 to 9203 (the testbench of ``make
+  test-top-recut_time``, run by hand). The listed runs check SCRUB_INTERVAL
+  0 only, and intervals 16 to 256 were checked against the bound by hand
+  runs at both builds, not in CI.
+- ``recut_time`` cuts the re-cut tree and the spare alike, on the
+  destination address, so it cannot cut them on different fields. At the
+  minimum build its 200 rules sit four to a leaf, because the tree has 64
+  leaves.
+- No run checks the cycle in which CPL_TAIL first reads an advanced value,
+  the cycle in which COUNTER_STATUS.done falls, or the last cycle in which
+  ARVALID or AWVALID can rise after an error response (Completion ring, Hit
+  counters, Ring control). The rules were read from the RTL.
+- CPL_SIZE 0, a one-record completion ring, is in no listed run, and the
+  ring fetch proofs assume both ring sizes nonzero. One hand run of
+  ``index_wrap`` at the minimum build with ``+CZ_CPL_SIZE=0`` passed.
 - The outcome of an error response next to a BUS_ERROR clear (Ring
   control) and the strobe rules of COUNTER_INDEX and the RO/WC counts are
   specified but untested. ``irq_clear_race`` still places its colliding

@@ -1226,6 +1226,16 @@ test                     builds           what it drives and checks
                                           48 x R + 4 x LEAVES + 1,024 cycles. The run
                                           prints a ``target`` line with the cycles per
                                           rule moved.
+``recut_time``           min              ``recut_time_scrub_min_peony``: 200 rules,
+                                          four to a leaf, with both lanes idle in the
+                                          same cycle of every window
+                                          (``+CZ_SHARED_IDLE``) and scrubbing on at
+                                          SCRUB_INTERVAL 0 (``+CZ_SCRUB_INTERVAL=0``),
+                                          against the bound with scrubbing on, here
+                                          80 x R + 4 x LEAVES + 1,040 cycles.
+``recut_time``           default          ``recut_time_scrub_default_rampion``: as
+                                          above, with each of the 200 rules alone in its
+                                          leaf of the re-cut tree and of the spare.
 =======================  ===============  ==============================================
 
 The random mixes at the minimum, default and maximum builds write a re-cut

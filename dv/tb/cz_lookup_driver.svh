@@ -15,6 +15,9 @@ class cz_lookup_driver;
   // With alternate set, the adversarial lanes swap ends every window
   bit                  alternate;
 
+  // With shared_idle set, both adversarial lanes take lane 0's idle cycle
+  bit                  shared_idle;
+
   // Windows still to run with the lanes of no_idle_lanes busy in every cycle,
   // a protocol violation
   int unsigned         no_idle_windows;
@@ -78,7 +81,7 @@ class cz_lookup_driver;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (adversarial) begin
         // Swapped ends put each lane's idle cycles 31 cycles apart in turn
-        idle_position[lane] = (lane == 0) != (alternate && adversarial_swap) ? 0 : 15;
+        idle_position[lane] = (lane == 0 || shared_idle) != (alternate && adversarial_swap) ? 0 : 15;
       end else if (first_window) begin
         // Keep the first cycle of ready busy on both lanes
         idle_position[lane] = 1 + $urandom % 15;

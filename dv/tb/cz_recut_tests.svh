@@ -1662,6 +1662,14 @@ class cz_test_recut_time extends cz_recut_test;
     super.new(env, name);
   endfunction
 
+  // Bound of the interface specification (Re-cut) for R rules moved. With
+  // scrubbing on, every scrub tick and every re-cut read can cost the re-cut
+  // one aligned 16.
+  function longint unsigned spec_bound(int unsigned rules, bit scrub);
+    if (scrub) return 80 * rules + 4 * env.leaves + 1040;
+    return 48 * rules + 4 * env.leaves + 1024;
+  endfunction
+
   virtual task run();
     command_t        commands[$];
     move_t           moves[$];
@@ -1670,7 +1678,9 @@ class cz_test_recut_time extends cz_recut_test;
     int unsigned     index;
     int unsigned     failing;
     int unsigned     home;
-    int unsigned     bound;
+    int unsigned     interval;
+    bit              scrub;
+    longint unsigned bound;
     longint unsigned issued;
     longint unsigned completed;
     longint unsigned last_beat;
@@ -1682,10 +1692,19 @@ class cz_test_recut_time extends cz_recut_test;
     if (per_leaf > env.slots) per_leaf = env.slots;
     env.host.command_size = 10;
     env.host.completion_size = 10;
-    env.bring_up(1'b0);
+    scrub = $value$plusargs("CZ_SCRUB_INTERVAL=%d", interval);
+    env.bring_up(scrub);
+    if (scrub) begin
+      env.registers.write_checked(REG_SCRUB_INTERVAL, interval);
+      cz_tb_log::info($sformatf("scrubbing on at SCRUB_INTERVAL %0d", interval));
+    end
     set_layout(1'b0);
+
+    // Idle both lanes in one cycle of every window when asked, where a
+    // common free cycle serves one re-cut access
     env.lookups.adversarial = 1;
-    env.lookups.alternate = 1;
+    env.lookups.shared_idle = $test$plusargs("CZ_SHARED_IDLE");
+    env.lookups.alternate = !env.lookups.shared_idle;
     start_lookups();
     fill_leaves(PROFILE_IPV4, destination_top(PROFILE_IPV4), 0, rules / per_leaf, per_leaf, "fill");
     wait_quiet();
@@ -1709,10 +1728,11 @@ class cz_test_recut_time extends cz_recut_test;
     end else begin
       issued = env.memory.read_cycle[last_beat];
       completed = env.memory.write_cycle[record_word];
-      bound = 48 * moves.size() + 4 * env.leaves + 1024;
-      cz_tb_log::info($sformatf("%s: measured %0d cycles from descriptor to record for %0d rules moved at LEAVES %0d, %0.1f cycles per rule, bound %0d cycles, %s",
+      bound = spec_bound(moves.size(), scrub);
+      cz_tb_log::info($sformatf("%s: measured %0d cycles from descriptor to record for %0d rules moved at LEAVES %0d, %0.1f cycles per rule, %s, bound %0d cycles, %s",
                                 target("re-cut time"), completed - issued, moves.size(), env.leaves,
-                                moves.size() == 0 ? 0.0 : real'(completed - issued) / real'(moves.size()), bound,
+                                moves.size() == 0 ? 0.0 : real'(completed - issued) / real'(moves.size()),
+                                scrub ? $sformatf("SCRUB_INTERVAL %0d", interval) : "scrubbing off", bound,
                                 verdict(completed - issued <= bound)));
       if (completed - issued > bound) cz_tb_log::error("the re-cut took longer than the bound of the specification");
     end

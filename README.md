@@ -196,7 +196,7 @@ Further figures have no target.
 |---|---|---|---|
 | commit written to the ring with its batch, some behind full batches | worst 42 cycles from the batch's last lane push to the epoch flip over 52 batches | `253ab84` | `make test-top-commit_latency` |
 | completion backpressure, write latency 1,200 cycles and B responses 200 cycles apart | longest stall with commands waiting 823 cycles (min) and 807 (default), 8 write bursts outstanding, every completion and lookup checked | `253ab84` | `make test-top-completion_backpressure` |
-| single-command batches | 49.9 cycles per update, worst visibility 44 cycles (design review finding R6) | `253ab84` | `make test-top-r6_single_batches` |
+| single-command batches, each lane idle one cycle in 16 at its own random place, host memory latency 1 to 6 cycles | 49.9 cycles per batch of one random update and its commit over 200 batches, refused updates (27) counted, worst visibility 44 cycles (design review finding R6). Four more seeds run by hand gave 50.0 to 51.2 | `bd64dd2` | `make test-top-r6_single_batches` |
 | corrected-error interrupts from planted errors in consecutive hit counter words | one scrub interval apart at 256 (the reset value), 37 and 0 (one word per cycle) cycles | `253ab84` | `make test-top-scrub_interval` |
 | random mix at the minimum build, filled past capacity | live-rule peak 852, 598 FULL rejects, 39 overflow placements (13 spilled from a full leaf), 127 of 128 leaves full at some time | `253ab84` | `make test-top-random_mix` |
 | random mix at the maximum build, insert-only fill then 600 mixed commands | live-rule peak 4,161, 140 CPU seconds | `253ab84` | `make test-top-random_mix` |
