@@ -701,37 +701,26 @@ Layout results
 
 The targets are every net routed, no router DRC violation and no negative
 setup or hold slack at the WC and BC corners. A passing result is from
-``make pnr PNR_TOP=<top>`` at ``min`` on the commit given, followed by
-``make pnr-check``, whose figures the table repeats. For a top that has not
-been routed, the table gives the worst setup and hold slack of the ORFS
-global route report (``5_global_route.rpt``), taken after hold repair to its
-20 ps margin. Wall time and memory (the peak resident size of the largest
-flow step) are from an 8-core build machine shared with other builds, so the
-wall times vary with its load.
+``make pnr-release`` at ``min`` on the commit given, which ends in
+``make pnr-check``, whose figures the table repeats. Wall time and memory
+are those that ``make pnr-release`` prints for each top (the peak resident
+size of the largest flow step), on an 8-core build machine shared with
+other builds, so the wall times vary with its load.
 
-Detailed routing takes far more memory than the earlier stages. The bucket
-bank group (18,835 cells, 14.5% of the routing resources after global
-routing) goes from 1.1 GB to 11.9 GB in detailed routing, and the placement (25,157 cells, 20.7% of the routing resources, no
-overflow) peaked at 9.3 GB with six router threads. These tops are not
-congested. The placement's router went from 7,992 violations after its
-first pass to 1,197, 929, 18 and 0 in the passes after it, so the passes
-converge once the router has the memory it needs. Give each layout about
-12 GB to itself while it routes.
+Detailed routing takes far more memory than the earlier stages. The
+bucket bank group went from 1.1 GB to 11.9 GB in detailed routing in an
+earlier run, and the placement (25,157 cells, 20.7% of the routing
+resources, no overflow) peaked at 9.3 GB with six router threads. The
+router's violations fall from thousands after its first pass to 0 within
+a few passes once it has the memory it needs. Give each layout about 12 GB
+to itself while it routes, and 18 GB for the macro tops.
 
-Each top passed on the release 1.0 RTL, on files that differ from it at
-most in the shared package ``cz_acl_pkg``. The review changes after the
-release touch the files of every top except ``cz_key_intake``,
-``cz_tree_index``, ``cz_priority_tree`` and ``cz_hit_counter_group``.
-Of the changed tops only ``cz_bucket_control`` has been laid out again,
-on commit ``41b8a49``, whose files differ from the current ones in the
-shared package and in ``cz_write_queue``, which now takes its depth as a
-parameter with the same logic at two entries (Changes that keep the
-logic). The epoch controller passed with the cell padding
-and derating of the macro tops but before their hold margin was raised to 70
-ps. The result resolver and the front end passed with that margin. The
-resolver's first routed run, with the 20 ps margin, ended at -22.1 ps of BC
-hold slack on an action RAM address pin (WC setup +496.9 ps, WC hold +1.4
-ps, BC setup +1093.4 ps).
+The rows of commit ``bd64dd2`` ran on the current RTL and the current SDC,
+with a minimum input delay of 50 ps and a minimum output delay of -50 ps
+(Constraints). The other rows ran with an earlier SDC, whose minimum
+delays were 100 ps on inputs and outputs alike, and on earlier RTL. They
+are kept as the last figures of those tops and are not a sign-off of the
+current block.
 
 .. list-table::
    :header-rows: 1
@@ -743,148 +732,137 @@ ps, BC setup +1093.4 ps).
      - memory
      - result
    * - ``cz_key_intake``
-     - b494288
+     - bd64dd2
      - 24.5 x 24.5
-     - 0:09:50
-     - 1.70 GB
-     - pass: routed, 0 DRC, WC setup +1194.8 ps, WC hold +82.6 ps, BC setup
-       +1479.9 ps, BC hold +30.7 ps
-   * - ``cz_tree_index``
-     - 9b92701
-     - 53.4 x 53.4
-     - 2:20:20
-     - 4.37 GB
-     - pass: routed, 0 DRC, WC setup +556.9 ps, WC hold +36.9 ps, BC setup
-       +1154.8 ps, BC hold +22.9 ps
+     - 0:03:12
+     - 2.64 GB
+     - pass: routed, 0 DRC, WC setup +1212.5 ps, WC hold +80.7 ps, BC setup
+       +1499.7 ps, BC hold +30.7 ps
    * - ``cz_priority_tree``
-     - b494288
+     - bd64dd2
      - 27.8 x 27.8
-     - 0:09:54
-     - 1.78 GB
-     - pass: routed, 0 DRC, WC setup +1051.1 ps, WC hold +70.2 ps, BC setup
-       +1437.1 ps, BC hold +24.2 ps
-   * - ``cz_bucket_bank_group``
-     - 6e6e8e9
-     - 151.5 x 151.5
-     - 0:32:09
-     - 11.92 GB
-     - pass: routed, 0 DRC, WC setup +123.4 ps, WC hold +54.6 ps, BC setup
-       +360.7 ps, BC hold +14.4 ps
-   * - ``cz_overflow_group``
-     - 2dae79d
-     - 99.6 x 99.6
-     - 1:06:45
-     - 12.16 GB
-     - pass: routed, 0 DRC, WC setup +432.4 ps, WC hold +85.8 ps, BC setup
-       +1106.3 ps, BC hold +26.1 ps, 27,599 cells, the same figures as on
-       commit ``6e6e8e9`` (0:43:35, 11.26 GB)
-   * - ``cz_bucket_control``
-     - 41b8a49
-     - 93.2 x 93.2
-     - 0:45:04
-     - 10.05 GB
-     - pass: routed, 0 DRC, WC setup +78.2 ps, WC hold +69.8 ps, BC setup
-       +326.8 ps, BC hold +21.1 ps, 24,979 cells, detailed routing 25 min
-       32 s beside a gate-level build. On the release RTL (commit
-       ``e772286``) it passed with WC setup +66.7 ps, WC hold +70.4 ps, BC
-       setup +328.7 ps and BC hold +21.0 ps
-   * - ``cz_completion_writer``
-     - 2dae79d
-     - 67.9 x 67.9
-     - 0:17:13
-     - 6.14 GB
-     - pass: routed, 0 DRC, WC setup +284.1 ps, WC hold +71.7 ps, BC setup
-       +1073.6 ps, BC hold +27.6 ps, 12,966 cells, the same figures as on
-       commit ``6e6e8e9``. The re-cut's moved-rule count in the completion
-       record came after this run
-   * - ``cz_descriptor_reader``
-     - 1658c7d
-     - 160.4 x 160.4
-     - 1:42:18
-     - 19.44 GB
-     - pass: routed, 0 DRC, WC setup +64.9 ps, WC hold +71.8 ps, BC setup
-       +951.7 ps, BC hold +20.3 ps, without CTS dummy loads, beside small
-       simulation builds. On the release RTL (commit ``80f503c``, with dummy
-       loads) it passed with WC setup +59.9 ps, WC hold +63.8 ps, BC setup
-       +920.9 ps and BC hold +18.1 ps in 1:28:44 and 18.78 GB. The first
-       attempt on the current RTL (commit ``78dba9b``) stopped in clock tree
-       synthesis on a dummy load that detailed placement could not place
+     - 0:03:19
+     - 2.79 GB
+     - pass: routed, 0 DRC, WC setup +1050.5 ps, WC hold +70.8 ps, BC setup
+       +1436.9 ps, BC hold +24.0 ps
    * - ``cz_regs``
-     - 8ef35ff
-     - 45.8 x 45.8
-     - 0:09:18
-     - 4.12 GB
-     - pass: routed, 0 DRC, WC setup +1000.3 ps, WC hold +65.0 ps, BC setup
-       +1409.1 ps, BC hold +18.6 ps
+     - bd64dd2
+     - 47.3 x 47.3
+     - 0:10:59
+     - 4.72 GB
+     - pass: routed, 0 DRC, WC setup +945.8 ps, WC hold +48.8 ps, BC setup
+       +1358.8 ps, BC hold +17.6 ps
+   * - ``cz_hit_counter_bank``
+     - bd64dd2
+     - 54.8 x 54.8
+     - 0:09:50
+     - 5.40 GB
+     - pass: routed, 0 DRC, WC setup +44.9 ps, WC hold +43.1 ps, BC setup
+       +314.4 ps, BC hold +15.7 ps
+   * - ``cz_hit_counter_group``
+     - bd64dd2
+     - 160 x 110
+     - 0:09:15
+     - 6.79 GB
+     - pass: routed, 0 DRC, WC setup +939.5 ps, WC hold +132.4 ps, BC setup
+       +1344.5 ps, BC hold +49.9 ps
+   * - ``cz_completion_writer``
+     - bd64dd2
+     - 71.2 x 71.2
+     - 0:10:46
+     - 6.44 GB
+     - pass: routed, 0 DRC, WC setup +490.7 ps, WC hold +32.8 ps, BC setup
+       +1163.8 ps, BC hold +13.7 ps
+   * - ``cz_update_recut``
+     - bd64dd2
+     - 86.9 x 86.9
+     - 0:12:44
+     - 8.53 GB
+     - pass: routed, 0 DRC, WC setup +647.1 ps, WC hold +63.6 ps, BC setup
+       +1211.9 ps, BC hold +9.7 ps
+   * - ``cz_tree_index``
+     - bd64dd2
+     - 60.5 x 60.5
+     - 0:12:58
+     - 6.51 GB
+     - pass: routed, 0 DRC, WC setup +463.3 ps, WC hold +82.9 ps, BC setup
+       +1097.2 ps, BC hold +10.5 ps
+   * - ``cz_bucket_bank_group``
+     - bd64dd2
+     - 152.6 x 152.6
+     - 0:43:17
+     - 14.16 GB
+     - pass: routed, 0 DRC, WC setup +15.4 ps, WC hold +75.3 ps, BC setup
+       +301.4 ps, BC hold +6.7 ps
+   * - ``cz_bucket_control``
+     - bd64dd2
+     - 94.3 x 94.3
+     - 0:19:31
+     - 10.19 GB
+     - pass: routed, 0 DRC, WC setup +8.2 ps, WC hold +49.4 ps, BC setup
+       +301.8 ps, BC hold +13.2 ps
+   * - ``cz_epoch_ctrl``
+     - bd64dd2
+     - 192 x 370
+     - 0:27:59
+     - 20.23 GB
+     - pass: routed, 0 DRC, WC setup +43.5 ps, WC hold +135.0 ps, BC setup
+       +311.1 ps, BC hold +48.3 ps, second attempt. The first was killed
+       in detailed routing by the OOM killer beside a CI run
    * - ``cz_result_resolver``
      - 5337b56
      - 425 x 370
      - 0:48:06
      - 13.05 GB
-     - pass: routed, 0 DRC, WC setup +493.8 ps, WC hold +74.0 ps, BC setup
+     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +493.8 ps, WC hold +74.0 ps, BC setup
        +1080.5 ps, BC hold +21.7 ps. The wall time adds three runs: to
        global route, the clock tree and global route again with the 70 ps
        hold margin (2,546 and 132 hold buffers), then detailed routing
        (41 min, 0 violations after its third pass) to the end
-   * - ``cz_epoch_ctrl``
-     - 8ef35ff
-     - 192 x 370
-     - 0:31:51
-     - 16.9 GB
-     - pass: routed, 0 DRC, WC setup +101.5 ps, WC hold +55.9 ps, BC setup
-       +347.7 ps, BC hold +18.2 ps
-   * - ``cz_update_front``
-     - 5337b56
-     - 485 x 370
-     - 1:18:21
-     - 15.91 GB
-     - pass: routed, 0 DRC, WC setup +160.1 ps, WC hold +95.7 ps, BC setup
-       +372.4 ps, BC hold +26.6 ps. The wall time adds two runs: to global
-       route, then the clock tree with the 70 ps hold margin (11,677 and 91
-       hold buffers, 60,592 cells) to the end, of which detailed routing
-       took 52 min 38 s and 15.9 GB with six threads
+   * - ``cz_overflow_group``
+     - 2dae79d
+     - 99.6 x 99.6
+     - 1:06:45
+     - 12.16 GB
+     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +432.4 ps, WC hold +85.8 ps, BC setup
+       +1106.3 ps, BC hold +26.1 ps, 27,599 cells, the same figures as on
+       commit ``6e6e8e9`` (0:43:35, 11.26 GB)
    * - ``cz_placement``
      - 650f5c0
      - 87.6 x 87.6
      - 1:48:43
      - 9.28 GB
-     - pass: routed, 0 DRC, WC setup +353.0 ps, WC hold +58.7 ps, BC setup
+     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +353.0 ps, WC hold +58.7 ps, BC setup
        +1056.9 ps, BC hold +17.2 ps
    * - ``cz_update_back``
      - 5765bf6
      - 105.9 x 105.9
      - 1:35:44
      - 11.28 GB
-     - pass: routed, 0 DRC, WC setup +21.7 ps, WC hold +68.5 ps, BC setup
+     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +21.7 ps, WC hold +68.5 ps, BC setup
        +305.9 ps, BC hold +20.6 ps
-   * - ``cz_hit_counter_bank``
-     - 2dae79d
-     - 54.9 x 54.9
-     - 0:10:07
-     - 5.38 GB
-     - pass: routed, 0 DRC, WC setup +61.6 ps, WC hold +64.8 ps, BC setup
-       +316.0 ps, BC hold +23.5 ps, 8,995 cells. On commit ``3517b04``
-       (10,312 cells, before the review changes) it passed with +57.9,
-       +61.1, +313.1 and +22.4 ps. The bank held its RAM groups until commit
-       ``106fde9``, and in that form global placement did not converge. The
-       wider memory ID of the re-cut came after the run on ``2dae79d``
-   * - ``cz_update_recut``
-     - 3f91cd1
-     - 86.9 x 86.9
-     - 0:24:38
-     - 8.60 GB
-     - pass: routed, 0 DRC, WC setup +648.4 ps, WC hold +64.7 ps, BC setup
-       +1212.2 ps, BC hold +16.7 ps, 19,685 cells, on the sequencer's final
-       files
-   * - ``cz_hit_counter_group``
-     - 106fde9
-     - 160 x 110
-     - 0:16:25
-     - 5.65 GB
-     - pass: routed, 0 DRC, WC setup +940.8 ps, WC hold +122.6 ps, BC setup
-       +1345.8 ps, BC hold +50.6 ps, 3,835 cells with 16 macros. The wall
-       time adds two runs: to global route, then detailed routing (13 min 2 s,
-       three threads) to the end
+   * - ``cz_update_front``
+     - 5337b56
+     - 485 x 370
+     - 1:18:21
+     - 15.91 GB
+     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +160.1 ps, WC hold +95.7 ps, BC setup
+       +372.4 ps, BC hold +26.6 ps. The wall time adds two runs: to global
+       route, then the clock tree with the 70 ps hold margin (11,677 and 91
+       hold buffers, 60,592 cells) to the end, of which detailed routing
+       took 52 min 38 s and 15.9 GB with six threads
+   * - ``cz_descriptor_reader``
+     - 1658c7d
+     - 160.4 x 160.4
+     - 1:42:18
+     - 19.44 GB
+     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +64.9 ps, WC hold +71.8 ps, BC setup
+       +951.7 ps, BC hold +20.3 ps, without CTS dummy loads, beside small
+       simulation builds. On the release RTL (commit ``80f503c``, with dummy
+       loads) it passed with WC setup +59.9 ps, WC hold +63.8 ps, BC setup
+       +920.9 ps and BC hold +18.1 ps in 1:28:44 and 18.78 GB. The first
+       attempt on the current RTL (commit ``78dba9b``) stopped in clock tree
+       synthesis on a dummy load that detailed placement could not place
 
 Changes that keep the logic
 ---------------------------
@@ -1021,35 +999,40 @@ a path from one unit through the top's own logic into another appears
 under two pairs.
 
 The table gives the last runs of ``make synth-top`` on the 8-core, 23 GiB
-build machine. The ``min`` run is on commit ``b23f8aa``, started with no
-unit netlist, beside the port-path survey of the layout tops and the builds
-of other work (load average near 28). The two ``default`` runs are on the
-release 1.0 RTL (commit ``a9a8241``, whose RTL is that of ``106fde9``) and
-on the current RTL (commit ``a24fa15``, after the review changes), each
-started with no unit netlist beside other builds (load average near 29,
-and a CI run on the same cores for the second). Synthesis is the sum of the
-Yosys steps of every unit and the top's own logic, with the wall time of
-each as ``/usr/bin/time`` gives it. No Yosys step took more than 263 MiB at
-``min`` or 288 MB at ``default``. OpenSTA memory is the peak resident size
-that ``/usr/bin/time`` reports.
+build machine. The ``min`` run is on commit ``b23f8aa``, before the re-cut,
+started with no unit netlist beside other builds (load average near 28).
+The ``default`` runs are on the release 1.0 RTL (commit ``a9a8241``) and on
+commit ``bd64dd2``, whose RTL is the current RTL with the re-cut. The
+second was started with no unit netlist beside a layout run and the
+gate-level checks. Synthesis is the sum of the Yosys steps of every unit
+and the top's own logic, with the wall time of each as ``/usr/bin/time``
+gives it. OpenSTA memory is the peak resident size that ``/usr/bin/time``
+reports.
 
 ===============================  ======================  ======================  ======================
-figure                           ``min``                 ``default``, release    ``default``, current
+figure                           ``min``, ``b23f8aa``    ``default``, release    ``default``, ``bd64dd2``
 ===============================  ======================  ======================  ======================
-cells (of them macros)           820,258 (687)           2,319,958 (1,199)       2,310,774 (1,199)
-flops                            121,475                 312,343                 312,496
-unit instances                   41                      137                     137
-cells of the top's own logic     10,951                  15,461                  15,481
-synthesis, all units             1,099 s                 1,570 s                 1,339 s
-OpenSTA                          293 s, 3.0 GiB          1,097 s, 8.3 GiB        821 s, 8.3 GiB
-whole run                        23 min 17 s             44 min 37 s             36 min 10 s
-second run, every unit reused    not run                 not run                 not run
-worst internal path              +293.7 ps               +285.7 ps               +556.9 ps
-worst path through a unit port   +276.0 ps               +390.7 ps               +942.7 ps
+cells (of them macros)           820,258 (687)           2,319,958 (1,199)       2,877,257 (1,343)
+flops                            121,475                 312,343                 380,242
+unit instances                   41                      137                     156
+cells of the top's own logic     10,951                  15,461                  75,919
+synthesis, all units             1,099 s                 1,570 s                 940 s
+OpenSTA                          293 s, 3.0 GiB          1,097 s, 8.3 GiB        768 s, 10.3 GiB
+whole run                        23 min 17 s             44 min 37 s             about 32 min
+worst internal path              +293.7 ps               +285.7 ps               +665.0 ps
+worst path through a unit port   +276.0 ps               +390.7 ps               +659.0 ps
 worst path out of a macro        +2389.3 ps              +2389.0 ps              +2389.0 ps
-worst top input, top output      +276.0 ps, +1178.4 ps   +390.7 ps, +1178.4 ps   +942.7 ps, +1178.4 ps
+worst top input, top output      +276.0 ps, +1178.4 ps   +390.7 ps, +1178.4 ps   +659.0 ps, +1133.9 ps
 endpoints within 100 ps          none                    none                    none
 ===============================  ======================  ======================  ======================
+
+The top's own logic grew from 15,481 to 75,919 cells with the re-cut.
+Most of the growth is ``AO22x1`` and ``AO32x1`` cells (26,406 of them),
+which fits the merge of the returned re-cut words of every tree, but the
+source was not traced. At ``bd64dd2`` the worst internal path runs from
+``lookup_head_q`` of the update engine's back end to the epoch
+controller, and the worst port path from ``m_axi_rvalid`` to the
+descriptor buffer count.
 
 No path misses the 3.0 ns clock and no endpoint comes within 100 ps of it
 in any run, so no RTL was changed for timing. Before the review changes
@@ -1059,12 +1042,11 @@ net of it (30 loads, 136 fF) with a single ``HB1xp67`` hold buffer, which
 takes 1,328 ps alone. The config lets the HB cells through the dont-use
 list for hold repair (see Constraints), so synthesis uses them too. With
 the injection mask built without the write enable, that net no longer
-reaches the write data pins, and the worst internal path of the current
-RTL runs in the resolver from the write queue's ``count_q[1]`` to
-``read_address_s1`` (+556.9 ps). The worst path through a unit port ran
-from ``m_axi_rvalid`` into the descriptor buffer's register files, and on
-the current RTL runs from ``m_axi_rdata`` to the same register files
-(+942.7 ps). The worst path out of a macro runs from a hit counter register
+reaches the write data pins, and on commit ``a24fa15`` (before the re-cut)
+the worst internal path ran in the resolver from the write queue's
+``count_q[1]`` to ``read_address_s1`` (+556.9 ps) and the worst path
+through a unit port from ``m_axi_rdata`` to the descriptor buffer's
+register files (+942.7 ps). The worst path out of a macro runs from a hit counter register
 file to its read decode. At ``min`` the worst path between two units runs
 from the update back end's ``lookup_head_q`` into the epoch controller's
 free list RAM (+736.3 ps), and every other path between units has more

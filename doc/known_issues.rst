@@ -427,14 +427,16 @@ Physical
 
 - A flat ``make synth`` of the whole design does not finish on the build
   machine, so the whole design is timed from its linked unit netlists
-  (``make synth-top``), where no path misses 3.0 ns. The ``default`` runs
-  are on the release 1.0 RTL (commit ``a9a8241``, +285.7 ps worst internal
-  path) and on the current RTL (commit ``a24fa15``, +556.9 ps). The ``min``
-  run (commit ``b23f8aa``) predates the split of the hit
-  counter bank from its RAM groups, the bounded scrub loop of
-  ``cz_bucket_control``, the ECC event merge and the register and
-  descriptor reader fixes, and the whole design has not been timed at
-  ``max``.
+  (``make synth-top``), where no path misses 3.0 ns at ``default`` on
+  commit ``bd64dd2`` (+665.0 ps worst internal path). The ``min`` run
+  (commit ``b23f8aa``) predates the re-cut and the split of the hit
+  counter bank from its RAM groups, and the whole design has not been
+  timed at ``max``.
+- The top's own logic grew from 15,481 to 75,919 cells at ``default`` with
+  the re-cut (``make synth-top``, commit ``bd64dd2``), most of it
+  ``AO22x1`` and ``AO32x1`` cells. The merge of the re-cut words of every
+  tree is the likely source, but it was not traced, and no cheaper merge
+  has been tried.
 - At the maximum build only ``cz_bucket_bank_group``, ``cz_placement`` and
   the two parts of the overflow array have been synthesized, each meeting
   3.0 ns between flops. ``cz_tree_index``, ``cz_bucket_control``,
@@ -471,18 +473,19 @@ Physical
   macros, so each bank's address register drives 20 macro pins, above the 16
   aimed at. The bank group meets 3.0 ns there at synthesis (+913.3 ps
   between flops), but it has not been placed.
-- All sixteen layout tops passed ``make pnr-check`` on the release 1.0
-  RTL, but the review changes after the release (named constants, flop
-  enables, the injection mask and the bucket scrub mask) touch the files
-  of twelve of them. ``cz_bucket_control`` (commit ``41b8a49``, before the
-  write queue took its depth as a parameter with the same logic) and
-  ``cz_descriptor_reader`` (commit ``1658c7d``, second attempt, without
-  clock tree dummy loads) passed again, and so did ``cz_hit_counter_bank``,
-  ``cz_overflow_group`` and ``cz_completion_writer`` (commit ``2dae79d``).
-  The other seven changed tops were not laid out again before the re-cut
-  changed their files (below). ``cz_epoch_ctrl`` passed before the hold
-  margin of the macro tops was raised from 20 to 70 ps and has not been
-  run with it.
+- Eleven of the seventeen layout tops pass ``make pnr-release`` on commit
+  ``bd64dd2``, with the current RTL and port budgets.
+  ``cz_result_resolver``, ``cz_overflow_group``, ``cz_placement``,
+  ``cz_update_back``, ``cz_update_front`` and ``cz_descriptor_reader``
+  have not been laid out with the current port budgets, and all but the
+  overflow group not on the RTL with the re-cut either, because their
+  layouts take 1 to 2 hours each, one at a time, and did not fit beside the
+  other runs. Their last passing runs used the earlier SDC (Implementation,
+  Layout results), so the block has no complete layout sign-off.
+- ``cz_bucket_control`` passes with +8.2 ps and ``cz_bucket_bank_group``
+  with +15.4 ps of WC setup slack (``make pnr-release``, commit
+  ``bd64dd2``), and their worst BC hold slacks are +13.2 ps and +6.7 ps.
+  The margins are thin, and the paths were not examined.
 - Detailed routing time and memory grow with die area, not thread count,
   and the macro tops have dies sized to their RAM arrays (up to about eight
   times the area of the bucket bank group). On one thread the epoch
@@ -519,7 +522,10 @@ Physical
   of the boundary.
 - On the build machine ``oom_score_adj`` cannot be set below 0, so a layout
   cannot be shielded from the kernel's OOM killer, and one layout at a time
-  with nothing else above a few GB is the only safe way to route.
+  with nothing else above a few GB is the only safe way to route. The first
+  run of ``cz_epoch_ctrl`` on commit ``bd64dd2`` was killed in detailed
+  routing beside a ``bash .ci/run`` run, and ``make pnr-release`` reported
+  the top as failed.
 - The clock tree options cannot buffer macro clock pins like flop clusters,
   because ``-macro_clustering_size 1`` stops OpenROAD 26Q2 clock tree
   synthesis with a segmentation fault and the other options gave a larger
@@ -528,25 +534,16 @@ Physical
 - The gate-level checks cover only the ``min`` build and one random mix
   (seed 2202, 200 commands), because no other build has been synthesized at
   gate level. ``make gate-reset`` and ``make gate-test`` pass on commit
-  ``f6ea58c``, whose RTL has the logic of the current RTL.
+  ``bd64dd2``.
 - ``make gate-test`` links the ten largest units as Verilator libraries
   (``--lib-create``), whose wrappers pass values across the unit boundaries
   on clock, reset and input changes instead of in one scheduled model. The
-  random mix on the netlist ends at cycle 38,574 with the same counts as on
-  the RTL.
-- The SDC's port delays (1,200 ps maximum, 100 ps minimum) are assumptions,
-  not figures from a neighbouring block.
-- The re-cut changed the files of ten layout tops (``cz_tree_index``,
-  ``cz_bucket_bank_group``, ``cz_bucket_control``, ``cz_descriptor_reader``,
-  ``cz_regs``, ``cz_result_resolver``, ``cz_epoch_ctrl``,
-  ``cz_update_front``, ``cz_placement`` and ``cz_update_back``), and the
-  package change reaches the completion writer (the moved-rule count) and
-  the hit counter bank (the wider memory ID). These have not been laid out
-  on the re-cut RTL. ``cz_update_recut`` passed on its final files, and
-  ``cz_hit_counter_bank``, ``cz_overflow_group`` and
-  ``cz_completion_writer`` passed on the RTL just before the re-cut
-  (Implementation, Layout results).
-- ``make synth-top`` and the gate-level checks (``make gate-synth``,
-  ``gate-reset``, ``gate-test``) have not been run on the RTL with the
-  re-cut, so the whole design with the spare tree has not been timed, and
-  the spare's memory cost has not been measured.
+  random mix on the netlist of commit ``bd64dd2`` ends at cycle 38,574 with
+  9,223 lookups and 211 completions checked. The same run on that RTL was
+  not repeated, so the counts were compared with the RTL only on commit
+  ``f6ea58c``, where they matched.
+- The SDC's port delays (1,200 ps maximum, and a hold budget of 50 ps
+  that the driving side must hold and the receiving side may count on) are
+  assumptions, not figures from a neighbouring block. No run times hold
+  across a unit boundary on the linked netlist, so the boundaries rest on
+  the budgets adding up.

@@ -1258,12 +1258,8 @@ pass, so the other-lane retry is a cover point rather than a check.
 ``recut_ecc`` and ``recut_scrub`` keep the lookups away from the planted
 leaves, so that the planted words decide no result.
 
-None of these runs has yet run against a block that implements the
-re-cut. Against one that refuses every re-cut with BAD_COMMAND, the
-minimum-build runs and ``recut_scrub_default_jonquil`` and
-``recut_time_default_oxlip`` were run and fail at their first re-cut or
-at the first read of RECUT, which that block does not map. ``recut_max`` has been compiled with
-``verilator --lint-only`` at the maximum build but not built or run.
+Every run of the table passes in the regression of ``bash .ci/run`` on
+commit ``ada8c3e``, ``recut_max`` included.
 
 Specification rules without stimulus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2836,27 +2832,27 @@ a loaded machine. The effect on the whole regression has not been measured.
 
 The re-cut tests add 15 runs and ``hazard_drain_reuse_default_primrose``
 one more, and the three random mixes of the default, minimum and maximum
-builds gain one to three re-cut batches each. Their cost has not been
-measured on a block that runs re-cuts. On the block they were written
-against, which refuses every re-cut with BAD_COMMAND, plain runs through
-``JOBS=2 dv/run_list.sh`` under a load average near 20 took these CPU
-seconds:
+builds gain one to three re-cut batches each. In the coverage regression
+of ``bash .ci/run`` on commit ``ada8c3e`` (``JOBS=5``, beside a layout
+run) they took these CPU seconds:
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - CPU seconds
-   * - ``hazard_drain_reuse_default_primrose``
-     - 102.7
    * - ``recut_scrub_default_jonquil`` (a full tree of 8,192 rules)
-     - 121.8
-   * - ``recut_time_default_oxlip`` with 8,192 rules, before it was cut to 2,048
-     - 77.4
+     - 219.2
    * - ``recut_batch_min_catkin``, most of it in 16,500 filler modifies
-     - 112.5
+     - 139.9
+   * - ``hazard_drain_reuse_default_primrose``
+     - 125.6
+   * - ``recut_time_default_oxlip`` (2,048 rules)
+     - 67.6
+   * - ``recut_reset_min_kale``
+     - 33.0
    * - each other minimum-build re-cut run
-     - 3 to 6
+     - 6.5 to 14.0
 
 A re-cut of R rules may take up to 48 x R + 4 x LEAVES + 1,024 cycles,
 and the default build simulates about 2,300 cycles per CPU second, so the
@@ -2868,7 +2864,8 @@ random mixes space their re-cut batches to stay within about 1.5 times
 their earlier run time. That figure is an estimate from the bound, and
 neither it nor the effect on the whole regression has been measured.
 
-No test, run, mutant or target was dropped to save time, and no stimulus
-was shortened. The largest remaining duplicate is the mutants' own plain
+No test, run, mutant or target was dropped to save time. The stimulus of
+the default-build re-cut runs is reduced and the random mixes space their
+re-cut batches, as described above (Known issues). The largest remaining duplicate is the mutants' own plain
 build of five benches that the coverage regression also builds (Known
 issues).

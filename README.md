@@ -146,8 +146,10 @@ on the PATH.
 ## Release 1.0
 
 Release 1.0 is the RTL of commit `106fde9`, unchanged through commit
-`a9a8241`. On that RTL every layout top passes `make pnr-check` (Place and
-route, below, gives the commit of each run, whose files differ from the
+`a9a8241`. On that RTL every layout top passed `make pnr-check` with the
+SDC of that time, whose minimum port delays were positive on both sides of
+every port (Implementation, Layout results, gives the commit of each run,
+whose files differ from the
 release at most in the shared package `cz_acl_pkg`), the default build has
 no failing path in `make synth-top`, `make gate-reset` and `make gate-test`
 pass on the minimum-build netlist, and `bash .ci/run` passes. Every item of
@@ -160,46 +162,43 @@ a physical figure.
 ## Measured results
 
 Every figure below was printed by the named make target on the commit given.
-The simulation figures are from the regression of `bash .ci/run` (`make
-coverage`, whose runs give the same results as the plain builds of the named
-targets), except the rows of commit `e1f713b`, which come from plain builds
-of the named targets on the RTL with the re-cut. The RTL has changed since commit `253ab84` in the ECC report
-counting, the ring fetch start, the reset of the counter results, the hit
-counter partition, the bucket scrub loop and the review changes after
-release 1.0. Each test of the first table fails when its target is missed,
-and every test below passed again in the `bash .ci/run` run on commit
-`a24fa15`, whose RTL has the logic of the current RTL (a later commit only
-moved three widths into the package, Implementation, Changes that keep the
-logic). The figures in rows marked `253ab84` were not taken
-again. The targets are the requirements' figures.
+The simulation figures of commit `ada8c3e` come from the regression of
+`bash .ci/run` on that commit (`make coverage`, whose runs give the same
+results as the plain builds of the named targets), and its RTL is the
+current RTL. The single-command figure of commit `bd64dd2` comes from a
+plain build of the same RTL. Each test of the first table fails when its
+target is missed. The Murphi row is from commit `f75b554`, whose models
+predate the re-cut model, and was not taken again. What has not run on the
+current RTL is listed once, in the Known issues (Physical). The targets are
+the requirements' figures.
 
 | target | required | measured | commit | make target |
 |---|---|---|---|---|
-| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 116,083 lookups in 61,911 cycles on two lanes at 15 in 16, both lanes taken in all 54,419 cycles both offered, `acl_parser_ready` never low outside reset, 0 off 24 cycles | `e1f713b` | `make test-top-update_rate_mix` |
-| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 18.83 cycles per accepted update (3,287 inserts, deletes and modifies completed OK, commits not counted), 15.11 cycles per command | `e1f713b` | `make test-top-update_rate_mix` |
-| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 19.54 cycles per accepted update (3,254 completed OK), 15.52 cycles per command | `e1f713b` | `make test-top-update_rate_mix_latency` |
-| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 42, mean 26.8 cycles over 33 batches | `e1f713b` | `make test-top-update_rate_mix` |
-| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 39, mean 30.2 cycles over 29 batches | `e1f713b` | `make test-top-update_rate_mix_latency` |
-| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 32 cycles over 128 batches, each batch end aimed at the worst of 32 idle phases (64 of 64 aligned at the default build, 62 of 64 at the minimum) | `e1f713b` | `make test-top-r7_adversarial_idle` |
-| Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `e1f713b` | `make test-top-table1_placement` |
-| re-cut time under 15-in-16 lookup load (interface specification, Re-cut) | at most 48 x R + 4 x LEAVES + 1,024 cycles for R rules | 2,048 rules in 54,787 cycles (26.8 per rule) against 101,376 at the default build, 512 rules in 14,017 cycles against 25,856 at the minimum build, both counted from the descriptor's arrival | `e1f713b` | `make test-top-recut_time` |
-| σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `253ab84` | `make unit-placement` |
-| RTL lines hit by the regression | at least 90% | 2,750 of 2,755 (99.8%) | `a24fa15` | `make coverage` |
-| RTL branches hit by the regression | at least 90% | 3,125 of 3,139 (99.6%) | `a24fa15` | `make coverage` |
-| cover point bins of the test plan | every bin not waived as unreachable | 160 hit, 22 waived as unreachable with a reason | `a24fa15` | `make coverage` |
-| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving | `a24fa15` | `make mutants` |
-| CI wall time | about 30 minutes (the requirements' aim), and within 100 minutes on two cores | eight cores: 37 min 59 s, passing, 14,428 CPU seconds, beside a `make synth-top` run (`a24fa15`). Two cores: 64 min 30 s, passing, 7,710 CPU seconds (`a1e68e4`) | `a24fa15`, `a1e68e4` | `bash .ci/run` |
+| lookups per cycle, every result at exactly 24 cycles while updates run | 2 | 116,083 lookups in 61,911 cycles on two lanes at 15 in 16, both lanes taken in all 54,419 cycles both offered, `acl_parser_ready` never low outside reset, 0 off 24 cycles | `ada8c3e` | `make test-top-update_rate_mix` |
+| sustained update rate over 4,096 commands in batches of 1 to 256, host memory latency 1 to 6 cycles | at most 40 cycles per update | 18.83 cycles per accepted update (3,287 inserts, deletes and modifies completed OK, commits not counted), 15.11 cycles per command | `ada8c3e` | `make test-top-update_rate_mix` |
+| sustained update rate as above, host memory latency 300 cycles | at most 40 cycles per update | 19.54 cycles per accepted update (3,254 completed OK), 15.52 cycles per command | `ada8c3e` | `make test-top-update_rate_mix_latency` |
+| batch visibility after the batch's last lane write, latency 1 to 6 cycles | within 64 cycles | worst 42, mean 26.8 cycles over 33 batches | `ada8c3e` | `make test-top-update_rate_mix` |
+| batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 39, mean 30.2 cycles over 29 batches | `ada8c3e` | `make test-top-update_rate_mix_latency` |
+| batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 32 cycles over 128 batches, each batch end aimed at the worst of 32 idle phases (64 of 64 aligned at the default build, 62 of 64 at the minimum) | `ada8c3e` | `make test-top-r7_adversarial_idle` |
+| Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `ada8c3e` | `make test-top-table1_placement` |
+| re-cut time under 15-in-16 lookup load (interface specification, Re-cut) | at most 48 x R + 4 x LEAVES + 1,024 cycles for R rules with scrubbing off, 80 x R + 4 x LEAVES + 1,040 with scrubbing on | scrubbing off: 2,048 rules in 54,787 cycles (26.8 per rule) against 101,376 at the default build, 512 rules in 14,017 cycles against 25,856 at the minimum build. SCRUB_INTERVAL 0, both lanes idle in the same cycle: 200 rules in 16,894 cycles against 19,088 (default) and 9,674 against 17,296 (minimum). All counted from the descriptor's arrival | `ada8c3e` | `make test-top-recut_time` |
+| σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `ada8c3e` | `make unit-placement` |
+| RTL lines hit by the regression | at least 90% | 99.8% | `ada8c3e` | `make coverage` |
+| RTL branches hit by the regression | at least 90% | 99.5% | `ada8c3e` | `make coverage` |
+| cover point bins of the test plan | every bin not waived as unreachable | 175 hit, 22 waived as unreachable with a reason | `ada8c3e` | `make coverage` |
+| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving | `ada8c3e` | `make mutants` |
+| CI wall time | about 30 minutes (the requirements' aim), and within 100 minutes on two cores | eight cores with `JOBS=5`, beside a layout run: 45 min 49 s, passing (coverage 2,750 s, mutants 1,875 s, formal 542 s, elab 264 s, lint 31 s) (`ada8c3e`). Two cores: 64 min 30 s, passing, 7,710 CPU seconds (`a1e68e4`, before the re-cut) | `ada8c3e`, `a1e68e4` | `bash .ci/run` |
 
 Further figures have no target.
 
 | figure | measured | commit | make target |
 |---|---|---|---|
-| commit written to the ring with its batch, some behind full batches | worst 42 cycles from the batch's last lane push to the epoch flip over 52 batches | `253ab84` | `make test-top-commit_latency` |
-| completion backpressure, write latency 1,200 cycles and B responses 200 cycles apart | longest stall with commands waiting 823 cycles (min) and 807 (default), 8 write bursts outstanding, every completion and lookup checked | `253ab84` | `make test-top-completion_backpressure` |
+| commit written to the ring with its batch, some behind full batches | worst 42 cycles from the batch's last lane push to the epoch flip over 52 batches | `ada8c3e` | `make test-top-commit_latency` |
+| completion backpressure, write latency 1,200 cycles and B responses 200 cycles apart | longest stall with commands waiting 823 cycles (min) and 807 (default), 8 write bursts outstanding, every completion and lookup checked | `ada8c3e` | `make test-top-completion_backpressure` |
 | single-command batches, each lane idle one cycle in 16 at its own random place, host memory latency 1 to 6 cycles | 49.9 cycles per batch of one random update and its commit over 200 batches, refused updates (27) counted, worst visibility 44 cycles (design review finding R6). Four more seeds run by hand gave 50.0 to 51.2 | `bd64dd2` | `make test-top-r6_single_batches` |
-| corrected-error interrupts from planted errors in consecutive hit counter words | one scrub interval apart at 256 (the reset value), 37 and 0 (one word per cycle) cycles | `253ab84` | `make test-top-scrub_interval` |
-| random mix at the minimum build, filled past capacity | live-rule peak 852, 598 FULL rejects, 39 overflow placements (13 spilled from a full leaf), 127 of 128 leaves full at some time | `253ab84` | `make test-top-random_mix` |
-| random mix at the maximum build, insert-only fill then 600 mixed commands | live-rule peak 4,161, 140 CPU seconds | `253ab84` | `make test-top-random_mix` |
+| corrected-error interrupts from planted errors in consecutive hit counter words | one scrub interval apart at 256 (the reset value), 37 and 0 (one word per cycle) cycles | `ada8c3e` | `make test-top-scrub_interval` |
+| random mix at the minimum build, filled past capacity | live-rule peak 852, 601 FULL rejects, 39 overflow placements (15 spilled from a full leaf) | `ada8c3e` | `make test-top-random_mix` |
+| random mix at the maximum build, insert-only fill then 600 mixed commands | live-rule peak 4,161, 272.9 CPU seconds in the coverage regression | `ada8c3e` | `make test-top-random_mix` |
 | Murphi models of the epoch protocol and the six-stage update pipeline | pass, 2,098,284 states in 144 s and 727,121 states in 167 s at a load average near 28, and every hazard copy gives its counterexample | `f75b554` | `make model`, `make model-hazards` |
 
 ## Place and route
@@ -216,43 +215,37 @@ WC and BC corners.
 
 | top | result | setup slack, WC and BC | hold slack, WC and BC | make target |
 |---|---|---|---|---|
-| `cz_tree_index` | pass, routed with 0 DRC | +556.9 ps, +1154.8 ps | +36.9 ps, +22.9 ps | `make pnr PNR_TOP=cz_tree_index`, `make pnr-check` |
-| `cz_key_intake` | pass, routed with 0 DRC | +1194.8 ps, +1479.9 ps | +82.6 ps, +30.7 ps | `make pnr PNR_TOP=cz_key_intake`, `make pnr-check` |
-| `cz_priority_tree` | pass, routed with 0 DRC | +1051.1 ps, +1437.1 ps | +70.2 ps, +24.2 ps | `make pnr PNR_TOP=cz_priority_tree`, `make pnr-check` |
-| `cz_regs` | pass, routed with 0 DRC, commit `8ef35ff` | +1000.3 ps, +1409.1 ps | +65.0 ps, +18.6 ps | `make pnr PNR_TOP=cz_regs`, `make pnr-check` |
-| `cz_bucket_control` | pass, routed with 0 DRC, commit `41b8a49` (after the review changes) | +78.2 ps, +326.8 ps | +69.8 ps, +21.1 ps | `make pnr PNR_TOP=cz_bucket_control`, `make pnr-check` |
-| `cz_completion_writer` | pass, routed with 0 DRC, commit `2dae79d` | +284.1 ps, +1073.6 ps | +71.7 ps, +27.6 ps | `make pnr PNR_TOP=cz_completion_writer`, `make pnr-check` |
-| `cz_result_resolver` | pass, routed with 0 DRC, commit `5337b56` | +493.8 ps, +1080.5 ps | +74.0 ps, +21.7 ps | `make pnr PNR_TOP=cz_result_resolver`, `make pnr-check` |
-| `cz_epoch_ctrl` | pass, routed with 0 DRC, commit `8ef35ff` | +101.5 ps, +347.7 ps | +55.9 ps, +18.2 ps | `make pnr PNR_TOP=cz_epoch_ctrl`, `make pnr-check` |
-| `cz_placement` | pass, routed with 0 DRC, commit `650f5c0` | +353.0 ps, +1056.9 ps | +58.7 ps, +17.2 ps | `make pnr PNR_TOP=cz_placement`, `make pnr-check` |
-| `cz_bucket_bank_group` | pass, routed with 0 DRC, commit `6e6e8e9` | +123.4 ps, +360.7 ps | +54.6 ps, +14.4 ps | `make pnr PNR_TOP=cz_bucket_bank_group`, `make pnr-check` |
-| `cz_overflow_group` | pass, routed with 0 DRC, commit `2dae79d` | +432.4 ps, +1106.3 ps | +85.8 ps, +26.1 ps | `make pnr PNR_TOP=cz_overflow_group`, `make pnr-check` |
-| `cz_update_back` | pass, routed with 0 DRC, commit `5765bf6` | +21.7 ps, +305.9 ps | +68.5 ps, +20.6 ps | `make pnr PNR_TOP=cz_update_back`, `make pnr-check` |
-| `cz_hit_counter_bank` | pass, routed with 0 DRC, commit `2dae79d` | +61.6 ps, +316.0 ps | +64.8 ps, +23.5 ps | `make pnr PNR_TOP=cz_hit_counter_bank`, `make pnr-check` |
-| `cz_hit_counter_group` | pass, routed with 0 DRC, commit `106fde9` | +940.8 ps, +1345.8 ps | +122.6 ps, +50.6 ps | `make pnr PNR_TOP=cz_hit_counter_group`, `make pnr-check` |
-| `cz_descriptor_reader` | pass, routed with 0 DRC, commit `1658c7d` (after the review changes) | +64.9 ps, +951.7 ps | +71.8 ps, +20.3 ps | `make pnr PNR_TOP=cz_descriptor_reader`, `make pnr-check` |
-| `cz_update_front` | pass, routed with 0 DRC, commit `5337b56` | +160.1 ps, +372.4 ps | +95.7 ps, +26.6 ps | `make pnr PNR_TOP=cz_update_front`, `make pnr-check` |
-| `cz_update_recut` | pass, routed with 0 DRC, commit `3f91cd1` (its final files) | +648.4 ps, +1212.2 ps | +64.7 ps, +16.7 ps | `make pnr PNR_TOP=cz_update_recut`, `make pnr-check` |
+| `cz_key_intake` | pass, routed with 0 DRC, commit `bd64dd2` | +1212.5 ps, +1499.7 ps | +80.7 ps, +30.7 ps | `make pnr-release`, `make pnr-check` |
+| `cz_priority_tree` | pass, routed with 0 DRC, commit `bd64dd2` | +1050.5 ps, +1436.9 ps | +70.8 ps, +24.0 ps | `make pnr-release`, `make pnr-check` |
+| `cz_regs` | pass, routed with 0 DRC, commit `bd64dd2` | +945.8 ps, +1358.8 ps | +48.8 ps, +17.6 ps | `make pnr-release`, `make pnr-check` |
+| `cz_hit_counter_bank` | pass, routed with 0 DRC, commit `bd64dd2` | +44.9 ps, +314.4 ps | +43.1 ps, +15.7 ps | `make pnr-release`, `make pnr-check` |
+| `cz_hit_counter_group` | pass, routed with 0 DRC, commit `bd64dd2` | +939.5 ps, +1344.5 ps | +132.4 ps, +49.9 ps | `make pnr-release`, `make pnr-check` |
+| `cz_completion_writer` | pass, routed with 0 DRC, commit `bd64dd2` | +490.7 ps, +1163.8 ps | +32.8 ps, +13.7 ps | `make pnr-release`, `make pnr-check` |
+| `cz_update_recut` | pass, routed with 0 DRC, commit `bd64dd2` | +647.1 ps, +1211.9 ps | +63.6 ps, +9.7 ps | `make pnr-release`, `make pnr-check` |
+| `cz_tree_index` | pass, routed with 0 DRC, commit `bd64dd2` | +463.3 ps, +1097.2 ps | +82.9 ps, +10.5 ps | `make pnr-release`, `make pnr-check` |
+| `cz_bucket_bank_group` | pass, routed with 0 DRC, commit `bd64dd2` | +15.4 ps, +301.4 ps | +75.3 ps, +6.7 ps | `make pnr-release`, `make pnr-check` |
+| `cz_bucket_control` | pass, routed with 0 DRC, commit `bd64dd2` | +8.2 ps, +301.8 ps | +49.4 ps, +13.2 ps | `make pnr-release`, `make pnr-check` |
+| `cz_epoch_ctrl` | pass, routed with 0 DRC, commit `bd64dd2`, second attempt (the first was killed in detailed routing by the OOM killer) | +43.5 ps, +311.1 ps | +135.0 ps, +48.3 ps | `make pnr-release`, `make pnr-check` |
+| `cz_result_resolver` | not laid out with the current SDC or RTL. Its last pass was on commit `5337b56`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_result_resolver`, `make pnr-check` |
+| `cz_overflow_group` | not laid out with the current SDC or RTL. Its last pass was on commit `2dae79d`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_overflow_group`, `make pnr-check` |
+| `cz_placement` | not laid out with the current SDC or RTL. Its last pass was on commit `650f5c0`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_placement`, `make pnr-check` |
+| `cz_update_back` | not laid out with the current SDC or RTL. Its last pass was on commit `5765bf6`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_update_back`, `make pnr-check` |
+| `cz_update_front` | not laid out with the current SDC or RTL. Its last pass was on commit `5337b56`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_update_front`, `make pnr-check` |
+| `cz_descriptor_reader` | not laid out with the current SDC or RTL. Its last pass was on commit `1658c7d`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_descriptor_reader`, `make pnr-check` |
 
-Every top was routed and checked on the release 1.0 RTL, on files that
-differ from it at most in the shared package, and doc/implementation.rst
-gives the die, wall time and memory of each run. The review changes after
-the release touched the files of twelve tops, and five of them were laid
-out again after those changes: `cz_bucket_control` (commit `41b8a49`),
-`cz_descriptor_reader` (commit `1658c7d`, without clock tree dummy loads),
-and `cz_hit_counter_bank`, `cz_overflow_group` and `cz_completion_writer`
-(commit `2dae79d`, the RTL just before the re-cut). The re-cut added the
-layout top `cz_update_recut`, which passed on its final files, and changed
-the files of ten other tops, which have not been laid out on the re-cut RTL
-(Known issues).
+The rows marked `bd64dd2` ran on the current RTL and constraints (later
+commits change tests and documents only), one top at a time through `make
+pnr-release`, and Implementation, Layout results, gives the die, wall
+time and memory of each. The six tops without a figure have not been laid
+out with the current port budgets, and five of them not on the RTL with the
+re-cut either (Known issues, Physical).
 
 The gate-level checks run on the netlist of the whole design at the minimum
-build (851,818 cells, `make gate-synth`, commit `f6ea58c`, the current
-RTL). On the release 1.0 RTL (commit `106fde9`, 841,216 cells) both checks
-passed with the same counts. `make gate-reset` passes (every control output known for 200 cycles
-after reset from X, in Icarus), and `make gate-test` passes (the random mix
-with seed 2202 and 200 commands, 9,223 lookups and 211 completions checked
-against the reference model, the same counts as on the RTL).
+build (1,165,533 cells, `make gate-synth`, commit `bd64dd2`). `make
+gate-reset` passes (every control output known for 200 cycles after reset
+from X, in Icarus), and `make gate-test` passes (the random mix with seed
+2202 and 200 commands, 9,223 lookups and 211 completions checked against
+the reference model, ending at cycle 38,574).
 
 ## Synthesis and timing
 
@@ -264,8 +257,8 @@ the placement have been synthesized.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,310,774 cells (1,199 macros), worst internal path +556.9 ps, worst path through a unit port +942.7 ps, no endpoint within 100 ps, commit `a24fa15` (current RTL). On the release 1.0 RTL (commit `a9a8241`): 2,319,958 cells, +285.7 ps and +390.7 ps | `make synth-top` |
-| the same at the minimum build | no path misses 3.0 ns | 820,258 cells (687 macros), worst internal path +293.7 ps, worst path through a unit port +276.0 ps, no endpoint within 100 ps, commit `b23f8aa` (before the hit counter split and the ECC event merge) | `make synth-top SYNTH_BUILD=min` |
+| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,877,257 cells (1,343 macros), worst internal path +665.0 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `bd64dd2` | `make synth-top` |
+| the same at the minimum build | no path misses 3.0 ns | not run on the RTL with the re-cut. On commit `b23f8aa`, before the re-cut and the hit counter split: 820,258 cells (687 macros), worst internal path +293.7 ps, worst path through a unit port +276.0 ps | `make synth-top SYNTH_BUILD=min` |
 
 ## Known issues
 
