@@ -70,6 +70,9 @@ TOP_EXTRA_cz_priority_tree = INPUTS $(shell echo $$(($(call build_overflow,$(1))
 top_params = $(foreach name,$(TOP_PARAMETERS_$(1)),$(name) \
   $(word $(PARAMETER_INDEX_$(name)),$(BUILD_$(2)))) $(call TOP_EXTRA_$(1),$(2))
 
+# Free memory for the progress lines of the long runs
+available_memory = $$(free -g | awk '/^Mem/ {print $$7}') GiB available
+
 check_top = $(if $(filter $(1),$(3)),,$(error syn: FAIL, $(1) is not one of $(3))) \
   $(if $(BUILD_$(2)),,$(error syn: FAIL, build $(2) is not one of $(BUILDS)))
 
@@ -116,7 +119,7 @@ pnr: flow-home
 # run, and its stale reports cannot pass the check.
 pnr-release: flow-home
 	@failed=""; for unit in $(PNR_UNITS); do \
-	  echo "pnr-release: $$unit, $$(free -g | awk '/^Mem/ {print $$7}') GiB available"; \
+	  echo "pnr-release: $$unit, $(available_memory)"; \
 	  rm -rf $(foreach stage,logs results reports objects,$(PNR_DIR)/$(stage)/asap7/$$unit/min); \
 	  /usr/bin/time -f "pnr-release: $$unit wall %e s, peak %M KiB" \
 	    $(MAKE) --no-print-directory pnr PNR_TOP=$$unit PNR_BUILD=min || \
@@ -310,7 +313,7 @@ $(TOP_SYNTH_DIR)/units/%.d: $(RTL_FILES) rtl/cz_acl.f
 $(TOP_SYNTH_DIR)/units/%.v: syn/config.mk
 	@$(MAKE) --no-print-directory flow-home
 	@mkdir -p $(@D) $(TOP_SYNTH_DIR)/logs $(TOP_SYNTH_DIR)/orfs
-	@echo "synth-top: unit $*, build $(SYNTH_BUILD), $(call top_params,$*,$(SYNTH_BUILD)), $$(free -g | awk '/^Mem/ {print $$7}') GiB available"
+	@echo "synth-top: unit $*, build $(SYNTH_BUILD), $(call top_params,$*,$(SYNTH_BUILD)), $(available_memory)"
 	@$(call top_yosys,$*)
 	cp $(TOP_ORFS_RESULTS)/$*/$(SYNTH_BUILD)/1_2_yosys.v $@
 	@grep -E "[0-9] +[0-9.E+]+ +cells$$" $(TOP_ORFS_REPORTS)/$*/$(SYNTH_BUILD)/synth_stat.txt | \
@@ -337,7 +340,7 @@ synth-top-netlist: flow-home $(TOP_LINKED)
 
 # Time the linked netlist at the slow corner
 synth-top: synth-top-netlist
-	@echo "synth-top: timing the linked netlist, $$(free -g | awk '/^Mem/ {print $$7}') GiB available"
+	@echo "synth-top: timing the linked netlist, $(available_memory)"
 	set -o pipefail; cd $(TOP_SYNTH_DIR) && CZ_NETLIST=$(TOP_LINKED) CZ_UNITS="$(TOP_UNITS)" \
 	  CZ_SDC=$(SYN_ROOT)/syn/cz_acl.sdc CZ_LIBS="$$($(call orfs,$(TOP_SYNTH_DIR)/orfs,cz_acl_top,$(SYNTH_BUILD)) \
 	  --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
