@@ -440,8 +440,8 @@ model                  states      rules fired   time   measured by
 Counterexamples of the re-cut model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The re-cut model found no error. Each copy below has one fix of the plan
-removed, as a deliberate test fault, and ``make model-hazards`` shows its
+The re-cut model found no error. Each copy below has one fix removed, as a
+deliberate test fault, and ``make model-hazards`` shows its
 counterexample. Rules are numbered 0 and 1, and tree 1 is the spare after
 reset.
 

@@ -21,8 +21,8 @@ task ends in PASS. A failed, undecided or timed-out proof fails the target.
 ``read_slang`` and the ``yices`` solver, and the free list proof also needs
 ``bitwuzla``. Each proof stops after 600 seconds and then counts as failed,
 except the lookup result proofs and their reach run, which stop after 1,800
-seconds, and the leaf counter proof and its reach run, which stop after 900
-seconds.
+seconds, and the leaf counter proofs, the walk proof and their reach runs,
+which stop after 900 seconds.
 
 Run it as ``make -j2 formal`` to run two proofs at a time. The table gives
 the time of each proof on the shared 8-core build machine, at the load
@@ -30,7 +30,8 @@ average given. The load inflated these wall times, and the proofs have not
 been timed on a quiet machine. The first thirteen rows are from one run of
 ``make -j2 formal``, which passed every proof it then held in 805
 seconds of wall time and 432 seconds of CPU time. The other rows are from
-``make formal-<name>``, with one figure for each run.
+``make formal-<name>``, with one figure for each run. The re-cut proofs
+(Re-cut proofs) have not been timed on their own.
 
 =======================  ===================  ================  ==========
 proof                    wall time (s)        CPU time (s)      load
@@ -65,12 +66,6 @@ The longest tasks of the ring proofs were ``read_order`` (266 s of wall
 time and 70 s of CPU time) and ``write_order`` (368 s and 155 s). With
 ``yices`` the induction step of ``cz_free_list`` took from 4 minutes to more
 than the 600-second limit, so that proof uses ``bitwuzla``.
-
-``cz_epoch_flip`` came after all of these. ``make formal-cz_epoch_flip``
-passed in 3 s of wall time and 5 s of CPU time, run while the machine was
-shared with other builds. ``make formal-cz_priority_tree`` and ``make
-formal-cz_result_resolver``, run again after their reference winner changed
-(see Proofs), passed in 1 s and 2 s of wall time.
 
 ``cz_epoch_flip`` came after all of these. ``make formal-cz_epoch_flip``
 passed in 3 s of wall time and 5 s of CPU time, run while the machine was
@@ -720,7 +715,8 @@ sized for TREES + 1 physical trees.
      - each leaf counter of every physical tree equals its slots set in
        either plane through moves, check moves, the spare's counter clear
        and the swap, with the engine side modelled in the harness
-     - ``cz_placement``, minimum build, scrubbing off
+     - ``cz_placement``, TREES 2, LEAVES 2, SLOTS 2, OVERFLOW 2, scrubbing
+       off
      - bmc
      - bounded, 25 cycles
    * - ``cz_leaf_count_spare_reach``
@@ -739,7 +735,9 @@ reads (Known issues). The concurrent forms of the walk properties are in
 Planted faults
 --------------
 
-Each proof was shown to fail. The faults below are deliberate test bugs.
+Each proof except the re-cut proofs ``cz_epoch_walk`` and
+``cz_leaf_count_spare``, which have no planted fault yet (Known issues), was
+shown to fail. The faults below are deliberate test bugs.
 ``make formal-faults`` applies each one to a copy of the RTL under the build
 folder, runs the proof on the copy with a 600-second limit (its own limit
 where that is longer), and prints the assertion that

@@ -334,10 +334,11 @@ port registers). The ring fetch is laid out as its descriptor reader
 (``cz_descriptor_reader``, the ring state, read channels, read burst queue,
 descriptor buffer and command register) and its completion writer (``cz_completion_writer``, the record
 buffer, write burst queue, write channels and CPL_TAIL). The update engine is
-laid out as its three parts: the front end (``cz_update_front``, decode,
-payload FIFO and rule directory), the placement (``cz_placement``) and the
+laid out as its four parts: the front end (``cz_update_front``, decode,
+payload FIFO and rule directory), the placement (``cz_placement``), the
 back end (``cz_update_back``, the queue ahead of issue, the back pipeline,
-the write stages, the completion FIFO and the lane write queues). None of the splits
+the write stages, the completion FIFO and the lane write queues) and the
+re-cut sequencer (``cz_update_recut``). None of the splits
 changes the behaviour or the stage of any result, except that the update
 engine's parts register the flags that pass between them, which moves some
 of the engine's events by a cycle (Microarchitecture, Update path).
@@ -362,17 +363,20 @@ top                        unit covered
 ``cz_update_front``        update engine front end with the directory
 ``cz_placement``           update engine placement
 ``cz_update_back``         update engine back end
+``cz_update_recut``        update engine re-cut sequencer
 ``cz_hit_counter_bank``    hit counters, one lane's bank logic
 ``cz_hit_counter_group``   hit counters, one RAM group of 1,024 words
 =========================  ==============================================
 
-Every top is under the limit. Their cells at ``min`` are in the unit table
-of Top-level timing (``make synth-top SYNTH_BUILD=min``, commit
-``d685a0f``), where the largest, ``cz_update_front``, has 44,825 cells
-(32 macros). That table predates the split of the hit counters, so its
+The cells of each top at ``min`` are in the unit table of Top-level timing
+(``make synth-top SYNTH_BUILD=min``, commit ``b23f8aa``), where the
+largest, ``cz_descriptor_reader``, has 44,886 cells (13 macros). That table
+predates the re-cut and the split of the hit counters, so its
 ``cz_hit_counter_bank`` row still holds the RAM groups, and
-``cz_hit_counter_group`` has no row there. The whole update engine (96,500 cells at ``min`` before it was
-split) and the whole ring fetch stay synthesis tops and are not laid out.
+``cz_hit_counter_group`` and ``cz_update_recut`` have no row there. The
+re-cut sequencer's cell count at ``min`` has not been recorded. The whole
+update engine (96,500 cells at ``min`` before it was split) and the whole
+ring fetch stay synthesis tops and are not laid out.
 The glue in ``cz_acl_top`` (reset synchronizer, write encoders, ECC event
 wiring) is not laid out on its own.
 
@@ -388,11 +392,10 @@ are timed against the block's port budgets and are pessimistic wherever the
 neighbour unit has a flop at the port. Each figure is from ``make synth
 SYNTH_TOP=<top> SYNTH_BUILD=<build>`` on the commit given. At ``max`` only
 the bucket bank group, the overflow array's two parts and the placement have
-a result (Known issues). Only the row of ``cz_descriptor_reader`` is on
-the current logic of its unit, whose files have since changed only in where
-the ring widths are defined. The other units have changed since their row,
-and their current figures at ``default`` are those of ``make synth-top``
-(Top-level timing).
+a result (Known issues). No row is on the current logic of its unit. The
+descriptor reader has since gained the re-cut's reserved-bit check, and the
+other units have changed more. Their current figures at ``default`` are those
+of ``make synth-top`` (Top-level timing), and ``cz_update_recut`` has no row.
 
 =======================  =======  ========  ========================  ===========  ==============  ==============
 top                      build    commit    cells (macros)            flops        internal slack  port-path slack
@@ -438,8 +441,9 @@ now registers ``epoch_busy`` before issue and the lane queues, and the whole
 engine, which is not a layout top, has no result on the current RTL and none
 at ``max``.
 
-The three parts of the update engine meet their port budgets at ``min`` and
-``default``, and the placement at ``max``. Paths that were inside the
+The front end, placement and back end of the update engine met their port
+budgets at ``min`` and ``default`` in the runs of the table, and the
+placement at ``max``. Paths that were inside the
 engine before the split pass through a part's ports and are timed against
 the budgets, so every flag from a neighbouring part that gates an output is
 registered first (the fatal flags, ``tree_empty``, ``epoch_busy``,
@@ -658,8 +662,8 @@ as a block used 361 MiB, but its first pass reads the whole netlist (360 MB
 on this unit), so on the whole design it would need the memory that the
 libraries avoid.
 
-The table gives each step on commit ``f6ea58c``, whose RTL is the current
-RTL, run on the 8-core build machine beside a layout in detailed routing
+The table gives each step on commit ``f6ea58c``, whose RTL predates the
+re-cut, run on the 8-core build machine beside a layout in detailed routing
 and the unit builds of other work, so the wall times vary with its load.
 The cell expansion is the first step of both checks, and the libraries are
 the first step of ``make gate-test``. Memory is the peak resident size of
@@ -689,8 +693,8 @@ Both checks pass on this netlist, and ``make gate-test`` took 15 min 47 s
 with no process over 1.3 GiB. The random mix (seed 2202, 200 commands)
 checks every lookup and completion against the reference model and ends at
 cycle 38,574 with the same lookup and completion counts as the same run on
-the current RTL at ``min`` (the plain build of ``dv/run_list.sh``, same
-plus-args).
+the RTL of that commit at ``min`` (the plain build of ``dv/run_list.sh``,
+same plus-args). The README gives the checks on the current RTL.
 
 Without the merge, ``make gate-synth`` took 4,324 s on commit ``5765bf6``
 and wrote 286 modules in 137 MB of Verilog, against 1,372 s for the merged
@@ -1052,8 +1056,8 @@ from the update back end's ``lookup_head_q`` into the epoch controller's
 free list RAM (+736.3 ps), and every other path between units has more
 than 1,100 ps.
 
-The worst slack through the ports of each unit, with ``default`` on the
-current RTL:
+The worst slack through the ports of each unit, with ``default`` on commit
+``a24fa15``, before the re-cut:
 
 =========================  ============  ============  ============  ============
 unit                       inputs,       outputs,      inputs,       outputs,
@@ -1077,9 +1081,9 @@ unit                       inputs,       outputs,      inputs,       outputs,
 ``cz_hit_counter_group``   not run       not run       +1954.4 ps    +2364.5 ps
 =========================  ============  ============  ============  ============
 
-The worst path between each pair of neighbours at ``default`` on the
-current RTL, worst
-first, with the instance and register at each end:
+The worst path between each pair of neighbours at ``default`` on commit
+``a24fa15``, before the re-cut, worst first, with the instance and register
+at each end:
 
 ========================  ========================  ==========  =========================================================================================================================
 from                      to                        slack (ps)  start and end point
@@ -1188,4 +1192,6 @@ top's own logic            1          10,951          26 s    15,481          12
 
 The ``min`` columns are from commit ``b23f8aa``, before the hit counter
 RAM groups were split from the bank, and the ``default`` columns from
-``a24fa15``, the current RTL. The times vary with the load of the shared machine.
+``a24fa15``, before the re-cut. The unit tables of this section have no
+row for ``cz_update_recut``, and the unit figures of the ``bd64dd2`` run
+were not recorded here. The times vary with the load of the shared machine.

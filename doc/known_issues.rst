@@ -80,12 +80,11 @@ Function
   idle in the same cycle of every 16, needs about 40 cycles per rule,
   because the read port serves one re-cut read per cycle and every move
   writes the re-cut tree's visibility word into both lanes. The interface
-  specification therefore bounds a re-cut at 48 x R + 4 x LEAVES + 1,024
-  cycles and not at the 32 cycles per rule that the plan estimated.
-  Serving one read per lane in a cycle, or writing the visibility word of
-  the re-cut tree once per leaf, would bring the worst case to about 32.
-  ``recut_time_default_oxlip`` measured 26.8 cycles per rule for 2,048
-  rules (``make test-top-recut_time``).
+  specification therefore bounds a re-cut with scrubbing off at 48 x R +
+  4 x LEAVES + 1,024 cycles and not at the 32 cycles per rule first
+  estimated. Serving one read per lane in a cycle, or writing the visibility
+  word of the re-cut tree once per leaf, would bring the worst case to about
+  32. The README (Measured results) gives the measured re-cut times.
 - The re-cut read grant of lane 1 waits for lane 0's free flag, so lane 0's
   lookup valid reaches lane 1's bank enable registers through both lane
   controls and the bucket match. Each lane control was synthesized alone
@@ -163,17 +162,20 @@ Verification
   lane queue is not aimed. Its alignment count can also credit a batch whose
   epoch change was delayed by something other than the idle phase (5 of 64
   in a copy aimed off-phase), and the cause was not traced.
-- ``bash .ci/run`` took 37 min 59 s on eight cores (commit ``a24fa15``,
-  passing, beside a ``make synth-top`` run), past the aim of about 30
-  minutes. On two cores (``taskset -c 6,7``, nothing else on the machine)
-  it passed in 64 min 30 s and 7,710 CPU seconds on commit ``a1e68e4``
-  (Test plan, CI cost). The longest top-level runs start late in
-  ``top.list``, so the end of the coverage target can leave a core idle.
+- ``bash .ci/run`` takes longer than the aim of about 30 minutes on eight
+  cores (README, Measured results, for the run on commit ``ada8c3e``). The
+  limit of 100 minutes on two cores was last measured on commit
+  ``a1e68e4``, before the re-cut (Test plan, CI cost), and has not been
+  measured since the re-cut added its runs. The longest top-level runs start
+  late in ``top.list``, so the end of the coverage target can leave a core
+  idle.
 - ``hazard_drain_reuse_min_lichen`` is a listed known failure. The minimum
   build holds at most 1,056 rules, so in all 12 rounds more than 15,000
   free action entries are queued ahead of the freed one and none is handed
-  out again within the drain. The default build, which could reach the
-  case, has not run the test.
+  out again within the drain. ``hazard_drain_reuse_default_primrose`` runs
+  the test at the default build and passed in the regression of ``bash
+  .ci/run`` on commit ``ada8c3e``, so at least one of its rounds was met.
+  Its count of rounds met was not recorded.
 - In ``random_mix_min_birch`` and ``rule_id_span_min_tamarack`` no lookup
   is decided by a priority tie between two matching rules, because their
   keys each aim at one rule. A copy of the reference model that broke ties
@@ -245,7 +247,7 @@ Verification
   (probes ``lanes_fixed_priority_min`` and ``lanes_fixed_priority_default``),
   which has run on 42 minimum and default runs of an earlier RTL and never
   at the maximum build.
-- ``make probes`` fails. Of its 86 rows, 85 fire and 1 does not (Test plan,
+- ``make probes`` fails. Of its 88 rows, 87 fire and 1 does not (Test plan,
   Probe results). The last run of the table (``make probes JOBS=2``) was
   stopped after 107 min with 53 of its then 63 rows done, beside a layout
   that was routing, and the figures come from that run, a 6-row run and
@@ -334,7 +336,8 @@ Verification
   matters for an action entry freed by cleanup and handed out again within
   ``DRAIN_CYCLES``, which needs a nearly empty free list.
   ``hazard_drain_reuse`` aims at that case but cannot reach it at the
-  minimum build, its only run (see its known failure above).
+  minimum build (see its known failure above). Its default-build run
+  passes, and the skipped drain has not been tried against it.
 - ``hazard_busy_early`` counts a round as meeting the trace when the next
   batch's first command was waiting at the flip and touches a leaf that the
   last delete or modify before the commit touched. The ports do not show
@@ -416,6 +419,10 @@ Verification
   testbench. Five planted placement faults were caught by
   ``cz_leaf_count_spare`` in a run outside the repository, and they are not
   yet rows of the formal fault list.
+- ``cz_update_recut_checker`` has no row in ``dv/checkers/probes.tsv``, so
+  none of its assertions has been seen to fire on a planted fault.
+- ``cz_epoch_walk`` has no planted fault in ``dv/formal/faults.list``, so its
+  walk order and gap properties have not been shown to fail.
 - The mutant table has no rows on the re-cut's new and changed lines yet.
   The draw over them with ``dv/mutants/draw.py`` has not been made, so the
   re-cut logic is not covered by ``make mutants``.

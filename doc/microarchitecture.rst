@@ -872,7 +872,8 @@ Time bound
 ~~~~~~~~~~
 
 The interface specification bounds a re-cut of R rules at 48 x R +
-4 x LEAVES + 1,024 cycles with both lanes idle at least one cycle in 16.
+4 x LEAVES + 1,024 cycles with both lanes idle at least one cycle in 16 and
+scrubbing off.
 The sequencer is held to 32 x R + 4 x LEAVES + 1,024 cycles of its own, which
 leaves 16 cycles per rule for the engine's lane writes of S. Its share is
 made of these parts:
@@ -1222,4 +1223,19 @@ checker                               what it asserts
                                       reads to discard than reads in flight
 ``cz_rule_directory_checker``         no engine write while a scrub holds the port,
                                       from its read to its write-back
+``cz_placement_checker``              a spare counter clear with no command or
+                                      release between its counter read and write, a
+                                      spare swap with no decision under way and to
+                                      another tree, moves placed only in the spare
+                                      and never in the overflow, ordinary commands
+                                      never in the spare, never FULL and
+                                      NOT_ELIGIBLE together
+``cz_update_recut_checker``           the phase sequence, one completion per run,
+                                      shadow reads only in a pass and clears of every
+                                      spare leaf in order with no move in the
+                                      engine, at most ``READ_ENTRIES`` reads in
+                                      flight, requests and moves held until taken,
+                                      moves in walk order with the pass's check flag,
+                                      nothing offered after a refusal or a fatal
+                                      stop, no refused move in the move pass
 ====================================  ==============================================

@@ -35,9 +35,11 @@ changed only the flag, and ``ecc_ram_first`` passed with it. The bench now
 checks ``inject_taken`` of both wrappers in every cycle and arms injections
 during reads, and it kills m08 at the first armed read.
 
-The bounded scrub visit added lines to ``cz_bucket_control`` above rows m04,
-m05 and m32, so their line numbers are now 186, 533 and 151, with the old and
-new text unchanged.
+The bounded scrub visit and then the re-cut read added lines to
+``cz_bucket_control`` above rows m04, m05 and m32, with the old and new text
+unchanged. The table names lines 204 and 582 for m04 and m05. Row m32 still
+names line 151, and the runner finds its text at line 164, where it occurs
+once.
 
 Rows m06 and m07 were on the event merge of ``cz_bucket_match``, whose
 lines are gone since the merge moved to ``cz_ecc_event_merge``. They left the
@@ -194,10 +196,9 @@ the top-level random mix on the minimum build (``random_mix_min_birch``).
 Results
 -------
 
-On commit ``106fde9``, in the run of ``bash .ci/run`` on two cores, ``make
-mutants`` ended with 28 killed, 1 proved equivalent, 1 waived, no survivor
-and no row left unrun. The Test plan (CI cost) gives its time. Most of the
-time goes into the baseline builds of the five testbenches.
+The README (Measured results) gives the latest result of ``make mutants``
+and its commit, and the Test plan (CI cost) gives its time. Most of the time
+goes into the baseline builds of the five testbenches.
 
 The first run of the table, before any new test, killed 24 of the 30 faults
 in their tests. One (m10) hung the update engine and ran into the wall-clock

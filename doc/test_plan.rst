@@ -865,7 +865,8 @@ write side first fills, and its pulse phase one in nearly every hold.
 ``completion_backpressure_min_puffin`` formed 54, 53 of them in the 54
 holds of the pulse phase, when run through ``dv/run_list.sh`` as ``make
 test-top-completion_backpressure`` runs it, on its list line alone. The
-default-build run has not been made since the pulse phase was added. The
+default-build run passed in the regression of ``bash .ci/run`` on commit
+``ada8c3e``, so it formed at least 20, and its count was not recorded. The
 host driver also checks every commit
 with OK status at the ports: ``acl_action_epoch`` must show the new epoch
 after the last beat of the commit's descriptor arrives and no later than the
@@ -1117,8 +1118,10 @@ build holds at most 1,056 rules. Its run (``hazard_drain_reuse_min_lichen``,
 600 fill rules) found 15,813 to 15,836 hand-outs queued ahead of the freed
 entry in all 12 rounds (15,806 to 15,832 in the run of the committed
 test), so it is listed as a known failure. The default
-build can hold the 16,384 rules but has not been run with this test. The
-ports do not show the cycle of an action table write, so the test prints
+build can hold the 16,384 rules, and ``hazard_drain_reuse_default_primrose``
+passed in the regression of ``bash .ci/run`` on commit ``ada8c3e``, so at
+least one of its rounds was met. Its count of rounds met was not recorded.
+The ports do not show the cycle of an action table write, so the test prints
 the cycles from the flip to the reusing modify's completion record instead.
 
 Re-cut tests
@@ -1205,10 +1208,10 @@ test                     builds           what it drives and checks
                                           (LEAVES + 2) x (SCRUB_INTERVAL + 32) cycles of
                                           scrub_enable, with ECC_CORRECTED at exactly 1
                                           afterwards.
-``recut_reset``          min, default     A reset in the check pass, in the move pass and
-                                          in the cleanup walk of a re-cut of a half-full
-                                          tree (1,024 rules at the default build), each
-                                          found by reading
+``recut_reset``          min, default     A reset in the check pass, the move pass, the
+                                          cleanup walk and, last, the spare clear of a
+                                          re-cut of a half-full tree (1,024 rules at the
+                                          default build), each found by reading
                                           RECUT, and a RECUT read driven from the first
                                           cycle after the reset. The block must then
                                           show no rules, epoch 0, every cut count of
@@ -2273,7 +2276,9 @@ machine.
 Results per checker
 ~~~~~~~~~~~~~~~~~~~
 
-Every bound checker has at least one probe. The table gives the result per
+Every bound checker has at least one probe, except ``cz_placement_checker``
+and ``cz_update_recut_checker``, which came with the re-cut (Known issues).
+The table gives the result per
 checker from the runs of the table above, and names the assertions that
 failed first and were switched off. ``cz_check_start`` and
 ``cz_checker_stats_pkg`` hold no assertion. A shared module counts under its
@@ -2830,7 +2835,7 @@ The runs took 10% less CPU in total (146 to 131 seconds), most of it in the
 minimum-build random run. The build times moved by less than the spread of
 a loaded machine. The effect on the whole regression has not been measured.
 
-The re-cut tests add 15 runs and ``hazard_drain_reuse_default_primrose``
+The re-cut tests add 17 runs and ``hazard_drain_reuse_default_primrose``
 one more, and the three random mixes of the default, minimum and maximum
 builds gain one to three re-cut batches each. In the coverage regression
 of ``bash .ci/run`` on commit ``ada8c3e`` (``JOBS=5``, beside a layout
@@ -2854,10 +2859,11 @@ run) they took these CPU seconds:
    * - each other minimum-build re-cut run
      - 6.5 to 14.0
 
-A re-cut of R rules may take up to 48 x R + 4 x LEAVES + 1,024 cycles,
-and the default build simulates about 2,300 cycles per CPU second, so the
-full tree of ``recut_scrub_default_jonquil`` can add about 170 CPU seconds
-and the other default-build re-cuts less. The other default-build re-cut
+A re-cut of R rules may take up to 48 x R + 4 x LEAVES + 1,024 cycles
+with scrubbing off and 80 x R + 4 x LEAVES + 1,040 with it on, and the
+default build simulates about 2,300 cycles per CPU second, so the full tree
+of ``recut_scrub_default_jonquil``, which is re-cut with scrubbing on, can
+add about 290 CPU seconds and the other default-build re-cuts less. The other default-build re-cut
 runs use fills of 1,024 or 2,048 rules for that reason, and
 ``recut_batch_default_dogwood`` leaves out the action entry reuse. The
 random mixes space their re-cut batches to stay within about 1.5 times

@@ -132,13 +132,13 @@ on the PATH.
 |---|---|
 | `rtl/` | the design, one module per file, file list `rtl/cz_acl.f` |
 | `dv/tb/` | the class-based top-level testbench, reference model and rule generator |
-| `dv/unit/` | unit testbenches for the bucket match, placement, SECDED wrapper, hit counters, ring fetch, reference model and register header |
+| `dv/unit/` | unit testbenches for the bucket match, placement, re-cut sequencer, SECDED wrapper, hit counters, ring fetch, reference model and register header |
 | `dv/checkers/` | bound checker modules with the concurrent assertions, and the assertion probe table and runner |
 | `dv/formal/` | SymbiYosys proof harnesses and files, and the list of planted faults |
 | `dv/mutants/` | the mutant table, the script that drew it, the runner and the equivalence proofs |
 | `dv/gate/` | the gate-level testbenches |
 | `dv/tests/cases/` | the top-level test list with named seeds |
-| `model/` | Murphi models of the epoch protocol and the update pipeline |
+| `model/` | Murphi models of the epoch protocol, the update pipeline and the re-cut |
 | `syn/` | synthesis and place-and-route configuration, SDC and elaboration script |
 | `sw/include/` | the C register header |
 | `doc/` | the documents above |
@@ -153,24 +153,27 @@ whose files differ from the
 release at most in the shared package `cz_acl_pkg`), the default build has
 no failing path in `make synth-top`, `make gate-reset` and `make gate-test`
 pass on the minimum-build netlist, and `bash .ci/run` passes. Every item of
-the [Known issues](doc/known_issues.rst) was read for data corruption and
-hangs, and none is either: each is a counting or reporting limit, a detected
-error answered with the fail action or an engine stop as the interface
-specification defines, a test or proof that reaches less than it could, or
-a physical figure.
+the [Known issues](doc/known_issues.rst) as they stood at release (commit
+`6092556`) was read for data corruption and hangs, and none is either: each
+is a counting or reporting limit, a detected error answered with the fail
+action or an engine stop as the interface specification defines, a test or
+proof that reaches less than it could, or a physical figure. The items added
+since, with the re-cut, have not been read in this way.
 
 ## Measured results
 
 Every figure below was printed by the named make target on the commit given.
 The simulation figures of commit `ada8c3e` come from the regression of
-`bash .ci/run` on that commit (`make coverage`, whose runs give the same
-results as the plain builds of the named targets), and its RTL is the
-current RTL. The single-command figure of commit `bd64dd2` comes from a
-plain build of the same RTL. Each test of the first table fails when its
+`bash .ci/run` on that commit (`make coverage`), and its RTL is the current
+RTL. Plain and coverage builds were compared log for log only on the runs
+that the Test plan (Plain and coverage builds) names, and the runs added
+since, the re-cut runs among them, have not been compared (Known issues).
+The single-command figure of commit `bd64dd2` comes from a plain build of
+the same RTL. Each test of the first table fails when its
 target is missed. The Murphi row is from commit `f75b554`, whose models
 predate the re-cut model, and was not taken again. What has not run on the
-current RTL is listed once, in the Known issues (Physical). The targets are
-the requirements' figures.
+current RTL is listed in the Known issues, under Verification and Physical.
+The targets are the requirements' figures.
 
 | target | required | measured | commit | make target |
 |---|---|---|---|---|
@@ -207,8 +210,8 @@ Every build of the whole design is past 40,000 cells, so place and route
 runs unit by unit at the minimum build (TREES 2, LEAVES 64, SLOTS 8,
 OVERFLOW 32), from one config and SDC. The larger units are split into
 layout tops along physical lines, and
-[doc/implementation.rst](doc/implementation.rst) lists them with the method
-and the constraints. `make pnr-release` lays out every top in turn and
+[Implementation](doc/implementation.rst) lists them with the method and the
+constraints. `make pnr-release` lays out every top in turn and
 `make pnr-check` reads their reports. The target for every top is every net
 routed, no router DRC violation and no negative setup or hold slack at the
 WC and BC corners.
@@ -249,11 +252,13 @@ the reference model, ending at cycle 38,574).
 
 ## Synthesis and timing
 
-At the default build every unit meets 3.0 ns between flops, both alone
-(`make synth SYNTH_TOP=<unit> SYNTH_BUILD=default`, with the figure of each
-unit in doc/implementation.rst) and in the linked whole design below. At the
-maximum build only the bucket bank group, the overflow array's two parts and
-the placement have been synthesized.
+At the default build no path between flops misses 3.0 ns in the linked
+whole design below. Each unit also met 3.0 ns when synthesized alone (`make
+synth SYNTH_TOP=<unit> SYNTH_BUILD=default`, Implementation, Synthesis and
+slow-corner timing), but those runs predate the re-cut, and the re-cut
+sequencer has no figure of its own. At the maximum build only the bucket
+bank group, the overflow array's two parts and the placement have been
+synthesized.
 
 | target | required | measured | make target |
 |---|---|---|---|
