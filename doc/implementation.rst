@@ -369,12 +369,8 @@ top                        unit covered
 =========================  ==============================================
 
 The cells of each top at ``min`` are in the unit table of Top-level timing
-(``make synth-top SYNTH_BUILD=min``, commit ``b23f8aa``), where the
-largest, ``cz_descriptor_reader``, has 44,886 cells (13 macros). That table
-predates the re-cut and the split of the hit counters, so its
-``cz_hit_counter_bank`` row still holds the RAM groups, and
-``cz_hit_counter_group`` and ``cz_update_recut`` have no row there. The
-re-cut sequencer's cell count at ``min`` has not been recorded. The whole
+(``make synth-top SYNTH_BUILD=min``, commit ``0992957``), where the
+largest, ``cz_update_front``, has 63,516 cells (32 macros). The whole
 update engine (96,500 cells at ``min`` before it was split) and the whole
 ring fetch stay synthesis tops and are not laid out.
 The glue in ``cz_acl_top`` (reset synchronizer, write encoders, ECC event
@@ -1003,9 +999,9 @@ a path from one unit through the top's own logic into another appears
 under two pairs.
 
 The table gives the last runs of ``make synth-top`` on the 8-core, 23 GiB
-build machine. The ``min`` run is on commit ``b23f8aa``, before the re-cut,
-started with no unit netlist beside other builds (load average near 28).
-The ``default`` runs are on the release 1.0 RTL (commit ``a9a8241``) and on
+build machine. The ``min`` run is on commit ``0992957``, whose RTL is the
+current RTL, started with no unit netlist beside a layout in detailed
+routing. The ``default`` runs are on the release 1.0 RTL (commit ``a9a8241``) and on
 commit ``bd64dd2``, whose RTL is the current RTL with the re-cut. The
 second was started with no unit netlist beside a layout run and the
 gate-level checks. Synthesis is the sum of the Yosys steps of every unit
@@ -1014,26 +1010,32 @@ gives it. OpenSTA memory is the peak resident size that ``/usr/bin/time``
 reports.
 
 ===============================  ======================  ======================  ======================
-figure                           ``min``, ``b23f8aa``    ``default``, release    ``default``, ``bd64dd2``
+figure                           ``min``, ``0992957``    ``default``, release    ``default``, ``bd64dd2``
 ===============================  ======================  ======================  ======================
-cells (of them macros)           820,258 (687)           2,319,958 (1,199)       2,877,257 (1,343)
-flops                            121,475                 312,343                 380,242
-unit instances                   41                      137                     156
-cells of the top's own logic     10,951                  15,461                  75,919
-synthesis, all units             1,099 s                 1,570 s                 940 s
-OpenSTA                          293 s, 3.0 GiB          1,097 s, 8.3 GiB        768 s, 10.3 GiB
-whole run                        23 min 17 s             44 min 37 s             about 32 min
-worst internal path              +293.7 ps               +285.7 ps               +665.0 ps
-worst path through a unit port   +276.0 ps               +390.7 ps               +659.0 ps
-worst path out of a macro        +2389.3 ps              +2389.0 ps              +2389.0 ps
-worst top input, top output      +276.0 ps, +1178.4 ps   +390.7 ps, +1178.4 ps   +659.0 ps, +1133.9 ps
+cells (of them macros)           1,145,921 (719)         2,319,958 (1,199)       2,877,257 (1,343)
+flops                            169,710                 312,343                 380,242
+unit instances                   84                      137                     156
+cells of the top's own logic     37,895                  15,461                  75,919
+synthesis, all units             855 s                   1,570 s                 940 s
+OpenSTA                          351 s, 4.2 GiB          1,097 s, 8.3 GiB        768 s, 10.3 GiB
+whole run                        20 min 10 s             44 min 37 s             about 32 min
+worst internal path              +703.6 ps               +285.7 ps               +665.0 ps
+worst path through a unit port   +659.0 ps               +390.7 ps               +659.0 ps
+worst path out of a macro        +2389.0 ps              +2389.0 ps              +2389.0 ps
+worst top input, top output      +659.0 ps, +1133.9 ps   +390.7 ps, +1178.4 ps   +659.0 ps, +1133.9 ps
 endpoints within 100 ps          none                    none                    none
 ===============================  ======================  ======================  ======================
 
 The top's own logic grew from 15,481 to 75,919 cells with the re-cut.
-Most of the growth is ``AO22x1`` and ``AO32x1`` cells (26,406 of them),
-which fits the merge of the returned re-cut words of every tree, but the
-source was not traced. At ``bd64dd2`` the worst internal path runs from
+Almost all of the growth is the re-cut read's return path. Each bucket
+match picks the addressed slot pair from the corrected words of every slot
+of both lanes (``recut_word`` to ``recut_data_word``, 2 x 367 bits, one
+AND-OR term per lane and slot pair), and the top merges the pairs of every
+tree into one register. A cell-by-cell attribution of a Yosys run with the
+same units as black boxes (outside the repository, not ``make synth-top``)
+put 52,079 cells in the pair select and 4,214 in the tree merge at
+``default``, with 25,595 of the 25,762 ``AO22x1`` and ``AO32x1`` cells.
+At ``bd64dd2`` the worst internal path runs from
 ``lookup_head_q`` of the update engine's back end to the epoch
 controller, and the worst port path from ``m_axi_rvalid`` to the
 descriptor buffer count.
@@ -1051,34 +1053,36 @@ the worst internal path ran in the resolver from the write queue's
 ``count_q[1]`` to ``read_address_s1`` (+556.9 ps) and the worst path
 through a unit port from ``m_axi_rdata`` to the descriptor buffer's
 register files (+942.7 ps). The worst path out of a macro runs from a hit counter register
-file to its read decode. At ``min`` the worst path between two units runs
-from the update back end's ``lookup_head_q`` into the epoch controller's
-free list RAM (+736.3 ps), and every other path between units has more
-than 1,100 ps.
+file to its read decode. At ``min`` on commit ``0992957`` the worst internal
+path runs in the update front end from the directory's read decode to its
+``read_address_q`` (+703.6 ps), the worst path between two units from the
+update back end's ``lookup_head_q`` into the epoch controller (+971.7 ps),
+and every other path between units has more than 1,300 ps.
 
-The worst slack through the ports of each unit, with ``default`` on commit
-``a24fa15``, before the re-cut:
+The worst slack through the ports of each unit, with ``min`` on commit
+``0992957`` and ``default`` on commit ``a24fa15``, before the re-cut:
 
 =========================  ============  ============  ============  ============
 unit                       inputs,       outputs,      inputs,       outputs,
                            ``min``       ``min``       ``default``   ``default``
 =========================  ============  ============  ============  ============
-``cz_key_intake``          +2645.6 ps    +2208.0 ps    +2645.6 ps    +2164.1 ps
-``cz_tree_index``          +2184.6 ps    +2167.9 ps    +2153.6 ps    +1673.1 ps
-``cz_priority_tree``       +2402.1 ps    +2803.0 ps    +2304.0 ps    +2803.0 ps
-``cz_bucket_bank_group``   +1999.4 ps    +2311.0 ps    +1673.1 ps    +2228.4 ps
-``cz_overflow_group``      +1604.0 ps    +2269.7 ps    +1270.0 ps    +1750.0 ps
-``cz_bucket_control``      +1490.1 ps    +1195.5 ps    +1221.1 ps    +1221.1 ps
-``cz_completion_writer``   +970.8 ps     +1178.4 ps    +970.7 ps     +1178.4 ps
-``cz_descriptor_reader``   +276.0 ps     +1626.3 ps    +942.7 ps     +1626.3 ps
-``cz_regs``                +1471.9 ps    +1408.3 ps    +1420.1 ps    +1507.0 ps
-``cz_result_resolver``     +2008.1 ps    +1117.1 ps    +1983.4 ps    +1626.2 ps
-``cz_epoch_ctrl``          +736.3 ps     +1305.7 ps    +996.9 ps     +1175.3 ps
-``cz_update_front``        +1227.0 ps    +1227.0 ps    +1175.3 ps    +1175.3 ps
-``cz_placement``           +1472.5 ps    +1909.0 ps    +1182.8 ps    +1834.9 ps
-``cz_update_back``         +1720.3 ps    +736.3 ps     +1605.8 ps    +996.9 ps
-``cz_hit_counter_bank``    +1999.5 ps    +1407.3 ps    +1954.4 ps    +1387.0 ps
-``cz_hit_counter_group``   not run       not run       +1954.4 ps    +2364.5 ps
+``cz_key_intake``          +2645.6 ps    +2208.2 ps    +2645.6 ps    +2164.1 ps
+``cz_tree_index``          +2208.2 ps    +2081.5 ps    +2153.6 ps    +1673.1 ps
+``cz_priority_tree``       +2402.1 ps    +2156.3 ps    +2304.0 ps    +2803.0 ps
+``cz_bucket_bank_group``   +1916.9 ps    +2211.6 ps    +1673.1 ps    +2228.4 ps
+``cz_overflow_group``      +1450.1 ps    +2261.2 ps    +1270.0 ps    +1750.0 ps
+``cz_bucket_control``      +1395.0 ps    +1395.0 ps    +1221.1 ps    +1221.1 ps
+``cz_completion_writer``   +944.4 ps     +1133.9 ps    +970.7 ps     +1178.4 ps
+``cz_descriptor_reader``   +659.0 ps     +1626.3 ps    +942.7 ps     +1626.3 ps
+``cz_regs``                +1453.5 ps    +1367.0 ps    +1420.1 ps    +1507.0 ps
+``cz_result_resolver``     +1927.4 ps    +1521.6 ps    +1983.4 ps    +1626.2 ps
+``cz_epoch_ctrl``          +971.7 ps     +1367.4 ps    +996.9 ps     +1175.3 ps
+``cz_update_front``        +1367.0 ps    +1367.4 ps    +1175.3 ps    +1175.3 ps
+``cz_placement``           +1405.9 ps    +1890.7 ps    +1182.8 ps    +1834.9 ps
+``cz_update_back``         +1390.3 ps    +971.7 ps     +1605.8 ps    +996.9 ps
+``cz_update_recut``        +1759.2 ps    +1390.3 ps    not recorded  not recorded
+``cz_hit_counter_bank``    +1982.4 ps    +1451.5 ps    +1954.4 ps    +1387.0 ps
+``cz_hit_counter_group``   +1982.4 ps    +2364.5 ps    +1954.4 ps    +2364.5 ps
 =========================  ============  ============  ============  ============
 
 The worst path between each pair of neighbours at ``default`` on commit
@@ -1171,27 +1175,26 @@ The units and their synthesis, with the Yosys time of each at ``min`` and
 unit                       instances  cells, min      time    cells, default  time
                            (default)
 =========================  =========  ==============  ======  ==============  ======
-top's own logic            1          10,951          26 s    15,481          123 s
+top's own logic            1          37,895          57 s    15,481          123 s
 ``cz_key_intake``          2          1,185           5 s     1,185           10 s
-``cz_tree_index``          2          8,974           17 s    24,062          79 s
-``cz_priority_tree``       2          1,734           6 s     5,811           24 s
-``cz_bucket_bank_group``   64         18,835 (4)      53 s    20,470 (8)      108 s
-``cz_overflow_group``      16         27,599          70 s    27,599          100 s
-``cz_bucket_control``      8          22,367          30 s    20,355 (4)      33 s
-``cz_completion_writer``   1          12,966          23 s    12,966          37 s
-``cz_descriptor_reader``   1          44,886 (13)     269 s   44,881 (13)     175 s
-``cz_regs``                1          5,598           29 s    6,470           27 s
-``cz_result_resolver``     2          8,896 (27)      28 s    9,824 (27)      24 s
-``cz_epoch_ctrl``          1          21,912 (12)     138 s   15,044 (28)     74 s
-``cz_update_front``        1          44,847 (32)     118 s   45,449 (32)     82 s
-``cz_placement``           1          25,472          128 s   51,214 (16)     243 s
-``cz_update_back``         1          30,471          74 s    53,276          159 s
-``cz_hit_counter_bank``    2          40,197 (256)    85 s    8,995           29 s
-``cz_hit_counter_group``   32         not run                 1,621 (16)      12 s
+``cz_tree_index``          2          12,547          19 s    24,062          79 s
+``cz_priority_tree``       2          1,734           5 s     5,811           24 s
+``cz_bucket_bank_group``   64         19,933 (4)      47 s    20,470 (8)      108 s
+``cz_overflow_group``      16         27,599          48 s    27,599          100 s
+``cz_bucket_control``      8          23,020          23 s    20,355 (4)      33 s
+``cz_completion_writer``   1          14,237          19 s    12,966          37 s
+``cz_descriptor_reader``   1          44,931 (13)     86 s    44,881 (13)     175 s
+``cz_regs``                1          6,278           16 s    6,470           27 s
+``cz_result_resolver``     2          9,218 (27)      11 s    9,824 (27)      24 s
+``cz_epoch_ctrl``          1          30,293 (12)     66 s    15,044 (28)     74 s
+``cz_update_front``        1          63,516 (32)     79 s    45,449 (32)     82 s
+``cz_placement``           1          38,293          137 s   51,214 (16)     243 s
+``cz_update_back``         1          44,933          140 s   53,276          159 s
+``cz_update_recut``        1          19,685          62 s    not recorded
+``cz_hit_counter_bank``    2          8,898           26 s    8,995           29 s
+``cz_hit_counter_group``   32         1,621 (16)      9 s     1,621 (16)      12 s
 =========================  =========  ==============  ======  ==============  ======
 
-The ``min`` columns are from commit ``b23f8aa``, before the hit counter
-RAM groups were split from the bank, and the ``default`` columns from
-``a24fa15``, before the re-cut. The unit tables of this section have no
-row for ``cz_update_recut``, and the unit figures of the ``bd64dd2`` run
-were not recorded here. The times vary with the load of the shared machine.
+The ``min`` columns are from commit ``0992957``, the current RTL, and the
+``default`` columns from ``a24fa15``, before the re-cut. The unit figures
+of the ``default`` run on commit ``bd64dd2`` were not recorded here. The times vary with the load of the shared machine.

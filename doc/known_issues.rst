@@ -54,6 +54,15 @@ Function
   returns the fail result, so one such error in a visibility word fails
   every lookup of its leaf. The visibility word could be rebuilt from the
   shadow visibility RAM, which holds both planes.
+- The spare tree is looked up like a tree in service, and with its cut
+  count of 0 after reset every lookup reads its leaf 0. A double-bit error
+  in that visibility word therefore fails every lookup of its lane, although
+  the spare holds no rule, and no table command can clear it, because
+  inserts and modifies never place into the spare and a tree-cut writes no
+  lane memory. Only the cleanup walk after a re-cut rewrites the spare's
+  words. Masking the spare's candidate and error in the resolver, by a
+  per-epoch in-service flag of each tree, would remove the case. This was
+  found by reading the RTL, and no test injects it.
 - A few widths are still written as literals in more than one place,
   because they are fixed by a protocol or sit outside the unit that names
   them. The AXI length, size, burst and response fields, the 32-bit
@@ -87,9 +96,11 @@ Function
   32. The README (Measured results) gives the measured re-cut times.
 - The re-cut read grant of lane 1 waits for lane 0's free flag, so lane 0's
   lookup valid reaches lane 1's bank enable registers through both lane
-  controls and the bucket match. Each lane control was synthesized alone
-  (``make synth SYNTH_TOP=cz_bucket_control SYNTH_BUILD=min``, +226.1 ps),
-  and the path across the lanes has not been timed.
+  controls and the bucket match. The path is timed only before layout, in
+  the linked netlist of ``make synth-top SYNTH_BUILD=min`` (commit
+  ``0992957``), where no path through a lane control's ports has less than
+  +1395.0 ps. No layout contains both lanes, so the wires between them are
+  not counted.
 - The top level ORs the returned re-cut words of every tree, each gated by
   its own valid. Only the re-cut tree is ever read, but no assertion checks
   that one tree returns at a time.
@@ -435,15 +446,20 @@ Physical
 - A flat ``make synth`` of the whole design does not finish on the build
   machine, so the whole design is timed from its linked unit netlists
   (``make synth-top``), where no path misses 3.0 ns at ``default`` on
-  commit ``bd64dd2`` (+665.0 ps worst internal path). The ``min`` run
-  (commit ``b23f8aa``) predates the re-cut and the split of the hit
-  counter bank from its RAM groups, and the whole design has not been
-  timed at ``max``.
+  commit ``bd64dd2`` (+665.0 ps worst internal path) and at ``min`` on
+  commit ``0992957`` (+703.6 ps). The whole design has not been timed at
+  ``max``.
 - The top's own logic grew from 15,481 to 75,919 cells at ``default`` with
-  the re-cut (``make synth-top``, commit ``bd64dd2``), most of it
-  ``AO22x1`` and ``AO32x1`` cells. The merge of the re-cut words of every
-  tree is the likely source, but it was not traced, and no cheaper merge
-  has been tried.
+  the re-cut (``make synth-top``, commit ``bd64dd2``), almost all of it in
+  the return path of re-cut reads (Implementation, Top-level timing), and
+  it grows with TREES and SLOTS, to roughly 200,000 cells at ``max`` by
+  scaling. The word registers of the bucket match and the top hold their
+  data with a load enable although the engine takes the words only under
+  their valid, which costs about 6,300 cells at ``default``, and a single
+  register stage would save about 8,300 more at one cycle less of re-cut
+  read latency. Both figures are from synthesized copies of the RTL that
+  were neither simulated nor proved. A narrower return path, such as
+  reading one slot pair per bank group, has not been tried.
 - At the maximum build only ``cz_bucket_bank_group``, ``cz_placement`` and
   the two parts of the overflow array have been synthesized, each meeting
   3.0 ns between flops. ``cz_tree_index``, ``cz_bucket_control``,

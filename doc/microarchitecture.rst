@@ -70,10 +70,11 @@ in the RESOLVE_LEVELS_MAX levels of stages 13 to 16. An elaboration check
 in ``cz_result_resolver`` stops a build whose candidates need more levels,
 so the latency of 24 cycles holds at every build.
 
-A lane RAM is written only in a cycle in which that lane has no valid lookup
-at the RAM's read stage (stage 4 for bucket RAMs, stage 17 for the action
+A lane RAM is written only in a cycle in which no lookup of that lane reads
+it at the RAM's read stage (stage 4 for bucket RAMs, stage 17 for the action
 table). A lookup with the bypass flag reads no RAM and yields a miss with no
-error.
+error, and a lookup whose winner is a miss or an error reads no action
+entry, so the action table can be written beside it.
 
 Lane write queues
 -----------------

@@ -263,7 +263,7 @@ synthesized.
 | target | required | measured | make target |
 |---|---|---|---|
 | whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,877,257 cells (1,343 macros), worst internal path +665.0 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `bd64dd2` | `make synth-top` |
-| the same at the minimum build | no path misses 3.0 ns | not run on the RTL with the re-cut. On commit `b23f8aa`, before the re-cut and the hit counter split: 820,258 cells (687 macros), worst internal path +293.7 ps, worst path through a unit port +276.0 ps | `make synth-top SYNTH_BUILD=min` |
+| the same at the minimum build | no path misses 3.0 ns | 1,145,921 cells (719 macros), worst internal path +703.6 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `0992957` | `make synth-top SYNTH_BUILD=min` |
 
 ## Known issues
 
