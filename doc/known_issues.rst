@@ -413,6 +413,42 @@ Verification
   tests call when they inject, it does not count the ECC events of re-cut
   reads, because either lane may serve a read, and it does not predict a
   FATAL in the move pass (tests name the first FATAL command).
+- The host driver's re-cut time check (``check_recut_time``) is called by
+  no test, so the random mixes and ``recut_max`` do not hold their re-cuts
+  to the bound of the interface specification (Re-cut). Only ``recut_time``
+  does, and a stalled re-cut elsewhere is caught only after the bound plus
+  the 20,000-cycle stall limit of the host driver.
+- The host driver's background RECUT poll (``recut_watch``) is never
+  enabled, so RECUT is read only where a test reads it.
+- The environment's stall watchdog counts every checked lookup as progress,
+  so it cannot fire while lookups run, which covers every re-cut test from
+  its first command to its closing drain. The host driver's completion
+  stall limit and the 3,000,000-cycle watchdog of the testbench top still
+  apply.
+- The scoreboard's slot error policy, which turns the model's record of
+  uncorrectable slot words into expected fail results, is used by
+  ``recut_epoch_copies`` only. The other re-cut tests steer lookups away
+  from their planted words instead.
+- ``recut_scrub`` sizes its scrub bound from SCRUB_INTERVAL as read from
+  the block, not from the reset value of 256.
+- The re-cut of ``recut_refusals`` written behind a cleanup walk moves no
+  rule into a tree that held no committed rule, and the test only prints
+  RECUT before writing it, so it passes whether or not the block waits for
+  the walk. ``recut_pending`` checks the wait.
+- The host driver's checks of a RECUT.pending flag read with no commit
+  behind the OK re-cut are reached by no test, because every test commits
+  before it waits for the flag. ``recut_pending`` reads the flag in that
+  window directly.
+- The spare that the re-cut tests and the random mixes expect RECUT to name
+  follows the status the block reported, so after a wrong re-cut status the
+  record compare reports it once and the RECUT checks then agree with the
+  block.
+- ``recut_max`` does not check ECC_LAST_ADDRESS for the leaf counter error
+  it plants in tree 8.
+- A re-cut refused because the spare holds a rule, with no earlier re-cut
+  pending, cannot be made with legal commands, since placement never uses
+  the spare and the re-cut tree empties in the cleanup walk that
+  RECUT.pending covers. Only the pending cause of TREE_NOT_EMPTY is tested.
 - The Murphi model of the re-cut (``make model``) leaves out IPv6 pairs,
   FULL, the overflow, a third tree, modify, action entries, unreadable
   slots, reset and the second lane. There is no cycle model of the

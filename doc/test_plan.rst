@@ -1239,6 +1239,40 @@ test                     builds           what it drives and checks
 ``recut_time``           default          ``recut_time_scrub_default_rampion``: as
                                           above, with each of the 200 rules alone in its
                                           leaf of the re-cut tree and of the spare.
+``recut_pending``        min              RECUT during a re-cut (old spare, pending
+                                          clear) and after an OK re-cut with no commit
+                                          (new spare, pending set). Ahead of the commit
+                                          a tree-cut of the re-cut tree gives
+                                          TREE_NOT_EMPTY, an insert lands in the new
+                                          home, re-cuts of the new spare and with a
+                                          reserved bit give BAD_COMMAND and one of the
+                                          new home TREE_NOT_EMPTY. A commit, two
+                                          tree-cuts of the re-cut tree and a re-cut of
+                                          tree 1 into it, written together, complete
+                                          OK. RECUT reads must show
+                                          the walk open while the tree-cut waits and
+                                          pending clear in the second re-cut's check
+                                          pass. Cut sets of trees 0 and TREES are read
+                                          back through CUT_SELECT.
+``recut_epoch_copies``   min              A lane 0 double-bit error in the slot of a
+                                          rule that is re-cut, with the scoreboard told
+                                          of it and 40% of the keys steered into its
+                                          leaf. Lane 0 lookups must fail before the
+                                          re-cut and between the re-cut and its commit,
+                                          and hit from the flip on, which tells the copy
+                                          in the re-cut tree from the one in the new
+                                          home. Each window must hold such lookups.
+``recut_unreadable``     min              IPv6 pairs whose odd word, then even word, is
+                                          bad in both lane copies, in a tree whose spare
+                                          cannot take IPv6 rules: UNREADABLE at the odd
+                                          and the even slot, with ECC_LAST naming that
+                                          slot bank. A clean IPv6 rule earlier in walk
+                                          order then gives NOT_ELIGIBLE with its ID.
+``recut_after_stop``     min              A delete that reads a poisoned directory entry
+                                          stops the engine. Re-cuts of tree 0, of the
+                                          spare, of tree 15 and with a reserved bit
+                                          follow and must complete FATAL with placement
+                                          0, RECUT still naming tree TREES.
 =======================  ===============  ==============================================
 
 The random mixes at the minimum, default and maximum builds write a re-cut
@@ -2835,7 +2869,7 @@ The runs took 10% less CPU in total (146 to 131 seconds), most of it in the
 minimum-build random run. The build times moved by less than the spread of
 a loaded machine. The effect on the whole regression has not been measured.
 
-The re-cut tests add 17 runs and ``hazard_drain_reuse_default_primrose``
+The re-cut tests add 21 runs and ``hazard_drain_reuse_default_primrose``
 one more, and the three random mixes of the default, minimum and maximum
 builds gain one to three re-cut batches each. In the coverage regression
 of ``bash .ci/run`` on commit ``ada8c3e`` (``JOBS=5``, beside a layout

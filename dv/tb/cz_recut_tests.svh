@@ -469,12 +469,13 @@ class cz_recut_test extends cz_test;
   endfunction
 
   // Insert one rule into an empty leaf of a tree, so that it takes slot 0,
-  // with errors planted in the lane copies of slot 0. Lane 1 is held busy
-  // with no idle cycle, which makes its write wait, until lane 0 has taken
-  // its injection and lane 1's is armed. A double-bit error is planted on
-  // lane 1 only when lane1 is 2, a single-bit one when it is 1.
+  // with errors planted in the lane copies of slot bank bank (0, or 1 for
+  // the odd word of an IPv6 pair). Lane 1 is held busy with no idle cycle,
+  // which makes its write wait, until lane 0 has taken its injection and
+  // lane 1's is armed. A double-bit error is planted on lane 1 only when
+  // lane1 is 2, a single-bit one when it is 1.
   task plant(rule_t rule, int unsigned tree, bit lane0_double, int unsigned lane1, bit commit,
-             output location_t location);
+             output location_t location, input int unsigned bank = 0);
     command_t    commands[$];
     int unsigned first;
     int unsigned second;
@@ -487,14 +488,14 @@ class cz_recut_test extends cz_test;
       env.lookups.no_idle_lanes = 2'b10;
       env.lookups.no_idle_windows = 1000000;
     end
-    arm_injection(MEMORY_SLOT, 0, tree, 0, lane0_double, first, second);
+    arm_injection(MEMORY_SLOT, 0, tree, bank, lane0_double, first, second);
     index = env.host.tail;
     commands.push_back(env.insert(rule));
     env.host.submit(commands);
     wait_taken("the lane 0 copy of slot 0");
     if (lane1 != 0) begin
       pick_bits(first, second);
-      arm_injection(MEMORY_SLOT, 1, tree, 0, lane1 == 2, first, second);
+      arm_injection(MEMORY_SLOT, 1, tree, bank, lane1 == 2, first, second);
       env.lookups.no_idle_windows = 0;
       wait_taken("the lane 1 copy of slot 0");
     end
@@ -503,8 +504,8 @@ class cz_recut_test extends cz_test;
     location = env.host.received[index].location;
 
     // Tell the model which copies are lost, since it did not see the arming
-    if (lane0_double) env.model.mark_slot_error(memory_id(MEMORY_SLOT, 0, tree, 0), location.leaf);
-    if (lane1 == 2) env.model.mark_slot_error(memory_id(MEMORY_SLOT, 1, tree, 0), location.leaf);
+    if (lane0_double) env.model.mark_slot_error(memory_id(MEMORY_SLOT, 0, tree, bank), location.leaf);
+    if (lane1 == 2) env.model.mark_slot_error(memory_id(MEMORY_SLOT, 1, tree, bank), location.leaf);
     if (env.host.received[index].status != STATUS_OK || location.overflow || location.tree != tree ||
         location.slot != 0) begin
       cz_tb_log::fatal($sformatf("planted rule %0d did not land in slot 0 of tree %0d", rule.rule_id, tree));
@@ -514,8 +515,8 @@ class cz_recut_test extends cz_test;
     lane1_text = "clean";
     if (lane1 == 1) lane1_text = "single-bit error";
     if (lane1 == 2) lane1_text = "double-bit error";
-    cz_tb_log::info($sformatf("rule %0d in tree %0d leaf %0d slot 0, lane 0 %s, lane 1 %s", rule.rule_id, tree,
-                              location.leaf, lane0_text, lane1_text));
+    cz_tb_log::info($sformatf("rule %0d in tree %0d leaf %0d slot 0, slot bank %0d: lane 0 %s, lane 1 %s", rule.rule_id,
+                              tree, location.leaf, bank, lane0_text, lane1_text));
   endtask
 
   // Delete one rule and check the location its delete clears
@@ -1739,5 +1740,495 @@ class cz_test_recut_time extends cz_recut_test;
     env.commit();
     wait_pending_clear("after the timed re-cut");
     recut_finish();
+  endtask
+endclass
+
+// RECUT between an OK re-cut and its commit, a tree-cut of the re-cut tree
+// in that batch, and a tree-cut and a second re-cut written right behind
+// the commit, while the cleanup walk of a tree holding committed rules runs
+class cz_test_recut_pending extends cz_recut_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Read back both cut sets of a tree against the tree-cuts the test wrote
+  task check_cut_readback(int unsigned tree, string when);
+    logic [31:0] value;
+    for (int profile = 0; profile < 2; profile++) begin
+      env.registers.write_checked(REG_CUT_SELECT, (profile << CUT_SELECT_PROFILE) | tree);
+      env.wait_cycles(2);
+      read_register(REG_CUT_COUNT, value);
+      if (value != 32'(cuts_written[tree][profile].count)) begin
+        cz_tb_log::error($sformatf("%s: CUT_COUNT of tree %0d profile %0d reads %0d, expected %0d", when, tree, profile,
+                                   value, cuts_written[tree][profile].count));
+      end
+      for (int unsigned index = 0; index < CUT_BITS_MAX; index++) begin
+        read_register(REG_CUT_POSITION_BASE + 16'(4 * index), value);
+        if (value != 32'(cuts_written[tree][profile].position[index])) begin
+          cz_tb_log::error($sformatf("%s: CUT_POSITION[%0d] of tree %0d profile %0d reads %0d, expected %0d", when, index,
+                                     tree, profile, value, cuts_written[tree][profile].position[index]));
+        end
+      end
+    end
+    cz_tb_log::info($sformatf("%s: cut sets of tree %0d read back", when, tree));
+  endtask
+
+  // RECUT must read exactly this value, fields from the specification
+  task expect_recut(int unsigned spare_field, bit pending, string when);
+    logic [31:0] value;
+    logic [31:0] wanted;
+    read_recut(value);
+    wanted = (32'(pending) << RECUT_PENDING) | (32'(spare_field) << RECUT_SPARE_SHIFT);
+    if (value != wanted) cz_tb_log::error($sformatf("%s: RECUT 0x%08h, expected 0x%08h", when, value, wanted));
+    else cz_tb_log::info($sformatf("%s: RECUT 0x%08h", when, value));
+  endtask
+
+  function longint unsigned last_beat_of(int unsigned index);
+    return ((env.host.command_base + DESCRIPTOR_BYTES * (index % env.host.command_entries())) >> 4) +
+           DESCRIPTOR_BEATS - 1;
+  endfunction
+
+  virtual task run();
+    command_t        commands[$];
+    move_t           moves[$];
+    status_e         status;
+    int unsigned     failing;
+    int unsigned     index;
+    int unsigned     old_spare;
+    int unsigned     cut_index;
+    int unsigned     second_index;
+    int unsigned     check_reads;
+    int unsigned     waiting_reads;
+    int unsigned     positions[$];
+    logic [31:0]     value;
+    logic [127:0]    record;
+    longint unsigned start;
+    longint unsigned arrival;
+    longint unsigned answered;
+    cz_axil_request  read;
+    cz_axil_request  reads[$];
+    command_t        malformed;
+
+    env.bring_up(1'b0);
+    set_layout(1'b1);
+    check_cut_readback(spare, "spare after its tree-cuts");
+    start_lookups();
+
+    // Fill tree 0 on the destination and tree 1 on the source
+    fill_leaves(PROFILE_IPV4, destination_top(PROFILE_IPV4), 0, 16, 4, "tree 0");
+    fill_leaves(PROFILE_IPV4, source_top(PROFILE_IPV4), 0, 16, 2, "tree 1");
+    wait_quiet();
+    expect_recut(spare, 1'b0, "before the re-cut");
+
+    // Re-cut tree 0 with no commit behind it, reading RECUT while it runs
+    status = predict(0, moves, failing);
+    if (status != STATUS_OK) cz_tb_log::error($sformatf("re-cut of tree 0 predicted status %0d", status));
+    old_spare = spare;
+    index = env.host.tail;
+    commands.push_back(recut_command(0));
+    env.host.submit(commands);
+    check_reads = 0;
+    start = env.cycle;
+    while (env.host.executed <= index && env.cycle - start < 400000) begin
+      logic [RECUT_PHASE_W-1:0] phase;
+      read_recut(value);
+      phase = value[RECUT_PHASE_SHIFT+:RECUT_PHASE_W];
+      if (value[RECUT_RUNNING] && phase inside {RECUT_CHECK, RECUT_CLEAR}) begin
+        check_reads++;
+        if (value[RECUT_SPARE_SHIFT+:RECUT_SPARE_W] != old_spare || value[RECUT_PENDING]) begin
+          cz_tb_log::error($sformatf("RECUT 0x%08h in phase %0d, expected spare %0d and pending clear until the re-cut completes",
+                                     value, phase, old_spare));
+        end
+      end
+    end
+    env.host.wait_complete(400000, "re-cut of tree 0");
+    if (check_reads == 0) cz_tb_log::error("no RECUT read saw the re-cut in its check pass or spare clear");
+    else cz_tb_log::info($sformatf("%0d RECUT reads in the check pass and spare clear showed the old spare", check_reads));
+    check_record(index, status, old_spare, moves.size(), failing, '0, "re-cut with no commit");
+    if (status == STATUS_OK) spare = 0;
+
+    // Spare and pending change at the completion, and pending holds until the commit
+    expect_recut(spare, 1'b1, "after the OK re-cut, ahead of its commit");
+    env.wait_cycles(500);
+    expect_recut(spare, 1'b1, "500 cycles later, still ahead of the commit");
+    check_cut_readback(old_spare, "new home");
+
+    // Tree 0 still holds its rules in the active epoch, so a tree-cut of it is refused
+    commands.delete();
+    cut_index = env.host.tail;
+    field_positions(source_top(PROFILE_IPV4), leaf_bits, positions);
+    commands.push_back(cz_tb_stimulus::cut_command(0, PROFILE_IPV4, leaf_bits, positions));
+    commands.push_back(env.insert(rule_at(PROFILE_IPV4, destination_top(PROFILE_IPV4), leaf_bits, 40)));
+
+    // Re-cuts ahead of the commit: of the new spare and with a reserved bit
+    // (BAD_COMMAND, checked ahead of TREE_NOT_EMPTY), and of the new home
+    commands.push_back(recut_command(0));
+    commands.push_back(recut_command(old_spare));
+    malformed = recut_command(1);
+    malformed.reserved_nonzero = 1'b1;
+    commands.push_back(malformed);
+    env.host.reserved_position[cut_index + 4] = 36;
+    env.run(commands, "tree-cut of the re-cut tree, an insert and re-cuts, ahead of the commit");
+    check_record(cut_index + 2, STATUS_BAD_COMMAND, 0, 0, 0, '0, "re-cut of the new spare while pending");
+    check_record(cut_index + 3, STATUS_TREE_NOT_EMPTY, 0, 0, 0, '0, "re-cut of the new home while pending");
+    check_record(cut_index + 4, STATUS_BAD_COMMAND, 0, 0, 0, '0, "re-cut with a reserved bit while pending");
+    record = record_of(cut_index);
+    if (record[31:24] != STATUS_TREE_NOT_EMPTY) begin
+      cz_tb_log::error($sformatf("tree-cut of tree 0 ahead of the commit completed with status %0d, expected %0d",
+                                 record[31:24], STATUS_TREE_NOT_EMPTY));
+    end
+    record = record_of(cut_index + 1);
+    if (record[31:24] != STATUS_OK || record[95] != 1'b1 || record[94] != 1'b0 || record[91:88] != 4'(old_spare)) begin
+      cz_tb_log::error($sformatf("insert behind the re-cut completed with status %0d placement 0x%08h, expected OK in tree %0d",
+                                 record[31:24], record[95:64], old_spare));
+    end
+    expect_recut(spare, 1'b1, "after the refused tree-cut");
+
+    // Commit, then at once cut tree 0 on the source and re-cut tree 1 into it
+    commands.delete();
+    commands.push_back(cz_tb_stimulus::commit_command());
+    cut_index = env.host.tail + commands.size();
+    commands.push_back(cut_at(0, PROFILE_IPV4, source_top(PROFILE_IPV4), leaf_bits));
+    commands.push_back(cut_at(0, PROFILE_IPV6, source_top(PROFILE_IPV6), leaf_bits));
+    status = predict(1, moves, failing);
+    if (status != STATUS_OK || moves.size() != 32) begin
+      cz_tb_log::error($sformatf("re-cut of tree 1 predicted status %0d with %0d moves, built for OK with 32", status,
+                                 moves.size()));
+    end
+    second_index = env.host.tail + commands.size();
+    commands.push_back(recut_command(1));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.host.submit(commands);
+
+    // Read RECUT throughout, keeping each value with its read cycle
+    start = env.cycle;
+    while (env.host.executed <= second_index + 1 && env.cycle - start < 400000) begin
+      read = env.registers.post(1'b0, REG_RECUT, '0);
+      env.registers.wait_done(read);
+      reads.push_back(read);
+    end
+    env.host.wait_complete(400000, "commit, tree-cuts and the second re-cut");
+
+    // Count the reads that saw the walk open with the tree-cut received and
+    // not yet answered, and require pending clear in the second re-cut's
+    // check pass, which may start only after the walk
+    waiting_reads = 0;
+    check_reads = 0;
+    if (!env.memory.read_cycle.exists(last_beat_of(cut_index)) ||
+        !env.memory.write_cycle.exists(env.host.completion_address(cut_index) >> 4)) begin
+      cz_tb_log::error("the tree-cut's descriptor read or record write was not seen");
+    end else begin
+      arrival = env.memory.read_cycle[last_beat_of(cut_index)];
+      answered = env.memory.write_cycle[env.host.completion_address(cut_index) >> 4];
+      foreach (reads[position]) begin
+        logic [31:0] data;
+        data = reads[position].data;
+        if (data[RECUT_PENDING] && reads[position].act_cycle >= arrival && reads[position].act_cycle < answered) begin
+          waiting_reads++;
+        end
+        if (data[RECUT_RUNNING] && data[RECUT_PHASE_SHIFT+:RECUT_PHASE_W] == RECUT_CHECK) begin
+          check_reads++;
+          if (data[RECUT_PENDING]) begin
+            cz_tb_log::error($sformatf("RECUT 0x%08h in cycle %0d: the second re-cut is in its check pass while the walk of the commit ahead of it is open",
+                                       data, reads[position].act_cycle));
+          end
+        end
+      end
+      cz_tb_log::info($sformatf("tree-cut received in cycle %0d and answered in cycle %0d, %0d RECUT reads between them showed pending, %0d showed the second re-cut's check pass",
+                                arrival, answered, waiting_reads, check_reads));
+      if (waiting_reads == 0) cz_tb_log::error("no RECUT read showed the walk open while the tree-cut of tree 0 waited");
+      if (check_reads == 0) cz_tb_log::error("no RECUT read saw the second re-cut in its check pass");
+    end
+    for (int unsigned command = cut_index; command < cut_index + 2; command++) begin
+      if (env.host.received[command].status != STATUS_OK) begin
+        cz_tb_log::error($sformatf("tree-cut %0d of tree 0 right behind the commit completed with status %0d, expected OK",
+                                   command, env.host.received[command].status));
+      end
+    end
+    check_record(second_index, status, spare, moves.size(), failing, '0, "re-cut of tree 1 behind the walk");
+    if (status == STATUS_OK) spare = 1;
+    wait_pending_clear("after the second re-cut");
+    expect_recut(spare, 1'b0, "after the second walk");
+    check_cut_readback(0, "tree 0 in service again");
+
+    // Tree 1's rules sit at their predicted places in tree 0
+    delete_moved(moves, moves.size(), "deletes of the rules moved into tree 0");
+    recut_finish();
+  endtask
+endclass
+
+// A lane 0 double-bit error in the slot of a rule that is re-cut, with
+// lane 0 lookups steered into its leaf. The fail result tells which copy a
+// lookup read: the damaged one in the re-cut tree up to the commit, and
+// the clean one in the new home from the flip on.
+class cz_test_recut_epoch_copies extends cz_recut_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Lane 0 lookups of the planted leaf presented and failed results over a window
+  task window(int unsigned cycles, string what, output longint unsigned reads, output longint unsigned fails);
+    longint unsigned reads_start;
+    longint unsigned fails_start;
+    reads_start = keys.reads[0];
+    fails_start = env.scoreboard.fails;
+    env.wait_cycles(cycles);
+    reads = keys.reads[0] - reads_start;
+    fails = env.scoreboard.fails - fails_start;
+    cz_tb_log::info($sformatf("%s: %0d lane 0 lookups of the planted leaf presented, %0d fail results expected", what,
+                              reads, fails));
+  endtask
+
+  virtual task run();
+    cz_slot_error_policy policy;
+    command_t            commands[$];
+    move_t               moves[$];
+    rule_t               rule;
+    location_t           location;
+    status_e             status;
+    int unsigned         failing;
+    int unsigned         index;
+    int unsigned         home;
+    int unsigned         planted_leaf;
+    longint unsigned     reads;
+    longint unsigned     fails;
+
+    planted_leaf = 5;
+    env.bring_up(1'b0);
+    set_layout(1'b0);
+    policy = new(env.model);
+    env.scoreboard.policy = policy;
+    keys.avoid = 1;
+    keys.add_spot(0, planted_leaf, cuts_written[0]);
+    keys.focus_percent = 40;
+    start_lookups();
+
+    // Rules in other leaves of tree 0, and the planted rule alone in its leaf
+    fill_leaves(PROFILE_IPV4, destination_top(PROFILE_IPV4), 8, 8, 3, "fill");
+    rule = rule_at(PROFILE_IPV4, destination_top(PROFILE_IPV4), leaf_bits, planted_leaf);
+    plant(rule, 0, 1'b1, 0, 1'b1, location);
+
+    // Steer lane 0 into the damaged slot of the active epoch
+    keys.avoid = 0;
+    window(1500, "before the re-cut", reads, fails);
+    if (reads == 0 || fails == 0) cz_tb_log::error("no lane 0 lookup read the damaged slot before the re-cut");
+
+    // Re-cut with no commit: the damaged copy still decides lane 0
+    status = predict(0, moves, failing);
+    if (status != STATUS_OK) cz_tb_log::error($sformatf("re-cut of tree 0 predicted status %0d", status));
+    home = spare;
+    index = env.host.tail;
+    commands.push_back(recut_command(0));
+    env.run(commands, "re-cut of the tree with the damaged slot");
+    check_record(index, status, home, moves.size(), failing, '0, "re-cut over one damaged lane copy");
+    if (status == STATUS_OK) spare = 0;
+    window(2000, "between the re-cut and its commit", reads, fails);
+    if (reads == 0 || fails == 0) cz_tb_log::error("no lane 0 lookup read the damaged slot between the re-cut and the commit");
+
+    // From the flip on, lane 0 reads the clean copy in the new home
+    env.commit();
+    window(2000, "after the commit", reads, fails);
+    if (reads == 0) cz_tb_log::error("no lane 0 lookup read the planted leaf after the commit");
+    keys.avoid = 1;
+    env.wait_cycles(LOOKUP_LATENCY + 16);
+    wait_pending_clear("after the commit");
+
+    foreach (moves[position]) begin
+      if (moves[position].rule_id == rule.rule_id) begin
+        delete_at(rule.rule_id, moves[position].to, 1'b1, "delete of the moved rule");
+      end
+    end
+    recut_finish();
+  endtask
+endclass
+
+// UNREADABLE for an IPv6 pair: the odd slot when only its odd word is bad,
+// the even slot when its even word is bad, each ahead of NOT_ELIGIBLE for the
+// same rule, and NOT_ELIGIBLE for a clean rule earlier in walk order
+class cz_test_recut_unreadable extends cz_recut_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Last logged event: a slot bank of tree 0 on either lane, uncorrectable
+  task expect_last_event(int unsigned bank, int unsigned leaf, string when);
+    logic [31:0] memory;
+    logic [31:0] address;
+    logic [31:0] count;
+    read_register(REG_ECC_UNCORRECTABLE, count);
+    read_register(REG_ECC_LAST_MEMORY, memory);
+    read_register(REG_ECC_LAST_ADDRESS, address);
+    if (count < 2) cz_tb_log::error($sformatf("%s: ECC_UNCORRECTABLE %0d after reads of both bad copies", when, count));
+    if ((memory[MEMORY_ID_W-1:0] != memory_id(MEMORY_SLOT, 0, 0, bank) &&
+         memory[MEMORY_ID_W-1:0] != memory_id(MEMORY_SLOT, 1, 0, bank)) || !memory[ECC_LAST_UNCORRECTABLE] ||
+        address != leaf) begin
+      cz_tb_log::error($sformatf("%s: ECC_LAST_MEMORY 0x%0h ECC_LAST_ADDRESS %0d, expected slot bank %0d of tree 0, uncorrectable, at leaf %0d",
+                                 when, memory, address, bank, leaf));
+    end
+  endtask
+
+  // Re-cut tree 0 with a commit and check a refusal
+  task refuse(status_e wanted, int unsigned failing, location_t unreadable, string what);
+    command_t    commands[$];
+    int unsigned index;
+    wait_quiet();
+    env.registers.write_checked(REG_ECC_UNCORRECTABLE, 0);
+    index = env.host.tail;
+    commands.push_back(recut_command(0));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, what);
+    check_record(index, wanted, 0, 0, failing, unreadable, what);
+    check_spare(what);
+    env.check_live_rules();
+  endtask
+
+  virtual task run();
+    command_t    commands[$];
+    move_t       moves[$];
+    rule_t       odd_rule;
+    rule_t       even_rule;
+    rule_t       clean_rule;
+    location_t   odd_location;
+    location_t   even_location;
+    location_t   unreadable;
+    location_t   none;
+    int unsigned positions[$];
+    int unsigned failing;
+    int unsigned odd_leaf;
+    int unsigned even_leaf;
+    int unsigned clean_leaf;
+    status_e     status;
+
+    none = '0;
+    clean_leaf = 16;
+    odd_leaf = 20;
+    even_leaf = 24;
+    env.bring_up(1'b0);
+    set_layout(1'b0);
+    keys.avoid = 1;
+    keys.add_spot(0, odd_leaf, cuts_written[0]);
+    keys.add_spot(0, even_leaf, cuts_written[0]);
+    start_lookups();
+    fill_leaves(PROFILE_IPV4, destination_top(PROFILE_IPV4), 0, 8, 2, "fill");
+
+    // Cut the spare for IPv6 on source bits, which no IPv6 rule here specifies
+    field_positions(source_top(PROFILE_IPV6), 2, positions);
+    commands.push_back(cz_tb_stimulus::cut_command(spare, PROFILE_IPV6, 2, positions));
+    cuts_written[spare][PROFILE_IPV6].count = 2;
+    cuts_written[spare][PROFILE_IPV6].position = commands[0].cut_position;
+    run_expecting(commands, "IPv6 cut of the spare on the source", STATUS_OK);
+
+    // Odd word bad in both lanes: UNREADABLE at the odd slot
+    odd_rule = rule_at(PROFILE_IPV6, destination_top(PROFILE_IPV6), leaf_bits, odd_leaf);
+    plant(odd_rule, 0, 1'b1, 2, 1'b1, odd_location, 1);
+    status = predict(0, moves, failing);
+    if (status != STATUS_NOT_ELIGIBLE || failing != odd_rule.rule_id) begin
+      cz_tb_log::error($sformatf("the readable case predicts status %0d for rule %0d, built for NOT_ELIGIBLE of rule %0d",
+                                 status, failing, odd_rule.rule_id));
+    end
+    unreadable = odd_location;
+    unreadable.pair = 1'b0;
+    unreadable.slot = odd_location.slot + 1;
+    refuse(STATUS_UNREADABLE, 0, unreadable, "odd word of a pair unreadable");
+    expect_last_event(1, odd_leaf, "after the odd-word UNREADABLE");
+    delete_at(odd_rule.rule_id, odd_location, 1'b1, "delete of the odd-word rule");
+
+    // Even word bad in both lanes: UNREADABLE at the even slot
+    even_rule = rule_at(PROFILE_IPV6, destination_top(PROFILE_IPV6), leaf_bits, even_leaf);
+    plant(even_rule, 0, 1'b1, 2, 1'b1, even_location, 0);
+    unreadable = even_location;
+    unreadable.pair = 1'b0;
+    refuse(STATUS_UNREADABLE, 0, unreadable, "even word of a pair unreadable");
+    expect_last_event(0, even_leaf, "after the even-word UNREADABLE");
+
+    // A clean IPv6 rule earlier in walk order fails first
+    clean_rule = rule_at(PROFILE_IPV6, destination_top(PROFILE_IPV6), leaf_bits, clean_leaf);
+    commands.delete();
+    commands.push_back(env.insert(clean_rule));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    run_expecting(commands, "clean IPv6 rule ahead of the unreadable one", STATUS_OK);
+    status = predict(0, moves, failing);
+    if (status != STATUS_NOT_ELIGIBLE || failing != clean_rule.rule_id) begin
+      cz_tb_log::error($sformatf("the walk-order case predicts status %0d for rule %0d, built for NOT_ELIGIBLE of rule %0d",
+                                 status, failing, clean_rule.rule_id));
+    end
+    refuse(STATUS_NOT_ELIGIBLE, clean_rule.rule_id, none, "clean rule ahead of the unreadable one");
+
+    // The spare still takes a tree-cut, so the refusals left it empty
+    commands.delete();
+    for (int profile = 0; profile < 2; profile++) commands.push_back(cut_copy(spare, profile, cuts_written[spare][profile]));
+    run_expecting(commands, "tree-cut of the spare after the refusals", STATUS_OK);
+    delete_at(even_rule.rule_id, even_location, 1'b1, "delete of the even-word rule");
+    recut_finish();
+  endtask
+endclass
+
+// Re-cuts behind a command that stopped the engine complete FATAL, ahead of
+// BAD_COMMAND, with an empty placement word and the spare unchanged
+class cz_test_recut_after_stop extends cz_test_control_fatal;
+  function new(cz_tb_env env, string name);
+    super.new(env, name, MEMORY_DIRECTORY);
+  endfunction
+
+  virtual task run();
+    command_t     commands[$];
+    command_t     command;
+    int unsigned  target;
+    int unsigned  reader;
+    logic [31:0]  value;
+    logic [127:0] record;
+
+    target = 1000;
+    prepare();
+
+    // Cut the spare as a copy of tree 0, so that a re-cut of tree 0 could run
+    for (int profile = 0; profile < 2; profile++) begin
+      commands.push_back(cz_ref_model::tree_cut_command(env.trees, profile, env.model.cut(0, profile)));
+    end
+    env.run(commands, "spare cut as a copy of tree 0");
+
+    // Poison the directory entry of one rule
+    arm_double(0, DIRECTORY_ENTRY_W);
+    poisoned_address = 16'(target);
+    commands.delete();
+    commands.push_back(env.insert(env.stimulus.random_rule(target)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    env.run(commands, "insert with the poisoned directory write");
+    check_injection_taken();
+    wait_quiet();
+    check_running("before the poisoned entry is read");
+
+    // The delete reads the entry and stops the engine. Re-cuts of a tree in
+    // service, of the spare, of tree 15 and with a reserved bit follow.
+    commands.delete();
+    reader = env.host.tail;
+    env.stimulus.forget(target);
+    commands.push_back(cz_tb_stimulus::delete_command(target));
+    commands.push_back(cz_tb_stimulus::recut_command(0));
+    commands.push_back(cz_tb_stimulus::recut_command(env.trees));
+    commands.push_back(cz_tb_stimulus::recut_command(15));
+    command = cz_tb_stimulus::recut_command(0);
+    command.reserved_nonzero = 1'b1;
+    env.host.reserved_position[reader + commands.size()] = 36;
+    commands.push_back(command);
+    env.host.fatal_from = reader;
+    env.run(commands, "delete of the poisoned rule and re-cuts behind it");
+    read_register(REG_EPOCH, value);
+    for (int unsigned index = reader; index < env.host.tail; index++) begin
+      record = env.memory.read_beat(env.host.completion_address(index));
+      if (record[31:24] != STATUS_FATAL || record[63:48] != value[15:0] || record[95:64] != 0 ||
+          (index > reader && (record[46:32] != 0 || record[126:112] != 0))) begin
+        cz_tb_log::error($sformatf("command %0d (opcode %0d) behind the stop: record 0x%032h, expected FATAL at epoch %0d with placement 0",
+                                   index, record[23:16], record, value[15:0]));
+      end
+    end
+    cz_tb_log::info($sformatf("%0d commands behind the stop completed FATAL", env.host.tail - reader));
+    check_stopped();
+
+    // RECUT still names tree TREES, with nothing pending or running
+    read_register(REG_RECUT, value);
+    if (value != 32'(env.trees)) cz_tb_log::error($sformatf("RECUT 0x%08h after the stop, expected 0x%08h", value, env.trees));
+    check_lookups_after_stop();
+    finish_checks();
   endtask
 endclass

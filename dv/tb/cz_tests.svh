@@ -7165,6 +7165,10 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "recut_reset": begin cz_test_recut_reset test = new(env, name); return test; end
     "recut_max": begin cz_test_recut_max test = new(env, name); return test; end
     "recut_time": begin cz_test_recut_time test = new(env, name); return test; end
+    "recut_pending": begin cz_test_recut_pending test = new(env, name); return test; end
+    "recut_epoch_copies": begin cz_test_recut_epoch_copies test = new(env, name); return test; end
+    "recut_unreadable": begin cz_test_recut_unreadable test = new(env, name); return test; end
+    "recut_after_stop": begin cz_test_recut_after_stop test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction
