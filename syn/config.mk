@@ -79,6 +79,11 @@ else ifeq ($(CZ_TOP),cz_hit_counter_group)
 export DIE_AREA = 0 0 160 110
 export CORE_AREA = 1.08 1.08 158.92 108.92
 export MACRO_PLACEMENT_TCL = $(CZ_ROOT)/syn/macro_array.tcl
+else ifeq ($(CZ_TOP),cz_update_back)
+# Size the back end's die by its pins. Since the re-cut it has 5,742 ports,
+# and at 40% utilization its edge holds only 5,236 pin positions at the
+# placer's two-track spacing.
+export CORE_UTILIZATION = 30
 else
 export CORE_UTILIZATION ?= 40
 endif
