@@ -29,22 +29,39 @@ output delay, minimum     -50 ps
 ========================  =========
 
 The minimum delays are one hold budget seen from both sides of a port. A
-top's outputs must not change until 50 ps after the clock edge (the
-negative minimum output delay), and a top's inputs are taken to change no
-earlier than 50 ps after the edge. The layout tops are joined by wires or
-through logic of the units above them, which only adds delay, so a pair of neighbours that each pass their own hold checks also
-passes the path between them, with the 20 ps hold uncertainty counted on
-both sides. The SDC stops with an error if the two minimum figures are
+top's outputs must not change until 70 ps after the clock edge (the
+negative minimum output delay and the 20 ps hold uncertainty), and a top's
+inputs are taken to change no earlier than 50 ps after the edge. Two
+neighbours that each pass their own hold checks therefore also pass a path
+between them, provided that they meet through wires and that the clock
+reaches their two reference flops within 40 ps of each other (the 20 ps
+left between the two figures and the receiving side's own 20 ps of hold
+uncertainty). The SDC stops with an error if the two minimum figures are
 changed apart. A positive minimum on both sides would let the driving and
 the receiving top each count the same 50 ps, and no layout would check the
 path between them.
 
+The maximum delays do not add up in the same way. Each side of a boundary
+may take 1,750 ps of the period, so a path that is combinational on both
+sides is checked only by ``make synth-top``, at the slow corner with an
+ideal clock and before placement. Most unit outputs come straight from a
+flop for this reason (Synthesis and slow-corner timing).
+
+The top's own logic (``cz_acl_top`` with the layout tops as black boxes,
+37,895 cells and 4,763 flops at ``min``) is in no layout top. Paths from a
+unit into a flop of that logic and on into another unit (the intake
+register ``top_intake_lookup_s1``, the re-cut word registers, the bucket
+match's re-cut grant and the reset tree) therefore have no hold check and
+no routed setup check (Known issues).
+
 The block's own ports carry the same budgets. If you integrate the block,
 the logic that drives its inputs must hold them for at least 50 ps after
 the clock edge at the block's flops and settle them within 1,200 ps of it.
-The block holds its outputs for at least 70 ps (the 50 ps and the hold
-uncertainty) after the edge and settles them within 1,750 ps, so that your
-logic has 1,200 ps of the period after the 50 ps setup uncertainty.
+The SDC asks the block to hold its outputs for at least 70 ps after the
+edge and to settle them within 1,750 ps, so that your logic has 1,200 ps of
+the period after the 50 ps setup uncertainty. Many outputs come from flops
+of the top's own logic (``acl_parser_ready``, for example), which no layout
+contains, so these output figures are budgets that no run has checked.
 
 Hold has its own uncertainty of 20 ps, because hold is checked on one
 clock edge. With the 50 ps of setup, a direct flop-to-flop step (about 61 ps
@@ -298,8 +315,10 @@ count is the last violation count in the detailed-route log
 ``design_is_routed`` and ``report_checks -scenes <corner>``. Setup includes
 recovery and hold includes removal. A missing report, a missing figure or a
 line it cannot parse fails the top, and any failing top makes the target
-fail. A route log or sign-off report older than the synthesized netlist of
-its top fails the top too, because it is left from an earlier run.
+fail. An endpoint that OpenSTA flags as violated fails the top even where
+the printed slack rounds to 0.00. A route log older than the synthesized
+netlist of its top, or a sign-off report older than the route log, fails
+the top too, because it is left from an earlier run.
 ``make pnr-release`` clears the stage folders of each release top, lays it
 out, goes on past a top whose flow stops and then runs ``make pnr-check``
 over all of them. It fails if any top's flow stopped or any top fails the

@@ -605,4 +605,16 @@ Physical
   that the driving side must hold and the receiving side may count on) are
   assumptions, not figures from a neighbouring block. No run times hold
   across a unit boundary on the linked netlist, so the boundaries rest on
-  the budgets adding up.
+  the budgets adding up. They add up only where the clock reaches the two
+  tops' reference flops within 40 ps of each other, and no flow builds or
+  checks a clock tree across the units. The maximum budgets let each
+  side of a boundary take 1,750 ps, so a path that is combinational on both
+  sides is timed only by ``make synth-top`` before placement.
+- The top's own logic (37,895 cells and 4,763 flops at ``min``, ``make
+  synth-top SYNTH_BUILD=min``) is laid out in no top, so the block has no
+  layout sign-off of it. Paths that run from a unit through one of its
+  flops into another unit, the reset tree to every unit and the block's
+  outputs driven from it (``acl_parser_ready``, for example) have no hold
+  check at all and only the pre-placement setup check of ``make
+  synth-top``. The minimum output delay promised at the block's ports
+  (Implementation, Constraints) is therefore not measured.

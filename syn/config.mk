@@ -44,6 +44,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # instead, without the HB cells.
 CZ_WEAK_CELLS := $(shell zcat -f $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_*_nldm_*.lib* | \
   sed -n 's/^ *cell *( *\([A-Za-z0-9_]*\(x1p\|xp\)[A-Za-z0-9_]*\) *).*/\1/p' | sort -u)
+ifeq ($(strip $(CZ_WEAK_CELLS)),)
+$(error syn: FAIL, no weak cells found in the ASAP7 Liberty files for the dont-use list)
+endif
 override export DONT_USE_CELLS = $(filter-out HB%,$(CZ_WEAK_CELLS)) SDF* ICG*
 
 # Leave room beside the logic for hold buffers (40% core utilization where no

@@ -48,7 +48,13 @@ def signoff(report_file, problems):
             section = (fields[1], fields[2])
             slack.setdefault(section, None)
         elif section and ENDPOINT.match(text):
-            value = float(ENDPOINT.match(text).group(1))
+            match = ENDPOINT.match(text)
+            value = float(match.group(1))
+
+            # OpenSTA prints a slack of -0.004 as 0.00 and still flags it
+            if match.group(2) == "VIOLATED":
+                problems.append(f"violated endpoint on line {number} of {report_file}: {text}")
+                value = min(value, -0.001)
             worst = slack[section]
             slack[section] = value if worst is None else min(worst, value)
         elif section and any(header.match(text) for header in HEADERS):
@@ -65,10 +71,15 @@ def stale(files, netlist, problems):
     if not netlist.is_file():
         problems.append(f"missing {netlist}")
         return
-    synthesized = netlist.stat().st_mtime
+
+    # Each file must be newer than the netlist and the stage before it
+    earlier = netlist
     for path in files:
-        if path.is_file() and path.stat().st_mtime < synthesized:
-            problems.append(f"{path} is older than {netlist}, from an earlier run")
+        if not path.is_file():
+            continue
+        if path.stat().st_mtime < earlier.stat().st_mtime:
+            problems.append(f"{path} is older than {earlier}, from an earlier run")
+        earlier = path
 
 
 def check_top(pnr_dir, build, top):
