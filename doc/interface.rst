@@ -460,7 +460,10 @@ and then runs.
 The phase in RECUT shows a running re-cut: check (every rule is tried
 against the spare without changing anything visible), clear (the spare's
 bookkeeping returns to empty), and move. Lookups keep their fixed latency
-throughout.
+throughout. RECUT.running falls shortly before an OK re-cut sets
+RECUT.pending and changes the spare field, and all three changes come
+before the completion record is written (see Registers). The completion record, not
+RECUT, tells you whether a re-cut succeeded.
 
 When both lanes are idle at least one cycle in every aligned 16 and
 scrubbing is off, a re-cut of a tree holding R rules in the epoch being
@@ -756,10 +759,27 @@ epoch_idle when the initialization sweep is done, no drain or cleanup is in
 progress and no table write is waiting for an idle lookup cycle, and
 batch_open when a counted command has executed since the last commit.
 
-RECUT.running is set from the cycle a re-cut starts until its completion is
-written, and phase is 0 whenever running is clear. RECUT.pending is set from
-a re-cut's OK completion until the cleanup walk after the following commit
-ends. RECUT's spare field changes in the cycle an OK re-cut completes.
+RECUT.running is set from the cycle a re-cut starts, and phase is 0 whenever
+running is clear. RECUT.pending is set after a re-cut's OK completion until
+the cleanup walk after the following commit ends, and the spare field changes
+in the same cycle as pending rises. Count the first cycle in which running
+reads 0 as cycle c. After an OK re-cut of tree S, RECUT reads as follows:
+
+==========  =======  =======  =========
+cycle       running  pending  spare
+==========  =======  =======  =========
+c - 1       1        0        old spare
+c, c + 1    0        0        old spare
+c + 2 on    0        1        S
+==========  =======  =======  =========
+
+The write burst that carries the re-cut's completion record starts (AWVALID
+rises) in cycle c + 4 or later, and CPL_TAIL passes the record after the B
+handshake of that burst (see Completion ring). After a re-cut with any other
+status, running falls in the same way and pending and the spare field do not
+change. A read in cycle c or c + 1 therefore shows an OK re-cut as neither
+running nor pending, so learn the outcome of a re-cut from its completion
+record. Once CPL_TAIL has passed that record, RECUT names the new spare.
 CUT_SELECT may name any tree up to 15, and a tree above TREES reads count 0
 and positions 0.
 

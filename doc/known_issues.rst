@@ -258,11 +258,11 @@ Verification
   (probes ``lanes_fixed_priority_min`` and ``lanes_fixed_priority_default``),
   which has run on 42 minimum and default runs of an earlier RTL and never
   at the maximum build.
-- ``make probes`` fails. Of its 88 rows, 87 fire and 1 does not (Test plan,
+- ``make probes`` fails. Of its 91 rows, 90 fire and 1 does not (Test plan,
   Probe results). The last run of the table (``make probes JOBS=2``) was
   stopped after 107 min with 53 of its then 63 rows done, beside a layout
-  that was routing, and the figures come from that run, a 6-row run and
-  single-row runs, mostly on an earlier RTL.
+  that was routing, and the figures come from that run and smaller runs,
+  mostly on an earlier RTL.
 - ``read_claim_ignores_requested_open`` can never fire
   ``assert_descriptors_limit`` or ``assert_descriptors_open``, because its
   fault leaves the descriptors in flight out of the buffer claim only, and
@@ -391,10 +391,18 @@ Verification
   faster re-cut would fail it for lack of the condition.
 - The other-lane retry of ``recut_ecc`` is reached by timing and counted
   by a cover point, not forced. It was seen at the minimum build and not at
-  the default build.
+  the default build. Either lane copy may serve each of the two reads of
+  the rule, so the one-bad-copy case accepts an ECC_UNCORRECTABLE count of
+  0 to 2 and cannot require the retry.
 - Errors in the memories of tree 8 at the maximum build are checked by
   ``recut_max`` through ECC_LAST, but have no cover point, because the
   maximum build is not instrumented for coverage.
+- The re-cut time checks and the RECUT poll of ``recut_max_max_marigold``
+  and ``random_mix_max_cobalt``, and the leaf counter address check of
+  ``recut_max``, have not been run, so none of them has been seen to pass
+  or to fail. The maximum build passed 3 GB resident while it compiled, with
+  one compile job, on a build machine that was routing a layout, and was
+  stopped there.
 - The default-build re-cut tests are reduced to keep CI within its time:
   ``recut_basic`` fills 64 of 512 leaves, ``recut_batch`` leaves out its
   action-entry reuse phase, and ``recut_time``, ``recut_ecc`` and
@@ -406,20 +414,19 @@ Verification
   free. The clear point was moved to the end, where the test passes at both
   builds. The cause, probably the scoreboard's view of that window right
   after a reset, has not been diagnosed.
-- ``recut_time`` counts from the descriptor's arrival to the completion
-  record, which over-counts the re-cut's own time by its wait behind
-  earlier work.
+- ``recut_time``, ``recut_max`` and the random mixes count a re-cut's time
+  from the arrival of its descriptor to the write of its record, because
+  the ports do not show the cycle in which it starts. The count therefore
+  holds the descriptor fetch and the record write as well as the re-cut.
+- The random mixes write each re-cut only after every command ahead of it
+  has completed, so that the time counted holds no wait behind earlier
+  work. No random run therefore has a re-cut descriptor waiting behind
+  inserts, deletes or modifies in flight, and the directed tests write
+  re-cuts behind tree-cuts, commits and other re-cuts only.
 - The reference model learns of slot errors only through the hooks that
   tests call when they inject, it does not count the ECC events of re-cut
   reads, because either lane may serve a read, and it does not predict a
   FATAL in the move pass (tests name the first FATAL command).
-- The host driver's re-cut time check (``check_recut_time``) is called by
-  no test, so the random mixes and ``recut_max`` do not hold their re-cuts
-  to the bound of the interface specification (Re-cut). Only ``recut_time``
-  does, and a stalled re-cut elsewhere is caught only after the bound plus
-  the 20,000-cycle stall limit of the host driver.
-- The host driver's background RECUT poll (``recut_watch``) is never
-  enabled, so RECUT is read only where a test reads it.
 - The environment's stall watchdog counts every checked lookup as progress,
   so it cannot fire while lookups run, which covers every re-cut test from
   its first command to its closing drain. The host driver's completion
@@ -429,8 +436,6 @@ Verification
   uncorrectable slot words into expected fail results, is used by
   ``recut_epoch_copies`` only. The other re-cut tests steer lookups away
   from their planted words instead.
-- ``recut_scrub`` sizes its scrub bound from SCRUB_INTERVAL as read from
-  the block, not from the reset value of 256.
 - The re-cut of ``recut_refusals`` written behind a cleanup walk moves no
   rule into a tree that held no committed rule, and the test only prints
   RECUT before writing it, so it passes whether or not the block waits for
@@ -443,8 +448,6 @@ Verification
   follows the status the block reported, so after a wrong re-cut status the
   record compare reports it once and the RECUT checks then agree with the
   block.
-- ``recut_max`` does not check ECC_LAST_ADDRESS for the leaf counter error
-  it plants in tree 8.
 - A re-cut refused because the spare holds a rule, with no earlier re-cut
   pending, cannot be made with legal commands, since placement never uses
   the spare and the re-cut tree empties in the cleanup walk that
@@ -466,15 +469,17 @@ Verification
   testbench. Five planted placement faults were caught by
   ``cz_leaf_count_spare`` in a run outside the repository, and they are not
   yet rows of the formal fault list.
-- ``cz_update_recut_checker`` has no row in ``dv/checkers/probes.tsv``, so
-  none of its assertions has been seen to fire on a planted fault.
+- Only ``assert_done_moves_returned`` and ``assert_result_expected`` of
+  ``cz_update_recut_checker`` have rows in ``dv/checkers/probes.tsv``, so
+  none of its other assertions has been seen to fire on a planted fault.
 - ``cz_epoch_walk`` has no planted fault in ``dv/formal/faults.list``, so its
   walk order and gap properties have not been shown to fail.
 - The mutant table has no rows on the re-cut's new and changed lines yet.
   The draw over them with ``dv/mutants/draw.py`` has not been made, so the
   re-cut logic is not covered by ``make mutants``.
-- ``make formal-faults`` and ``make probes`` have not been run on the RTL
-  with the re-cut.
+- ``make formal-faults`` and a full ``make probes`` have not been run on the
+  RTL with the re-cut. Only the three re-cut sequencer probes have run on it
+  (Test plan, Probe results).
 
 Physical
 --------

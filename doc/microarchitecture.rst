@@ -805,8 +805,8 @@ reaches the head:
   refused. The location is the even slot of a pair whose even word is bad
   and otherwise the bad slot.
 * In the move pass it raises ``fatal`` for one cycle, withdraws any move it
-  offers, and completes FATAL once its reads have returned. The engine stops
-  on ``fatal``.
+  offers, and completes FATAL once its reads have returned and every move it
+  handed over has its result. The engine stops on ``fatal``.
 
 An uncorrectable shadow word of S also raises ``fatal``. A bad word in a
 slot whose plane-N bit is clear is ignored.
@@ -866,8 +866,13 @@ FATAL              none
 
 A reset clears every control flop, so the phase is idle in the first cycle
 after it. When ``engine_stopped`` is set during a re-cut, the sequencer
-offers nothing more and completes FATAL after its reads return, without
-waiting for move results.
+offers nothing more and completes FATAL once its reads have returned and
+every move it handed over has its result. It must wait for those results,
+because issue takes a move only while ``recut_active`` is set, and that flag
+clears once the back end pushes the completion. A move still between the front end
+and issue would otherwise never issue, and no later command would complete.
+Once the engine has stopped, a move issues with status FATAL and needs no
+interlock or credit, so the wait is a few cycles.
 
 Time bound
 ~~~~~~~~~~
@@ -1152,7 +1157,8 @@ checker                               what it asserts
                                       shadow RAM access per tree and cycle, no
                                       command at stage 6 while a commit is
                                       requested, an overflow fill only into a free
-                                      entry
+                                      entry, a re-cut move at the head of the issue
+                                      queue only while ``recut_active`` is set
 ``cz_epoch_checker``                  commit only when idle, the drain before any
                                       cleanup write, the epoch stepping by one,
                                       one ``inject_taken`` per injection
@@ -1238,5 +1244,7 @@ checker                               what it asserts
                                       flight, requests and moves held until taken,
                                       moves in walk order with the pass's check flag,
                                       nothing offered after a refusal or a fatal
-                                      stop, no refused move in the move pass
+                                      stop, no refused move in the move pass, every
+                                      move taken answered before the completion, and
+                                      no move result without a move taken
 ====================================  ==============================================

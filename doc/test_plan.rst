@@ -1192,7 +1192,11 @@ test                     builds           what it drives and checks
                                           of a leaf, planted through ECC_INJECT. Both lane
                                           copies bad gives UNREADABLE with that location,
                                           ECC_LAST naming the slot bank and no change. One
-                                          copy bad gives OK. Lane 0 bad and lane 1 with a
+                                          copy bad gives OK, with ECC_UNCORRECTABLE at
+                                          most 2 (one read in each pass), ECC_CORRECTED
+                                          at 0 and, when a read was counted, ECC_LAST
+                                          naming lane 0's slot bank and the leaf. Lane 0
+                                          bad and lane 1 with a
                                           single-bit error, turned bad by a scrub
                                           write-back once RECUT shows the clear or move
                                           phase, gives FATAL while lookups go on.
@@ -1205,9 +1209,10 @@ test                     builds           what it drives and checks
                                           are deleted, the rest of the tree is re-cut
                                           with scrubbing on, and the error must be
                                           scrubbed while the re-cut runs and within
-                                          (LEAVES + 2) x (SCRUB_INTERVAL + 32) cycles of
+                                          (LEAVES + 2) x (256 + 32) cycles of
                                           scrub_enable, with ECC_CORRECTED at exactly 1
-                                          afterwards.
+                                          afterwards. SCRUB_INTERVAL is left at its
+                                          reset value, which must read back.
 ``recut_reset``          min, default     A reset in the check pass, the move pass, the
                                           cleanup walk and, last, the spare clear of a
                                           re-cut of a half-full tree (1,024 rules at the
@@ -1222,7 +1227,10 @@ test                     builds           what it drives and checks
                                           bank, deletes and modifies follow there over
                                           two commits, and a leaf counter error is
                                           planted in tree 8. ECC_LAST must name tree 8
-                                          both times. A random mix with re-cuts follows.
+                                          both times, at the leaf of the planted slot
+                                          and of the deleted rule. The re-cut into tree
+                                          8 is held to the time bound, and a random mix
+                                          with re-cuts follows.
 ``recut_time``           min, default     The time of a re-cut of a full tree (min) or of
                                           2,048 rules (default), with the idle cycles of
                                           the lanes 31 cycles apart, against the bound of
@@ -1273,6 +1281,18 @@ test                     builds           what it drives and checks
                                           spare, of tree 15 and with a reserved bit
                                           follow and must complete FATAL with placement
                                           0, RECUT still naming tree TREES.
+``recut_fatal_drain``    min, default     Two IPv4 rules in slots 0 and 1 of leaf 3 of
+                                          tree 0, then a re-cut of tree 0 with a commit
+                                          and an insert behind it. Once a RECUT read
+                                          shows the clear phase, the testbench top flips
+                                          two bits of slot 1 in both lane copies, so the
+                                          move pass hands over the slot-0 move and then
+                                          finds slot 1 unreadable. The re-cut, the commit
+                                          and the insert must complete FATAL, the engine
+                                          must go idle, STATUS.engine_fatal and IRQ cause
+                                          4 must be set, ECC_LAST must name slot bank 1 of
+                                          tree 0 at leaf 3, and RECUT must still name the
+                                          old spare.
 =======================  ===============  ==============================================
 
 The random mixes at the minimum, default and maximum builds write a re-cut
@@ -1284,19 +1304,39 @@ rest, so that OK, NOT_ELIGIBLE and FULL all occur. One batch in ten adds a secon
 another tree and one in ten a re-cut of the spare itself. Before each re-cut
 batch the mix waits for every command to complete and checks RECUT against
 the spare the completions leave, and the run fails when no re-cut completes
-with OK.
+with OK. Each re-cut is written to the ring only once every command ahead
+of it has completed. The random mixes, and the mix that ends
+``recut_max``, also poll RECUT every 8 cycles, and the host driver compares
+every read made with no command in flight with the model.
 
 The ports do not show the cycle in which a re-cut starts, so
 ``recut_time`` counts from the last beat of the re-cut's descriptor to the
 write of its record. The count is longer than the re-cut itself, and the
-bound leaves 1,024 cycles for that. ``recut_ecc`` can only make lane 0's
-read the likely first one. It holds lane 1 busy for 64 windows of the check
+bound leaves 1,024 cycles for that. The host driver holds every re-cut of
+the random mixes and of ``recut_max`` to the bound of the interface
+specification (Re-cut) for the rules in the tree and the scrub setting
+that the test wrote, counted in the same way. It refuses the count unless
+the record of the command ahead was taken before the descriptor arrived and
+that command was a tree-cut or a re-cut, which waits for the last cleanup.
+``recut_ecc`` can only make lane 0's read the likely first one. It holds lane 1 busy for 64 windows of the check
 pass, so the other-lane retry is a cover point rather than a check.
 ``recut_ecc`` and ``recut_scrub`` keep the lookups away from the planted
 leaves, so that the planted words decide no result.
 
+``recut_fatal_drain`` loses slot 1 through a backdoor in ``cz_tb_top``,
+because an ECC_INJECT injection acts only on a write and the words of S are
+not written between the passes. The test raises a request on the testbench
+interface after its RECUT read, and the reference model is told of both lost
+copies (``mark_slot_error``). The ports do not show whether the slot-0 move
+was still ahead of issue when the engine stopped. On a copy of the RTL whose
+fatal ends did not wait for move results, the minimum-build run stopped on
+``assert_done_moves_returned`` and then on ``assert_queue_move_in_recut``
+(Probe results), so it reaches that case. The default-build run was not
+repeated on that copy.
+
 Every run of the table passes in the regression of ``bash .ci/run`` on
-commit ``ada8c3e``, ``recut_max`` included.
+commit ``ada8c3e``, ``recut_max`` included. ``recut_fatal_drain`` was added
+later and has been run only through ``make test-top-recut_fatal_drain``.
 
 Specification rules without stimulus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1662,11 +1702,11 @@ own file under the instance that the checker names (for example
 Probe results
 ~~~~~~~~~~~~~
 
-The table gives the result of each of the 88 rows, with the comment row
+The table gives the result of each of the 91 rows, with the comment row
 left out, from the runs below. Every run used the RTL as it was before the
 latest merge from the main line, which changed the descriptor reader, the
 bucket match unit and the hit counters, and no row has been run on the
-merged RTL except the rows of the single-row runs in the last two items.
+merged RTL except the rows of the runs in the last three items.
 
 * One run of ``make probes JOBS=2`` on the 63 rows that the table then held.
   It ran on the shared 8-core machine beside a layout that was routing (one
@@ -1698,6 +1738,9 @@ merged RTL except the rows of the single-row runs in the last two items.
   minimum-build rows that name ``cz_update_checker``. All ten fired. It took
   295 CPU seconds in its baseline build, 119 in its seven baseline runs, 947
   in row builds and 33 in row runs.
+* One run of the three re-cut sequencer rows through
+  ``dv/checkers/run_probes.sh`` (``ONLY`` and ``JOBS=1``) on the RTL whose
+  fatal ends wait for move results, described below the table.
 
 Rows that none of these runs reached keep the result of the earlier run of
 61 rows (``make probes JOBS=2``, 86 min, 6,946 CPU seconds, before the
@@ -1705,7 +1748,7 @@ switch column and the idle random mix existed), marked as the earlier run.
 The eight rows added on the main line show the result of their own runs,
 described below the table.
 
-Of the 88 rows, 87 fired a named assertion and 1 did not fire.
+Of the 91 rows, 90 fired a named assertion and 1 did not fire.
 ``read_claim_ignores_requested_open`` stopped on a third checker, and its
 fault cannot reach the assertions it names (Twins and write-side limits).
 ``make probes`` therefore ends with a failure status.
@@ -2161,6 +2204,21 @@ fault cannot reach the assertions it names (Twins and write-side limits).
      - ``hazard_no_drain_min_tamarind``
      - ``u_epoch_ctrl.u_epoch_checker.assert_drain_quiet``
      - fired, in its own run (below)
+   * - ``recut_fatal_end_skips_moves``
+     - the move pass's fatal end does not wait for move results
+     - ``recut_fatal_drain_min_youngberry``
+     - ``u_update_engine.u_recut.u_update_recut_checker.assert_done_moves_returned``
+     - fired, in its own run (below)
+   * - ``recut_fatal_end_strands_move``
+     - the same fault
+     - ``recut_fatal_drain_min_youngberry``
+     - ``u_update_engine.u_update_checker.assert_queue_move_in_recut``
+     - fired, in its own run (below), ``u_update_recut_checker.assert_done_moves_returned`` switched off
+   * - ``move_result_on_insert``
+     - every insert at stage 6 also returns a move result
+     - ``recut_fatal_drain_min_youngberry``
+     - ``u_update_engine.u_recut.u_update_recut_checker.assert_result_expected``
+     - fired, in its own run (below)
 
 The twelve rows of ``cz_lookup_queue_checker``, ``cz_epoch_cleanup_checker``,
 ``cz_descriptor_buffer_checker`` and ``cz_rule_directory_checker`` were each
@@ -2253,6 +2311,19 @@ only on its own condition, with 15,806 to 15,832 hand-outs queued ahead of
 each freed entry. The same binary run with assertions on stopped at
 355,865 ps on ``assert_drain_quiet``, so the fault was in place. At the
 minimum build the scoreboard therefore cannot see the skipped drain.
+
+The last three rows probe the re-cut sequencer's wait for move results. The
+first two take that wait out of the move pass's fatal end, which leaves the
+slot-0 move of ``recut_fatal_drain`` ahead of issue when ``recut_active``
+clears, so it never issues and no later command completes.
+``move_result_on_insert`` returns a move result for every insert at stage 6,
+with no move taken. The three rows ran together (``ONLY="recut_fatal_end_skips_moves
+recut_fatal_end_strands_move move_result_on_insert" JOBS=1
+dv/checkers/run_probes.sh``, 14 min 14 s of wall time, 446 CPU seconds in the
+baseline build and 575 in row builds), and the baseline run passed. The
+faults stopped their test at 333,665 ps, 333,685 ps and 330,245 ps (cycles
+33,366, 33,368 and 33,024). The second row went on past one failure of the
+switched-off ``assert_done_moves_returned`` at 333,665 ps.
 
 Single-row runs of the ring fetch probes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -335,18 +335,20 @@ module cz_update_recut
                        (phase_q == RECUT_MOVE && move_result_valid && !result_ok &&
                         result_status != STATUS_FATAL);
 
-  // Phase ends
+  // Phase ends. A fatal end also waits for the result of every move handed over, because issue takes a move
+  // only while the re-cut is active. Once the engine has stopped, a move issues FATAL with no interlock or
+  // credit, so this takes a few cycles.
   logic check_end;
   logic check_fatal;
   logic clear_end;
   logic move_end;
   logic move_fatal;
 
-  assign check_fatal = phase_q == RECUT_CHECK && (stopped_q || engine_stopped) && reads_quiet;
+  assign check_fatal = phase_q == RECUT_CHECK && (stopped_q || engine_stopped) && reads_quiet && moves_quiet;
   assign check_end = phase_q == RECUT_CHECK && !stopped_q && !engine_stopped && reads_quiet && moves_quiet &&
                      !result_last_q && (walk_done || failed_q || unreadable_q);
   assign clear_end = phase_q == RECUT_CLEAR && (leaves_done_q || engine_stopped);
-  assign move_fatal = phase_q == RECUT_MOVE && (stopped_q || engine_stopped) && reads_quiet;
+  assign move_fatal = phase_q == RECUT_MOVE && (stopped_q || engine_stopped) && reads_quiet && moves_quiet;
   assign move_end = phase_q == RECUT_MOVE && !stopped_q && !engine_stopped && walk_done && reads_quiet &&
                     moves_quiet;
   assign walk_init = start_take || (clear_end && !failed_q && !unreadable_q && !engine_stopped);

@@ -104,6 +104,7 @@ module cz_update_checker
   input logic                               move_result_valid,
   input status_e                            move_result_status,
   input logic                               front_recut_hold,
+  input logic                               queue_head_move,
   input logic                               decode_advance,
   input logic                               commit_push,
   input logic                               recut_push,
@@ -313,6 +314,10 @@ module cz_update_checker
 
   assert_moves_only_in_recut: assert property ((back_valid & back_move) != '0 |-> recut_active)
     else $error("move in the back pipeline with no re-cut running");
+
+  // Issue takes a move only while the re-cut is active, so one left at the queue head afterwards never issues
+  assert_queue_move_in_recut: assert property (queue_head_move |-> recut_active)
+    else $error("re-cut move at the head of the issue queue with no re-cut running");
 
   assert_recut_front_barrier: assert property (front_recut_hold |-> !decode_advance)
     else $error("command decoded behind a re-cut");
@@ -706,6 +711,8 @@ bind cz_update_engine cz_update_checker #(
   .move_result_valid   (u_back.u_write.move_result_valid),
   .move_result_status  (u_back.u_write.move_result_status),
   .front_recut_hold    (u_front.recut_pending_q),
+  .queue_head_move     (u_back.u_issue.lookup_valid &&
+                        (u_back.u_issue.lookup_move || u_back.u_issue.lookup_check)),
   .decode_advance      (u_front.decode_advance),
   .commit_push         (u_back.u_write.commit_complete),
   .recut_push          (u_back.u_write.recut_done_valid),

@@ -4,7 +4,8 @@ module cz_update_recut_checker
   import cz_acl_pkg::*;
 #(
   parameter int unsigned LEAVES       = LEAVES_DEFAULT,
-  parameter int unsigned READ_ENTRIES = 4
+  parameter int unsigned READ_ENTRIES = 4,
+  parameter int unsigned MOVE_ENTRIES = 8
 ) (
   input logic                             clk,
   input logic                             rst_n,
@@ -28,6 +29,7 @@ module cz_update_recut_checker
   input logic                             move_ready,
   input logic                             move_result_valid,
   input status_e                          move_result_status,
+  input logic [$clog2(MOVE_ENTRIES):0]    taken_count,
   input logic                             engine_stopped,
   input logic                             fatal,
   input logic                             done_valid,
@@ -290,11 +292,22 @@ module cz_update_recut_checker
   assert property (done_valid && done_status == STATUS_OK |-> done_moved == moves_taken_q)
   else $error("re-cut reported %0d moved with %0d moves taken", done_moved, moves_taken_q);
 
+  // Every move answered before the completion
+  assert_done_moves_returned :
+  assert property (done_valid |-> moves_open_q == '0)
+  else $error("re-cut completed with status %0d and %0d moves without a result", done_status, moves_open_q);
+
+  // No result without a move taken, so the sequencer's guard on its count never acts
+  assert_result_expected :
+  assert property (move_result_valid |-> taken_count != '0)
+  else $error("re-cut move result with status %0d and no move taken", move_result_status);
+
 endmodule
 
 bind cz_update_recut cz_update_recut_checker #(
   .LEAVES      (LEAVES),
-  .READ_ENTRIES(READ_ENTRIES)
+  .READ_ENTRIES(READ_ENTRIES),
+  .MOVE_ENTRIES(MOVE_ENTRIES)
 ) u_update_recut_checker (
   .clk,
   .rst_n,
@@ -318,6 +331,7 @@ bind cz_update_recut cz_update_recut_checker #(
   .move_ready,
   .move_result_valid,
   .move_result_status,
+  .taken_count(taken_count_q),
   .engine_stopped,
   .fatal,
   .done_valid,

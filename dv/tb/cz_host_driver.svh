@@ -56,6 +56,11 @@ class cz_host_driver;
   longint unsigned recut_arrival[int unsigned];
   longint unsigned recut_written[int unsigned];
 
+  // CONTROL.scrub_enable as last written through program_rings or
+  // set_scrub, and its value when each re-cut's record was taken
+  bit              scrub_enabled;
+  bit              recut_scrub[int unsigned];
+
   // RECUT reads seen on the register port, and a poll every
   // recut_poll_interval cycles while recut_watch is set. The last read is
   // kept for the reset cover points.
@@ -101,6 +106,7 @@ class cz_host_driver;
     recut_rules.delete();
     recut_arrival.delete();
     recut_written.delete();
+    recut_scrub.delete();
     recut_last_valid = 0;
   endfunction
 
@@ -122,6 +128,7 @@ class cz_host_driver;
   endfunction
 
   task program_rings(bit scrub);
+    scrub_enabled = scrub;
     registers.write_checked(REG_CONTROL, 32'(scrub) << CONTROL_SCRUB_ENABLE);
     registers.write_checked(REG_CMD_BASE_LO, command_base[31:0]);
     registers.write_checked(REG_CMD_BASE_HI, command_base[63:32]);
@@ -133,6 +140,12 @@ class cz_host_driver;
 
     // Fetching starts at CMD_HEAD, the next command to complete while none is in flight
     fetch_origin = executed;
+    registers.write_checked(REG_CONTROL, (32'(scrub) << CONTROL_SCRUB_ENABLE) | (1 << CONTROL_RING_ENABLE));
+  endtask
+
+  // Turn scrubbing on or off with the ring running
+  task set_scrub(bit scrub);
+    scrub_enabled = scrub;
     registers.write_checked(REG_CONTROL, (32'(scrub) << CONTROL_SCRUB_ENABLE) | (1 << CONTROL_RING_ENABLE));
   endtask
 
@@ -285,26 +298,48 @@ class cz_host_driver;
     last_beat = ((command_base + DESCRIPTOR_BYTES * (index % command_entries())) >> 4) + DESCRIPTOR_BEATS - 1;
     if (memory.read_cycle.exists(last_beat)) recut_arrival[index] = memory.read_cycle[last_beat];
     if (memory.write_cycle.exists(record_address >> 4)) recut_written[index] = memory.write_cycle[record_address >> 4];
+    recut_scrub[index] = scrub_enabled;
     cz_coverage::get().sample_recut(expected.status, expected.status == STATUS_OK ? model.last_recut_retries() : 0);
   endfunction
 
   // Check the time bound of a re-cut, counted from the arrival of its
-  // descriptor. Start it on arrival (engine and epoch idle, every earlier
-  // command complete) or the wait ahead of it is counted too.
+  // descriptor to the write of its record, for the scrub setting in force.
+  // Write the re-cut once every earlier command has completed, behind a
+  // tree-cut or re-cut, which waits for the last commit's cleanup, or the
+  // wait ahead of it is counted too.
   function void check_recut_time(int unsigned index);
     longint unsigned took;
     longint unsigned bound;
+    string           scrub;
     if (!recut_arrival.exists(index) || !recut_written.exists(index)) begin
       cz_tb_log::error($sformatf("re-cut %0d: no descriptor arrival or record write seen, time bound not checked", index));
       return;
     end
+
+    // Refuse a start that falls before the re-cut's turn
+    if (index > 0) begin
+      if (!completion_cycle.exists(index - 1) || completion_cycle[index - 1] >= recut_arrival[index]) begin
+        cz_tb_log::error($sformatf("re-cut %0d: descriptor arrived in cycle %0d before the record of command %0d was taken, time bound not checked",
+                                   index, recut_arrival[index], index - 1));
+        return;
+      end
+      if (!(sent[index - 1].opcode inside {OPCODE_TREE_CUT, OPCODE_RECUT})) begin
+        cz_tb_log::error($sformatf("re-cut %0d: written behind opcode %0d, which need not wait for the last cleanup, time bound not checked",
+                                   index, sent[index - 1].opcode));
+        return;
+      end
+    end
+
     took = recut_written[index] - recut_arrival[index];
-    bound = model.recut_bound(recut_rules[index]);
-    cz_tb_log::info($sformatf("re-cut %0d of a tree holding %0d rules: record written %0d cycles after the descriptor arrived, bound %0d",
-                              index, recut_rules[index], took, bound));
+    bound = model.recut_bound(recut_rules[index], recut_scrub[index]);
+    scrub = "off";
+    if (recut_scrub[index]) scrub = "on";
+    cz_tb_log::info($sformatf("re-cut %0d of a tree holding %0d rules, scrubbing %s: record written %0d cycles after the descriptor arrived, bound %0d",
+                              index, recut_rules[index], scrub, took, bound));
     if (took > bound) begin
-      cz_tb_log::error($sformatf("seed %0d re-cut %0d of %0d rules: expected completion within %0d cycles of its start, seen %0d",
-                                 cz_tb_log::seed, index, recut_rules[index], bound, took));
+      cz_tb_log::error($sformatf("seed %0d cycle %0d re-cut %0d of %0d rules, scrubbing %s: expected completion within %0d cycles of its start, seen %0d (descriptor in cycle %0d, record in cycle %0d)",
+                                 cz_tb_log::seed, tb_vif.cycle, index, recut_rules[index], scrub, bound, took,
+                                 recut_arrival[index], recut_written[index]));
     end
   endfunction
 
@@ -540,7 +575,7 @@ class cz_host_driver;
     if (model.pending_flag() || model.cleanup_walk_open()) allowed += 64'(32) * model.leaves + 1024;
     if (executed == tail || !sent.exists(executed) || sent[executed].opcode != OPCODE_RECUT) return allowed;
     model.walk_rules(sent[executed].cut_tree, walk);
-    return allowed + model.recut_bound(walk.size());
+    return allowed + model.recut_bound(walk.size(), scrub_enabled);
   endfunction
 
   // Wait until every written command has completed. Fail when the whole wait

@@ -1129,6 +1129,39 @@ class cz_test_recut_ecc extends cz_recut_test;
     end
   endtask
 
+  // Counts after a re-cut of tree 0 over a rule whose lane 0 copy alone is
+  // bad. The check and move passes each read the rule once, from either
+  // copy, and a bad read is read again from the clean lane 1 copy. Nothing
+  // else reads the word, so at most two reads find the error, none is
+  // corrected, and any of them is logged against lane 0.
+  task expect_one_copy_counts(int unsigned leaf);
+    logic [31:0] uncorrectable;
+    logic [31:0] corrected;
+    logic [31:0] memory;
+    logic [31:0] address;
+    logic [31:0] wanted;
+    string       retry;
+    read_register(REG_ECC_UNCORRECTABLE, uncorrectable);
+    read_register(REG_ECC_CORRECTED, corrected);
+    retry = "not seen";
+    if (uncorrectable != 0) retry = "seen";
+    cz_tb_log::info($sformatf("one copy bad: ECC_UNCORRECTABLE %0d, ECC_CORRECTED %0d after the re-cut (other-lane retry %s)",
+                              uncorrectable, corrected, retry));
+    if (uncorrectable > 2) begin
+      cz_tb_log::error($sformatf("one copy bad: ECC_UNCORRECTABLE %0d after the re-cut, expected at most 2, one per pass",
+                                 uncorrectable));
+    end
+    if (corrected != 0) cz_tb_log::error($sformatf("one copy bad: ECC_CORRECTED %0d after the re-cut, expected 0", corrected));
+    if (uncorrectable == 0) return;
+    read_register(REG_ECC_LAST_MEMORY, memory);
+    read_register(REG_ECC_LAST_ADDRESS, address);
+    wanted = 32'(memory_id(MEMORY_SLOT, 0, 0, 0)) | (32'(1) << ECC_LAST_UNCORRECTABLE);
+    if (memory != wanted || address != leaf) begin
+      cz_tb_log::error($sformatf("one copy bad: ECC_LAST_MEMORY 0x%0h ECC_LAST_ADDRESS %0d, expected 0x%0h (lane 0 slot bank 0 of tree 0, uncorrectable) at leaf %0d",
+                                 memory, address, wanted, leaf));
+    end
+  endtask
+
   virtual task run();
     command_t    commands[$];
     move_t       moves[$];
@@ -1183,6 +1216,7 @@ class cz_test_recut_ecc extends cz_recut_test;
     plant(rule, 0, 1'b1, 0, 1'b1, location);
     wait_quiet();
     env.registers.write_checked(REG_ECC_UNCORRECTABLE, 0);
+    env.registers.write_checked(REG_ECC_CORRECTED, 0);
     home = spare;
     begin
       status_e     status;
@@ -1195,15 +1229,13 @@ class cz_test_recut_ecc extends cz_recut_test;
     index = env.host.tail;
     commands.delete();
     commands.push_back(recut_command(0));
-    commands.push_back(cz_tb_stimulus::commit_command());
     env.run(commands, "re-cut with one copy bad");
     env.lookups.no_idle_windows = 0;
     check_record(index, STATUS_OK, home, moves.size(), 0, none, "one copy bad");
     if (env.host.received[index].status == STATUS_OK) spare = 0;
     check_spare("after the re-cut from the other copy");
-    read_register(REG_ECC_UNCORRECTABLE, value);
-    cz_tb_log::info($sformatf("ECC_UNCORRECTABLE %0d after the re-cut with one bad copy (other-lane retry %s)", value,
-                              value != 0 ? "seen" : "not seen"));
+    expect_one_copy_counts(last_leaf - 1);
+    env.commit();
     wait_pending_clear("after the re-cut from the other copy");
     foreach (moves[position]) begin
       if (moves[position].rule_id == rule.rule_id) delete_at(rule.rule_id, moves[position].to, 1'b1, "delete of the moved rule");
@@ -1259,6 +1291,9 @@ endclass
 // A single-bit error in a visible slot of a full tree, scrubbed while the
 // tree is re-cut under full lookup load, with exact corrected counts
 class cz_test_recut_scrub extends cz_recut_test;
+  // SCRUB_INTERVAL keeps its reset value throughout
+  localparam int unsigned SCRUB_INTERVAL_AT_RESET = 256;
+
   function new(cz_tb_env env, string name);
     super.new(env, name);
   endfunction
@@ -1337,7 +1372,10 @@ class cz_test_recut_scrub extends cz_recut_test;
     if (status != STATUS_OK) cz_tb_log::error($sformatf("re-cut of the full tree predicted status %0d", status));
     env.registers.write_checked(REG_ECC_CORRECTED, 0);
     read_register(REG_SCRUB_INTERVAL, value);
-    bound = (env.leaves + 2) * (value + 32);
+    if (value != SCRUB_INTERVAL_AT_RESET) begin
+      cz_tb_log::error($sformatf("SCRUB_INTERVAL reads %0d, expected its reset value %0d", value, SCRUB_INTERVAL_AT_RESET));
+    end
+    bound = (env.leaves + 2) * (SCRUB_INTERVAL_AT_RESET + 32);
     home = spare;
     index = env.host.tail;
     commands.delete();
@@ -1362,7 +1400,7 @@ class cz_test_recut_scrub extends cz_recut_test;
       cz_tb_log::error($sformatf("the planted error was not scrubbed within %0d cycles", 2 * bound));
     end else begin
       cz_tb_log::info($sformatf("%s: measured scrub of the planted word %0d cycles after scrub_enable, bound %0d cycles at SCRUB_INTERVAL %0d, %s, RECUT 0x%08h then",
-                                target("scrub during a re-cut"), scrubbed - start, bound, bound / (env.leaves + 2) - 32,
+                                target("scrub during a re-cut"), scrubbed - start, bound, SCRUB_INTERVAL_AT_RESET,
                                 verdict(scrubbed - start <= bound), recut_state));
       if (scrubbed - start > bound) cz_tb_log::error("the planted error was scrubbed later than one scrub pass");
       if (!overlapped) cz_tb_log::error("the re-cut had completed before the scrub, so the two did not meet");
@@ -1560,6 +1598,7 @@ class cz_test_recut_max extends cz_recut_test;
     logic [15:0] address;
     status_e     status;
     int unsigned failing;
+    location_t   counter_location;
 
     if (env.trees != TREES_MAX) cz_tb_log::fatal($sformatf("recut_max needs the maximum build, TREES is %0d", env.trees));
     env.host.command_size = 10;
@@ -1596,10 +1635,11 @@ class cz_test_recut_max extends cz_recut_test;
     end
     arm_injection(MEMORY_SLOT, 0, env.trees, 0, 1'b0, $urandom % SLOT_CODE_W, 0);
     recut(tree, 1'b1, "re-cut into tree 8", index, moves);
+    env.host.check_recut_time(index);
     wait_pending_clear("after tree 8 entered service");
     wait_taken("slot bank 0 of tree 8 on lane 0");
     env.registers.write_checked(REG_SCRUB_INTERVAL, 0);
-    env.registers.write_checked(REG_CONTROL, (1 << CONTROL_SCRUB_ENABLE) | (1 << CONTROL_RING_ENABLE));
+    env.host.set_scrub(1'b1);
     wait_event(MEMORY_SLOT, env.trees, "slot bank error in tree 8", address);
     if (address != slot_leaf) cz_tb_log::error($sformatf("tree 8 slot error logged at leaf %0d, expected %0d", address, slot_leaf));
     env.wait_cycles(20000);
@@ -1635,9 +1675,12 @@ class cz_test_recut_max extends cz_recut_test;
     env.commit();
     env.commit();
 
-    // A leaf counter error in tree 8, found by the directory scrubber
+    // A leaf counter error in tree 8, found by the directory scrubber. The
+    // delete makes the next counter write to tree 8, so the error lands at
+    // the deleted rule's leaf.
     env.registers.write_checked(REG_ECC_CORRECTED, 0);
     arm_injection(MEMORY_LEAF_COUNT, 0, env.trees, 0, 1'b0, 0, 0);
+    void'(env.model.location_of(in_eight[16], counter_location));
     commands.delete();
     env.stimulus.forget(in_eight[16]);
     commands.push_back(cz_tb_stimulus::delete_command(in_eight[16]));
@@ -1645,9 +1688,14 @@ class cz_test_recut_max extends cz_recut_test;
     run_expecting(commands, "delete in tree 8 over the armed leaf counter", STATUS_OK);
     wait_taken("a leaf counter of tree 8");
     wait_event(MEMORY_LEAF_COUNT, env.trees, "leaf counter error in tree 8", address);
-    env.registers.write_checked(REG_CONTROL, 1 << CONTROL_RING_ENABLE);
+    if (address != counter_location.leaf) begin
+      cz_tb_log::error($sformatf("tree 8 leaf counter error logged at leaf %0d, expected leaf %0d of deleted rule %0d",
+                                 address, counter_location.leaf, in_eight[16]));
+    end
+    env.host.set_scrub(1'b0);
 
-    // Random mix with re-cuts
+    // Random mix with re-cuts, RECUT polled throughout
+    env.host.recut_watch = 1;
     recut_every = 2;
     recut_spare = spare;
     random_traffic(plusarg("CZ_COMMANDS", 400), 48);
@@ -1661,14 +1709,6 @@ endclass
 class cz_test_recut_time extends cz_recut_test;
   function new(cz_tb_env env, string name);
     super.new(env, name);
-  endfunction
-
-  // Bound of the interface specification (Re-cut) for R rules moved. With
-  // scrubbing on, every scrub tick and every re-cut read can cost the re-cut
-  // one aligned 16.
-  function longint unsigned spec_bound(int unsigned rules, bit scrub);
-    if (scrub) return 80 * rules + 4 * env.leaves + 1040;
-    return 48 * rules + 4 * env.leaves + 1024;
   endfunction
 
   virtual task run();
@@ -1729,7 +1769,7 @@ class cz_test_recut_time extends cz_recut_test;
     end else begin
       issued = env.memory.read_cycle[last_beat];
       completed = env.memory.write_cycle[record_word];
-      bound = spec_bound(moves.size(), scrub);
+      bound = env.model.recut_bound(moves.size(), scrub);
       cz_tb_log::info($sformatf("%s: measured %0d cycles from descriptor to record for %0d rules moved at LEAVES %0d, %0.1f cycles per rule, %s, bound %0d cycles, %s",
                                 target("re-cut time"), completed - issued, moves.size(), env.leaves,
                                 moves.size() == 0 ? 0.0 : real'(completed - issued) / real'(moves.size()),
@@ -2230,5 +2270,130 @@ class cz_test_recut_after_stop extends cz_test_control_fatal;
     if (value != 32'(env.trees)) cz_tb_log::error($sformatf("RECUT 0x%08h after the stop, expected 0x%08h", value, env.trees));
     check_lookups_after_stop();
     finish_checks();
+  endtask
+endclass
+
+// Both lane copies of the rule in slot 1 of a leaf of tree 0 are lost
+// between the check and the move pass, while slot 0 of the same bank group
+// holds a rule. The move pass hands over the slot-0 move just before it
+// finds slot 1 unreadable, so that move is still ahead of issue when the
+// engine stops. The re-cut and every command behind it must complete FATAL.
+class cz_test_recut_fatal_drain extends cz_recut_test;
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Lose one slot word of tree 0 in both lane copies through the testbench
+  // backdoor, and tell the model
+  task lose_slot(int unsigned leaf, int unsigned slot);
+    int unsigned copies;
+    copies = env.tb_vif.slot_loss_copies;
+    env.tb_vif.slot_loss_tree = 0;
+    env.tb_vif.slot_loss_leaf = leaf;
+    env.tb_vif.slot_loss_slot = slot;
+    env.tb_vif.slot_loss_request = 1'b1;
+    env.wait_cycles(1);
+    env.tb_vif.slot_loss_request = 1'b0;
+    if (env.tb_vif.slot_loss_copies - copies != LANES) begin
+      cz_tb_log::fatal($sformatf("the slot backdoor changed %0d copies of tree 0 leaf %0d slot %0d, expected %0d",
+                                 env.tb_vif.slot_loss_copies - copies, leaf, slot, LANES));
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) env.model.mark_slot_error(memory_id(MEMORY_SLOT, lane, 0, slot), leaf);
+  endtask
+
+  virtual task run();
+    command_t        commands[$];
+    rule_t           rules[2];
+    location_t       location;
+    location_t       none;
+    int unsigned     leaf;
+    int unsigned     index;
+    logic [31:0]     value;
+    logic [31:0]     address;
+    longint unsigned start;
+    bit              seen;
+
+    none = '0;
+    leaf = 3;
+    env.bring_up(1'b0);
+    set_layout(1'b0);
+    env.registers.write_checked(REG_IRQ_ENABLE, 1 << IRQ_ENGINE_FATAL);
+
+    // Two IPv4 rules in slots 0 and 1 of one leaf of tree 0
+    foreach (rules[slot]) begin
+      rules[slot] = rule_at(PROFILE_IPV4, destination_top(PROFILE_IPV4), leaf_bits, leaf);
+      commands.push_back(env.insert(rules[slot]));
+    end
+    commands.push_back(cz_tb_stimulus::commit_command());
+    run_expecting(commands, "two rules in one bank group", STATUS_OK);
+    foreach (rules[slot]) begin
+      if (!env.model.location_of(rules[slot].rule_id, location) || location.overflow || location.tree != 0 ||
+          location.leaf != leaf || location.slot != slot) begin
+        cz_tb_log::fatal($sformatf("rule %0d is not in tree 0 leaf %0d slot %0d", rules[slot].rule_id, leaf, slot));
+      end
+    end
+    cz_tb_log::info($sformatf("rules %0d and %0d in slots 0 and 1 of tree 0 leaf %0d", rules[0].rule_id,
+                              rules[1].rule_id, leaf));
+    wait_quiet();
+    env.registers.write_checked(REG_ECC_UNCORRECTABLE, 0);
+
+    // Re-cut tree 0 with a commit and an insert behind it
+    index = env.host.tail;
+    env.host.fatal_from = index;
+    env.host.fatal_open = 1;
+    commands.delete();
+    commands.push_back(recut_command(0));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    commands.push_back(env.insert(rule_at(PROFILE_IPV4, destination_top(PROFILE_IPV4), leaf_bits, leaf + 1)));
+    env.host.submit(commands);
+
+    // Lose slot 1 once RECUT shows the clear phase, between the two passes
+    start = env.cycle;
+    do begin
+      read_recut(value);
+      seen = value[RECUT_RUNNING] && value[RECUT_PHASE_SHIFT+:RECUT_PHASE_W] == RECUT_CLEAR;
+    end while (!seen && env.host.executed <= index && env.cycle - start < 400000);
+    if (!seen) begin
+      cz_tb_log::error($sformatf("the clear phase of the re-cut was not seen, RECUT 0x%08h", value));
+    end else begin
+      cz_tb_log::info($sformatf("RECUT 0x%08h after %0d cycles: losing slot 1 of leaf %0d in both lanes", value,
+                                env.cycle - start, leaf));
+      lose_slot(leaf, 1);
+    end
+
+    // The re-cut, the commit and the insert complete FATAL
+    env.host.wait_complete(400000, "re-cut losing slot 1 between its passes");
+    check_record(index, STATUS_FATAL, 0, 0, 0, none, "slot 1 lost between the passes");
+    if (env.host.first_fatal != int'(index)) begin
+      cz_tb_log::error($sformatf("the first FATAL completion is command %0d, expected the re-cut %0d",
+                                 env.host.first_fatal, index));
+    end
+    for (int unsigned later = index + 1; later < env.host.tail; later++) begin
+      if (env.host.received[later].status != STATUS_FATAL) begin
+        cz_tb_log::error($sformatf("command %0d (opcode %0d) behind the FATAL re-cut completed with status %0d", later,
+                                   env.host.sent[later].opcode, env.host.received[later].status));
+      end
+    end
+    cz_tb_log::info($sformatf("%0d commands from the re-cut on completed", env.host.tail - index));
+
+    // The engine is stopped, idle and reports the lost slot
+    wait_quiet();
+    read_register(REG_STATUS, value);
+    if (!value[STATUS_ENGINE_FATAL]) cz_tb_log::error($sformatf("STATUS 0x%0h without engine_fatal", value));
+    read_register(REG_IRQ_STATUS, value);
+    if (!value[IRQ_ENGINE_FATAL]) cz_tb_log::error($sformatf("IRQ_STATUS 0x%0h without cause 4", value));
+    read_register(REG_ECC_UNCORRECTABLE, value);
+    if (value < LANES) cz_tb_log::error($sformatf("ECC_UNCORRECTABLE %0d after reads of both lost copies", value));
+    read_register(REG_ECC_LAST_MEMORY, value);
+    read_register(REG_ECC_LAST_ADDRESS, address);
+    if ((value[MEMORY_ID_W-1:0] != memory_id(MEMORY_SLOT, 0, 0, 1) &&
+         value[MEMORY_ID_W-1:0] != memory_id(MEMORY_SLOT, 1, 0, 1)) || !value[ECC_LAST_UNCORRECTABLE] ||
+        address != leaf) begin
+      cz_tb_log::error($sformatf("ECC_LAST_MEMORY 0x%0h ECC_LAST_ADDRESS %0d, expected slot bank 1 of tree 0, uncorrectable, at leaf %0d",
+                                 value, address, leaf));
+    end
+    check_spare("after the FATAL re-cut");
+    env.host.check_recut_register("after the FATAL re-cut");
+    recut_finish();
   endtask
 endclass

@@ -310,8 +310,11 @@ class cz_ref_model;
   endfunction
 
   // Cycles from its start within which a re-cut of a tree holding the given
-  // number of rules completes, with both lanes idle one cycle in 16
-  function longint unsigned recut_bound(int unsigned rules);
+  // number of rules completes, with both lanes idle one cycle in 16. With
+  // scrubbing on, every scrub tick and every re-cut read can cost the re-cut
+  // one aligned 16.
+  function longint unsigned recut_bound(int unsigned rules, bit scrub = 1'b0);
+    if (scrub) return 64'(80) * rules + 64'(4) * leaves + 1040;
     return 64'(48) * rules + 64'(4) * leaves + 1024;
   endfunction
 

@@ -127,6 +127,24 @@ module cz_tb_top;
     end
   end
 
+  // Lose one slot word in both lane copies on a test's request. Flipping two
+  // bits of the stored code word makes it uncorrectable. There is no port
+  // for this, because an injection acts only on a write.
+`ifndef CZ_GATE
+  for (genvar tree = 0; tree < TREES + SPARE_TREES; tree++) begin : g_slot_loss_tree
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_slot_loss_lane
+      for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_loss_slot
+        always @(posedge tb_if.slot_loss_request) begin
+          if (tb_if.slot_loss_tree == tree && tb_if.slot_loss_slot == slot) begin
+            u_dut.g_tree[tree].u_bucket_match.g_lane[lane].u_lane.g_group[slot/BANK_GROUP_SLOTS].u_bank_group.g_bank[slot%BANK_GROUP_SLOTS].u_slot_ram.u_ram.memory[tb_if.slot_loss_leaf][1:0] ^= 2'b11;
+            tb_if.slot_loss_copies++;
+          end
+        end
+      end
+    end
+  end
+`endif
+
   // Run the test named on the command line
   initial begin
     string     name;

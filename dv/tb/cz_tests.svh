@@ -108,7 +108,8 @@ class cz_test;
     return command;
   endfunction
 
-  // Follow the spare through the completed re-cuts and check RECUT names it
+  // Follow the spare through the completed re-cuts, hold each to its time
+  // bound and check RECUT names the spare
   task follow_recuts();
     logic [31:0] value;
     env.host.wait_complete(2000000, "commands ahead of a re-cut batch");
@@ -118,6 +119,7 @@ class cz_test;
       if (!recut_status_count.exists(status)) recut_status_count[status] = 0;
       recut_status_count[status]++;
       if (status == STATUS_OK) recut_spare = env.host.sent[recut_indices[position]].cut_tree;
+      env.host.check_recut_time(recut_indices[position]);
     end
     recut_indices.delete();
     env.registers.read_checked(REG_RECUT, value);
@@ -176,6 +178,22 @@ class cz_test;
     commands.push_back(cz_tb_stimulus::commit_command());
   endfunction
 
+  // Submit a batch, holding back each re-cut until every command ahead of it
+  // has completed. The re-cut's turn then comes when its descriptor arrives,
+  // which is where its time is counted from.
+  task submit_recuts_on_turn(command_t commands[$]);
+    command_t part[$];
+    foreach (commands[position]) begin
+      if (commands[position].opcode == OPCODE_RECUT) begin
+        env.host.submit(part);
+        part.delete();
+        env.host.wait_complete(2000000, "commands ahead of a re-cut");
+      end
+      part.push_back(commands[position]);
+    end
+    env.host.submit(part);
+  endtask
+
   // Closing check of a mix with re-cuts
   function void check_recut_mix();
     string text;
@@ -200,10 +218,11 @@ class cz_test;
       if (recut_every != 0 && batches % recut_every == recut_every - 1) begin
         follow_recuts();
         recut_batch(size, commands);
+        submit_recuts_on_turn(commands);
       end else begin
         random_batch(size, commands);
+        env.host.submit(commands);
       end
-      env.host.submit(commands);
       sent += size;
       batches++;
 
@@ -381,6 +400,7 @@ class cz_test_random_mix extends cz_test;
       env.host.completion_size = 10;
     end
     env.bring_up(cz_tb_log::chance(50));
+    env.host.recut_watch = 1;
     env.default_cuts();
     env.lookups.enabled = 1;
     start = env.cycle;
@@ -7169,6 +7189,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "recut_epoch_copies": begin cz_test_recut_epoch_copies test = new(env, name); return test; end
     "recut_unreadable": begin cz_test_recut_unreadable test = new(env, name); return test; end
     "recut_after_stop": begin cz_test_recut_after_stop test = new(env, name); return test; end
+    "recut_fatal_drain": begin cz_test_recut_fatal_drain test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction

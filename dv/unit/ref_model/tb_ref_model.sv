@@ -1188,8 +1188,11 @@ module tb_ref_model;
     got = model.execute(cz_ref_model::recut_command(1));
     expect_recut(got, STATUS_OK, 0, 1, home_of(0), 0, 0, "re-cut after the commit");
 
-    // Time bound at 64 leaves: 48 x 5 + 4 x 64 + 1,024
+    // Time bounds at 64 leaves: 48 x 5 + 4 x 64 + 1,024, and with scrubbing
+    // 80 x 5 + 4 x 64 + 1,040
     check(model.recut_bound(5) == 1520, $sformatf("bound %0d for five rules", model.recut_bound(5)));
+    check(model.recut_bound(5, 1'b1) == 1696, $sformatf("bound %0d for five rules with scrubbing",
+                                                        model.recut_bound(5, 1'b1)));
   endtask
 
   // ---------------------------------------------------------------------------
