@@ -710,7 +710,12 @@ fails on eligibility or room is an error, which the update checker reports.
 The sequencer reads the re-cut tree's shadow words and clears the spare's
 through the engine's shadow ports, in any cycle and with data two cycles
 after a read. Its access takes the port of that tree, and issue holds in the
-same cycle. A stage-7 write of the re-cut tree that meets a sequencer read
+same cycle. The sequencer gives its read and clear flags one cycle ahead
+(``shadow_read_ahead``, ``shadow_clear_ahead``), and the back end registers
+its own copy of them, so the issue hold and the shadow port select start
+from a flop of the back end. Taken straight from the sequencer's port, they
+ran through the issue logic into the shadow RAM address and missed the
+550 ps feedthrough budget of the back end's layout. A stage-7 write of the re-cut tree that meets a sequencer read
 waits in a four-entry queue and lands in the next cycle without one. Issue
 holds while that queue holds a write, so every later read sees it. The
 sequencer must read no leaf of the re-cut tree that a move in flight still
@@ -1158,7 +1163,9 @@ checker                               what it asserts
                                       command at stage 6 while a commit is
                                       requested, an overflow fill only into a free
                                       entry, a re-cut move at the head of the issue
-                                      queue only while ``recut_active`` is set
+                                      queue only while ``recut_active`` is set, the
+                                      back end's copy of the sequencer's shadow flags
+                                      equal to the sequencer's own
 ``cz_epoch_checker``                  commit only when idle, the drain before any
                                       cleanup write, the epoch stepping by one,
                                       one ``inject_taken`` per injection

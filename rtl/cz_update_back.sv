@@ -72,8 +72,8 @@ module cz_update_back
   output tree_t                        recut_start_tree,
   output tree_t                        recut_start_spare,
   output logic                         recut_start_parity,
-  input  logic                         recut_shadow_read,
-  input  logic                         recut_shadow_clear,
+  input  logic                         recut_shadow_read_ahead,
+  input  logic                         recut_shadow_clear_ahead,
   input  logic      [      LEAF_W-1:0] recut_shadow_leaf,
   output logic      [       VIS_W-1:0] recut_shadow_read_data,
   output logic                         recut_shadow_read_uncorrectable,
@@ -562,6 +562,21 @@ module cz_update_back
   // sequencer's clears are dropped, because nothing may change after the fatal flag.
   localparam int unsigned HELD_DEPTH = 4;
 
+  // Copy the sequencer's shadow flags a cycle ahead, so that they reach the
+  // issue stall and the shadow ports from a flop of this unit
+  logic recut_shadow_read_q;
+  logic recut_shadow_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recut_shadow_read_q <= 1'b0;
+      recut_shadow_clear_q <= 1'b0;
+    end else begin
+      recut_shadow_read_q <= recut_shadow_read_ahead;
+      recut_shadow_clear_q <= recut_shadow_clear_ahead;
+    end
+  end
+
   typedef struct packed {
     logic [LEAF_W-1:0] leaf;
     logic [VIS_W-1:0]  word;
@@ -591,8 +606,8 @@ module cz_update_back
     end
   end
 
-  assign held_push = held_write && (recut_shadow_read || !held_empty);
-  assign held_pop = !held_empty && !recut_shadow_read;
+  assign held_push = held_write && (recut_shadow_read_q || !held_empty);
+  assign held_pop = !held_empty && !recut_shadow_read_q;
 
   cz_update_fifo #(
     .WIDTH($bits(held_write_t)),
@@ -609,7 +624,7 @@ module cz_update_back
     .count    (held_count)
   );
 
-  assign shadow_hold = recut_shadow_read || recut_shadow_clear || !held_empty;
+  assign shadow_hold = recut_shadow_read_q || recut_shadow_clear_q || !held_empty;
   assign shadow_pending = shadow_write_q != '0 || !held_empty;
 
   always_comb begin
@@ -618,14 +633,14 @@ module cz_update_back
     logic write_here;
 
     for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
-      sequencer_here = (recut_shadow_read && recut_tree_q == tree_t'(tree)) ||
-                       (recut_shadow_clear && recut_spare_q == tree_t'(tree));
+      sequencer_here = (recut_shadow_read_q && recut_tree_q == tree_t'(tree)) ||
+                       (recut_shadow_clear_q && recut_spare_q == tree_t'(tree));
       held_here = held_pop && !fatal_q && recut_tree_q == tree_t'(tree);
       write_here = shadow_write_q[tree] && !(held_push && recut_tree_q == tree_t'(tree));
       shadow_read[tree] = (back_enter && back_entry.read_tree[tree]) ||
-                          (recut_shadow_read && recut_tree_q == tree_t'(tree));
+                          (recut_shadow_read_q && recut_tree_q == tree_t'(tree));
       shadow_write[tree] = write_here || held_here ||
-                           (recut_shadow_clear && !fatal_q && recut_spare_q == tree_t'(tree));
+                           (recut_shadow_clear_q && !fatal_q && recut_spare_q == tree_t'(tree));
       shadow_leaf[tree] = sequencer_here ? recut_shadow_leaf :
                           held_here ? held_head.leaf :
                           write_here ? shadow_leaf_q[tree] : back_entry.read_leaf[tree];

@@ -165,8 +165,8 @@ module cz_update_engine
   tree_t                                                       recut_start_spare;
   logic                                                        recut_start_parity;
   logic                                                        recut_running;
-  logic                                                        recut_shadow_read;
-  logic                                                        recut_shadow_clear;
+  logic                                                        recut_shadow_read_ahead;
+  logic                                                        recut_shadow_clear_ahead;
   logic             [               LEAF_W-1:0]                recut_shadow_leaf;
   logic             [                VIS_W-1:0]                recut_shadow_read_data;
   logic                                                        recut_shadow_read_uncorrectable;
@@ -310,8 +310,8 @@ module cz_update_engine
     .start_parity             (recut_start_parity),
     .running                  (recut_running),
     .phase                    (recut_phase),
-    .shadow_read              (recut_shadow_read),
-    .shadow_clear             (recut_shadow_clear),
+    .shadow_read_ahead        (recut_shadow_read_ahead),
+    .shadow_clear_ahead       (recut_shadow_clear_ahead),
     .shadow_leaf              (recut_shadow_leaf),
     .shadow_read_data         (recut_shadow_read_data),
     .shadow_read_uncorrectable(recut_shadow_read_uncorrectable),
@@ -404,8 +404,8 @@ module cz_update_engine
     .recut_start_tree               (recut_start_tree),
     .recut_start_spare              (recut_start_spare),
     .recut_start_parity             (recut_start_parity),
-    .recut_shadow_read              (recut_shadow_read),
-    .recut_shadow_clear             (recut_shadow_clear),
+    .recut_shadow_read_ahead        (recut_shadow_read_ahead),
+    .recut_shadow_clear_ahead       (recut_shadow_clear_ahead),
     .recut_shadow_leaf              (recut_shadow_leaf),
     .recut_shadow_read_data         (recut_shadow_read_data),
     .recut_shadow_read_uncorrectable(recut_shadow_read_uncorrectable),

@@ -23,9 +23,9 @@ module cz_update_recut
   output logic         running,
   output recut_phase_e phase,
 
-  // Shadow words of S and of the spare
-  output logic              shadow_read,
-  output logic              shadow_clear,
+  // Shadow words of S and of the spare, read and clear flags a cycle ahead
+  output logic              shadow_read_ahead,
+  output logic              shadow_clear_ahead,
   output logic [LEAF_W-1:0] shadow_leaf,
   input  logic [ VIS_W-1:0] shadow_read_data,
   input  logic              shadow_read_uncorrectable,
@@ -353,6 +353,17 @@ module cz_update_recut
                     moves_quiet;
   assign walk_init = start_take || (clear_end && !failed_q && !unreadable_q && !engine_stopped);
 
+  // Shadow access of the next cycle. The back end registers these flags
+  // itself, so that its shadow port and issue stall start from a flop and not
+  // from this unit's port.
+  logic shadow_clear_step;
+  logic shadow_read_ahead_d;
+  logic shadow_clear_ahead_d;
+
+  assign shadow_clear_step = phase_q == RECUT_CLEAR && !leaves_done_q && !engine_stopped;
+  assign shadow_clear_ahead_d = !walk_init && (check_end || shadow_clear_step);
+  assign shadow_read_ahead_d = !walk_init && !check_end && !shadow_clear_step && shadow_read_next;
+
   // Step the phase and keep the outcome
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -468,8 +479,8 @@ module cz_update_recut
       shadow_wait_leaf_q <= '0;
       refill_q <= 1'b0;
     end else begin
-      shadow_read_q <= 1'b0;
-      shadow_clear_q <= 1'b0;
+      shadow_read_q <= shadow_read_ahead_d;
+      shadow_clear_q <= shadow_clear_ahead_d;
       shadow_wait_q <= {shadow_wait_q[0], shadow_read_q};
       shadow_wait_leaf_q <= {shadow_wait_leaf_q[0], shadow_leaf_q};
 
@@ -488,17 +499,14 @@ module cz_update_recut
         leaves_done_q <= 1'b0;
         refill_q <= 1'b0;
       end else if (check_end) begin
-        shadow_clear_q <= 1'b1;
         shadow_leaf_q <= '0;
         next_leaf_q <= LEAF_W'(1);
         leaves_done_q <= LEAVES == 1;
-      end else if (phase_q == RECUT_CLEAR && !leaves_done_q && !engine_stopped) begin
-        shadow_clear_q <= 1'b1;
+      end else if (shadow_clear_step) begin
         shadow_leaf_q <= next_leaf_q;
         next_leaf_q <= next_leaf_q + 1'b1;
         leaves_done_q <= next_leaf_q == LAST_LEAF;
       end else if (shadow_read_next) begin
-        shadow_read_q <= 1'b1;
         shadow_leaf_q <= next_leaf_q;
         next_leaf_q <= next_leaf_q + 1'b1;
         leaves_done_q <= next_leaf_q == LAST_LEAF;
@@ -721,8 +729,8 @@ module cz_update_recut
   // Outputs
   assign running = phase_q != RECUT_IDLE;
   assign phase = phase_q;
-  assign shadow_read = shadow_read_q;
-  assign shadow_clear = shadow_clear_q;
+  assign shadow_read_ahead = shadow_read_ahead_d;
+  assign shadow_clear_ahead = shadow_clear_ahead_d;
   assign shadow_leaf = shadow_leaf_q;
   assign counter_clear = shadow_clear_q;
   assign recut_read_valid = read_valid_q;

@@ -105,6 +105,7 @@ module cz_update_checker
   input status_e                            move_result_status,
   input logic                               front_recut_hold,
   input logic                               queue_head_move,
+  input logic                               shadow_copy_match,
   input logic                               decode_advance,
   input logic                               commit_push,
   input logic                               recut_push,
@@ -318,6 +319,10 @@ module cz_update_checker
   // Issue takes a move only while the re-cut is active, so one left at the queue head afterwards never issues
   assert_queue_move_in_recut: assert property (queue_head_move |-> recut_active)
     else $error("re-cut move at the head of the issue queue with no re-cut running");
+
+  // The back end's copy of the sequencer's shadow flags
+  assert_shadow_copy: assert property (shadow_copy_match)
+    else $error("back end's copy of the sequencer's shadow read or clear flag differs from the sequencer");
 
   assert_recut_front_barrier: assert property (front_recut_hold |-> !decode_advance)
     else $error("command decoded behind a re-cut");
@@ -689,8 +694,8 @@ bind cz_update_engine cz_update_checker #(
   .recut_active        (u_back.recut_active),
   .recut_tree          (u_back.recut_tree_q),
   .recut_spare         (u_back.recut_spare_q),
-  .recut_shadow_read   (u_back.recut_shadow_read),
-  .recut_shadow_clear  (u_back.recut_shadow_clear),
+  .recut_shadow_read   (u_back.recut_shadow_read_q),
+  .recut_shadow_clear  (u_back.recut_shadow_clear_q),
   .recut_shadow_leaf   (u_back.recut_shadow_leaf),
   .held_push           (u_back.held_push),
   .held_full           (u_back.held_full),
@@ -713,6 +718,8 @@ bind cz_update_engine cz_update_checker #(
   .front_recut_hold    (u_front.recut_pending_q),
   .queue_head_move     (u_back.u_issue.lookup_valid &&
                         (u_back.u_issue.lookup_move || u_back.u_issue.lookup_check)),
+  .shadow_copy_match   (u_back.recut_shadow_read_q == u_recut.shadow_read_q &&
+                        u_back.recut_shadow_clear_q == u_recut.shadow_clear_q),
   .decode_advance      (u_front.decode_advance),
   .commit_push         (u_back.u_write.commit_complete),
   .recut_push          (u_back.u_write.recut_done_valid),

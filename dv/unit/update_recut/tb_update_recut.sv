@@ -61,6 +61,8 @@ module tb_update_recut;
   logic                             start_parity;
   logic                             running;
   recut_phase_e                     phase;
+  logic                             shadow_read_ahead;
+  logic                             shadow_clear_ahead;
   logic                             shadow_read;
   logic                             shadow_clear;
   logic          [      LEAF_W-1:0] shadow_leaf;
@@ -103,8 +105,8 @@ module tb_update_recut;
     .start_parity             (start_parity),
     .running                  (running),
     .phase                    (phase),
-    .shadow_read              (shadow_read),
-    .shadow_clear             (shadow_clear),
+    .shadow_read_ahead        (shadow_read_ahead),
+    .shadow_clear_ahead       (shadow_clear_ahead),
     .shadow_leaf              (shadow_leaf),
     .shadow_read_data         (shadow_read_data),
     .shadow_read_uncorrectable(shadow_read_uncorrectable),
@@ -589,6 +591,17 @@ module tb_update_recut;
           if (bad && plane_bit(read.leaf, read.slot + word)) group_bad[read.leaf][group] = 1'b1;
         end
       end
+    end
+  end
+
+  // Shadow flags one cycle after the sequencer gives them, as the back end registers them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_read <= 1'b0;
+      shadow_clear <= 1'b0;
+    end else begin
+      shadow_read <= shadow_read_ahead;
+      shadow_clear <= shadow_clear_ahead;
     end
   end
 
