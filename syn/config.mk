@@ -110,6 +110,12 @@ ifneq ($(MACRO_PLACEMENT_TCL),)
 export HOLD_SLACK_MARGIN = 70
 endif
 
+# Place the front end's move and rule ports on one edge (syn/front_pins.tcl),
+# because a move passes between them through a single gate
+ifeq ($(CZ_TOP),cz_update_front)
+export PRE_IO_PLACEMENT_TCL = $(CZ_ROOT)/syn/front_pins.tcl
+endif
+
 # Buffer the ports of the hit counter bank with BUFx2. buffer_ports picks
 # the smallest buffer the dont-use list allows, a hold buffer (HB2xp67 or
 # HB3xp67), and on the bank's inject to write code feedthrough the two port
