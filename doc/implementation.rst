@@ -495,8 +495,11 @@ feedthrough. A layout top whose port path misses its budget, or comes
 within 100 ps of it, at synthesis therefore gets a register on one side of
 that port before its layout is signed off.
 
-The table gives every layout top at ``min`` on commit ``b23f8aa``, from
-``make synth SYNTH_TOP=<top> SYNTH_BUILD=min``, run one top at a time. That
+The table gives every layout top at ``min`` from ``make synth
+SYNTH_TOP=<top> SYNTH_BUILD=min``, run one top at a time. The rows of the
+overflow group, the descriptor reader, the update front end, back end and
+re-cut sequencer are on the current RTL (commit ``f47edd2``), and the
+other rows on commit ``b23f8aa``, before the re-cut. That
 target reports the worst path of each kind on its own: between flops and
 macros (internal), from an input to a flop or macro, from a flop or macro
 to an output, and from an input to an output (feedthrough). A top with no
@@ -513,18 +516,23 @@ top                         cells          internal    inputs      outputs     f
 ``cz_overflow_group``       27,599         +2197.7 ps  +1091.2 ps  +1632.5 ps  \-
 ``cz_bucket_control``       22,367         +2315.2 ps  +1213.3 ps  +1262.4 ps  +145.2 ps
 ``cz_completion_writer``    12,966         +1871.0 ps  +751.4 ps   +1096.1 ps  \-
-``cz_descriptor_reader``    44,886 (13)    +1354.6 ps  +276.0 ps   +1412.1 ps  \-
+``cz_descriptor_reader``    44,931 (13)    +1540.6 ps  +461.9 ps   +1325.3 ps  \-
 ``cz_regs``                 5,598          +2343.7 ps  +1262.7 ps  +1545.5 ps  \-
 ``cz_result_resolver``      8,896 (27)     +293.7 ps   +1012.3 ps  +1430.5 ps  \-
 ``cz_epoch_ctrl``           21,912 (12)    +1090.6 ps  +363.0 ps   +1009.1 ps  +262.9 ps
-``cz_update_front``         44,847 (32)    +852.6 ps   +763.2 ps   +1126.5 ps  +185.2 ps
+``cz_update_front``         63,516 (32)    +703.6 ps   +696.4 ps   +1109.9 ps  +180.2 ps
 ``cz_placement``            25,472         +2107.0 ps  +965.4 ps   +1446.2 ps  \-
-``cz_update_back``          30,471         +2013.1 ps  +1372.7 ps  +906.8 ps   +233.1 ps
+``cz_update_back``          45,204         +1931.7 ps  +1384.1 ps  +835.2 ps   +261.9 ps
+``cz_update_recut``         19,585         +2317.8 ps  +1218.0 ps  +1337.1 ps  +264.9 ps
 ``cz_hit_counter_bank``     40,197 (256)   +2196.5 ps  +1133.8 ps  +1197.1 ps  +384.4 ps
 ==========================  =============  ==========  ==========  ==========  ===========
 
-No top comes within 100 ps of a port budget, so no boundary register was
-added. The worst port path of each top runs between these points:
+No top comes within 100 ps of a port budget. On the RTL with the re-cut
+the update back end first missed its feedthrough budget (-52.6 ps at
+commit ``0992957``, from ``recut_shadow_read`` through the issue hold to
+``shadow_leaf``), so it now registers the sequencer's shadow flags itself
+(Microarchitecture, Re-cut barrier and moves). The worst port path of each top runs between
+these points:
 
 ==========================  ===========  ===============================================  ===============================================
 top                         kind         start                                            end
@@ -536,13 +544,14 @@ top                         kind         start                                  
 ``cz_overflow_group``       input        ``in_lookup_s3[352]``                            ``g_lane[0].match_s4[1]``
 ``cz_bucket_control``       feedthrough  ``in_valid_s3``                                  ``port_enable_s3[0]``
 ``cz_completion_writer``    input        ``completion_size[1]``                           ``beats_left_q[2]``
-``cz_descriptor_reader``    input        ``m_axi_rvalid``                                 ``u_descriptor_buffer`` (register file wdata_in)
+``cz_descriptor_reader``    input        ``command_tail[2]``                              ``u_read_bursts.entry_q[117]``
 ``cz_regs``                 input        ``ecc_event[30]``                                ``u_ecc_log.ecc_pick_memory_q[10]``
 ``cz_result_resolver``      input        ``inject[29]``                                   ``u_action_ram`` (macro wd_in)
 ``cz_epoch_ctrl``           feedthrough  ``match_push_full[0]``                           ``match_write[11]``
-``cz_update_front``         feedthrough  ``placement_ecc_event[30]``                      ``ecc_event[10]``
+``cz_update_front``         feedthrough  ``placement_ecc_event[31]``                      ``ecc_event[10]``
 ``cz_placement``            input        ``rule_profile``                                 ``leaf[13]``
-``cz_update_back``          feedthrough  ``overflow_visibility[60]``                      ``overflow_write[2]``
+``cz_update_back``          feedthrough  ``overflow_visibility[18]``                      ``overflow_write[0]``
+``cz_update_recut``         feedthrough  ``move_result_status[3]``                         ``shadow_read_ahead``
 ``cz_hit_counter_bank``     feedthrough  ``inject[27]``                                   ``inject_taken``
 ==========================  ===========  ===============================================  ===============================================
 
