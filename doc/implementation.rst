@@ -732,8 +732,8 @@ setup or hold slack at the WC and BC corners. A passing result is from
 ``make pnr-release`` at ``min`` on the commit given, which ends in
 ``make pnr-check``, whose figures the table repeats. Wall time and memory
 are those that ``make pnr-release`` prints for each top (the peak resident
-size of the largest flow step), on an 8-core build machine shared with
-other builds, so the wall times vary with its load.
+size of the largest flow step, in millions of KiB), on an 8-core build
+machine shared with other builds, so the wall times vary with its load.
 
 Detailed routing takes far more memory than the earlier stages. The
 bucket bank group went from 1.1 GB to 11.9 GB in detailed routing in an
@@ -743,12 +743,14 @@ router's violations fall from thousands after its first pass to 0 within
 a few passes once it has the memory it needs. Give each layout about 12 GB
 to itself while it routes, and 18 GB for the macro tops.
 
-The rows of commit ``bd64dd2`` ran on the current RTL and the current SDC,
-with a minimum input delay of 50 ps and a minimum output delay of -50 ps
-(Constraints). The other rows ran with an earlier SDC, whose minimum
-delays were 100 ps on inputs and outputs alike, and on earlier RTL. They
-are kept as the last figures of those tops and are not a sign-off of the
-current block.
+Every row ran with the current SDC, with a minimum input delay of 50 ps
+and a minimum output delay of -50 ps (Constraints), on the commit it names.
+No file of a top's own hierarchy, nor its config settings, has changed
+since. The tops were laid out one after another, and a top's early stages
+could run while the previous top routed. Only one detailed router ran at a
+time, and a router that would have started beside another was held until
+the other ended. The build machine had 16 GB of swap
+added for these runs, outside the repository.
 
 .. list-table::
    :header-rows: 1
@@ -802,12 +804,13 @@ current block.
      - pass: routed, 0 DRC, WC setup +490.7 ps, WC hold +32.8 ps, BC setup
        +1163.8 ps, BC hold +13.7 ps
    * - ``cz_update_recut``
-     - bd64dd2
-     - 86.9 x 86.9
-     - 0:12:44
-     - 8.53 GB
-     - pass: routed, 0 DRC, WC setup +647.1 ps, WC hold +63.6 ps, BC setup
-       +1211.9 ps, BC hold +9.7 ps
+     - f47edd2
+     - 86.8 x 86.8
+     - 0:29:28
+     - 8.50 GB
+     - pass: routed, 0 DRC, WC setup +68.6 ps, WC hold +37.5 ps, BC setup
+       +334.8 ps, BC hold +12.4 ps. The wall time includes 7.5 min in which
+       its router waited for another top's router to end
    * - ``cz_tree_index``
      - bd64dd2
      - 60.5 x 60.5
@@ -838,59 +841,57 @@ current block.
        +311.1 ps, BC hold +48.3 ps, second attempt. The first was killed
        in detailed routing by the OOM killer beside a CI run
    * - ``cz_result_resolver``
-     - 5337b56
+     - 0992957
      - 425 x 370
-     - 0:48:06
-     - 13.05 GB
-     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +493.8 ps, WC hold +74.0 ps, BC setup
-       +1080.5 ps, BC hold +21.7 ps. The wall time adds three runs: to
-       global route, the clock tree and global route again with the 70 ps
-       hold margin (2,546 and 132 hold buffers), then detailed routing
-       (41 min, 0 violations after its third pass) to the end
+     - 0:52:19
+     - 13.85 GB
+     - pass: routed, 0 DRC, WC setup +454.6 ps, WC hold +99.1 ps, BC setup
+       +1084.7 ps, BC hold +20.2 ps, 3,665 hold buffers at the clock tree
    * - ``cz_overflow_group``
-     - 2dae79d
+     - f5237fc
      - 99.6 x 99.6
-     - 1:06:45
-     - 12.16 GB
-     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +432.4 ps, WC hold +85.8 ps, BC setup
-       +1106.3 ps, BC hold +26.1 ps, 27,599 cells, the same figures as on
-       commit ``6e6e8e9`` (0:43:35, 11.26 GB)
+     - 0:44:06
+     - 11.57 GB
+     - pass: routed, 0 DRC, WC setup +429.8 ps, WC hold +49.4 ps, BC setup
+       +1108.5 ps, BC hold +22.2 ps, 27,599 cells
    * - ``cz_placement``
-     - 650f5c0
-     - 87.6 x 87.6
-     - 1:48:43
-     - 9.28 GB
-     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +353.0 ps, WC hold +58.7 ps, BC setup
-       +1056.9 ps, BC hold +17.2 ps
+     - 0992957
+     - 105.4 x 105.4
+     - 0:47:16
+     - 13.42 GB
+     - pass: routed, 0 DRC, WC setup +317.7 ps, WC hold +51.8 ps, BC setup
+       +1023.7 ps, BC hold +14.4 ps
    * - ``cz_update_back``
-     - 5765bf6
-     - 105.9 x 105.9
-     - 1:35:44
-     - 11.28 GB
-     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +21.7 ps, WC hold +68.5 ps, BC setup
-       +305.9 ps, BC hold +20.6 ps
+     - f47edd2
+     - 146.7 x 146.7
+     - 1:01:58
+     - 19.27 GB
+     - pass: routed, 0 DRC, WC setup +49.7 ps, WC hold +42.1 ps, BC setup
+       +321.4 ps, BC hold +8.3 ps, second attempt, at 30% utilization. The
+       first, on commit ``eb999ff``, missed WC setup by 114.4 ps on the
+       feedthrough from ``recut_shadow_read`` to ``shadow_leaf``, which the
+       back end now registers (Synthesis and slow-corner timing)
    * - ``cz_update_front``
-     - 5337b56
+     - f5237fc
      - 485 x 370
-     - 1:18:21
-     - 15.91 GB
-     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +160.1 ps, WC hold +95.7 ps, BC setup
-       +372.4 ps, BC hold +26.6 ps. The wall time adds two runs: to global
-       route, then the clock tree with the 70 ps hold margin (11,677 and 91
-       hold buffers, 60,592 cells) to the end, of which detailed routing
-       took 52 min 38 s and 15.9 GB with six threads
+     - 1:56:55
+     - 17.81 GB
+     - pass: routed, 0 DRC, WC setup +19.3 ps, WC hold +80.3 ps, BC setup
+       +307.0 ps, BC hold +34.3 ps, second attempt. The first, on commit
+       ``eb999ff``, missed WC setup by 4.4 ps from ``move`` to
+       ``rule_mask``, one gate whose two ports the IO placer had put on
+       opposite edges, and ``syn/front_pins.tcl`` now keeps them on one
+       edge. The worst path is now the feedthrough from
+       ``placement_ecc_event`` to ``ecc_event``. The wall time includes
+       9 min in which the run was stopped in clock tree synthesis to free
+       memory for another top's router
    * - ``cz_descriptor_reader``
-     - 1658c7d
+     - f47edd2
      - 160.4 x 160.4
-     - 1:42:18
-     - 19.44 GB
-     - earlier SDC and RTL, pass: routed, 0 DRC, WC setup +64.9 ps, WC hold +71.8 ps, BC setup
-       +951.7 ps, BC hold +20.3 ps, without CTS dummy loads, beside small
-       simulation builds. On the release RTL (commit ``80f503c``, with dummy
-       loads) it passed with WC setup +59.9 ps, WC hold +63.8 ps, BC setup
-       +920.9 ps and BC hold +18.1 ps in 1:28:44 and 18.78 GB. The first
-       attempt on the current RTL (commit ``78dba9b``) stopped in clock tree
-       synthesis on a dummy load that detailed placement could not place
+     - 0:57:54
+     - 18.90 GB
+     - pass: routed, 0 DRC, WC setup +80.1 ps, WC hold +64.7 ps, BC setup
+       +936.5 ps, BC hold +12.6 ps, without CTS dummy loads
 
 Changes that keep the logic
 ---------------------------
@@ -1030,24 +1031,25 @@ The table gives the last runs of ``make synth-top`` on the 8-core, 23 GiB
 build machine. The ``min`` run is on commit ``0992957``, whose RTL is the
 current RTL, started with no unit netlist beside a layout in detailed
 routing. The ``default`` runs are on the release 1.0 RTL (commit ``a9a8241``) and on
-commit ``bd64dd2``, whose RTL is the current RTL with the re-cut. The
-second was started with no unit netlist beside a layout run and the
-gate-level checks. Synthesis is the sum of the Yosys steps of every unit
+commit ``f47edd2``, whose RTL is the current RTL. The second ran in two
+parts beside layouts in detailed routing: a first run made 11 of the unit
+netlists and was stopped to free memory for a layout, and the second
+(24 min 52 s) made the other units and timed the netlist. Synthesis is the sum of the Yosys steps of every unit
 and the top's own logic, with the wall time of each as ``/usr/bin/time``
 gives it. OpenSTA memory is the peak resident size that ``/usr/bin/time``
 reports.
 
 ===============================  ======================  ======================  ======================
-figure                           ``min``, ``0992957``    ``default``, release    ``default``, ``bd64dd2``
+figure                           ``min``, ``0992957``    ``default``, release    ``default``, ``f47edd2``
 ===============================  ======================  ======================  ======================
-cells (of them macros)           1,145,921 (719)         2,319,958 (1,199)       2,877,257 (1,343)
-flops                            169,710                 312,343                 380,242
+cells (of them macros)           1,145,921 (719)         2,319,958 (1,199)       2,877,586 (1,343)
+flops                            169,710                 312,343                 380,244
 unit instances                   84                      137                     156
 cells of the top's own logic     37,895                  15,461                  75,919
-synthesis, all units             855 s                   1,570 s                 940 s
-OpenSTA                          351 s, 4.2 GiB          1,097 s, 8.3 GiB        768 s, 10.3 GiB
-whole run                        20 min 10 s             44 min 37 s             about 32 min
-worst internal path              +703.6 ps               +285.7 ps               +665.0 ps
+synthesis, all units             855 s                   1,570 s                 1,384 s
+OpenSTA                          351 s, 4.2 GiB          1,097 s, 8.3 GiB        1,019 s, 8.6 GiB
+whole run                        20 min 10 s             44 min 37 s             see below
+worst internal path              +703.6 ps               +285.7 ps               +660.2 ps
 worst path through a unit port   +659.0 ps               +390.7 ps               +659.0 ps
 worst path out of a macro        +2389.0 ps              +2389.0 ps              +2389.0 ps
 worst top input, top output      +659.0 ps, +1133.9 ps   +390.7 ps, +1178.4 ps   +659.0 ps, +1133.9 ps
@@ -1063,7 +1065,7 @@ tree into one register. A cell-by-cell attribution of a Yosys run with the
 same units as black boxes (outside the repository, not ``make synth-top``)
 put 52,079 cells in the pair select and 4,214 in the tree merge at
 ``default``, with 25,595 of the 25,762 ``AO22x1`` and ``AO32x1`` cells.
-At ``bd64dd2`` the worst internal path runs from
+At ``f47edd2`` the worst internal path at ``default`` runs from
 ``lookup_head_q`` of the update engine's back end to the epoch
 controller, and the worst port path from ``m_axi_rvalid`` to the
 descriptor buffer count.
@@ -1225,4 +1227,4 @@ top's own logic            1          37,895          57 s    15,481          12
 
 The ``min`` columns are from commit ``0992957``, the current RTL, and the
 ``default`` columns from ``a24fa15``, before the re-cut. The unit figures
-of the ``default`` run on commit ``bd64dd2`` were not recorded here. The times vary with the load of the shared machine.
+of the ``default`` run on commit ``f47edd2`` were not recorded here. The times vary with the load of the shared machine.

@@ -487,11 +487,12 @@ Physical
 - A flat ``make synth`` of the whole design does not finish on the build
   machine, so the whole design is timed from its linked unit netlists
   (``make synth-top``), where no path misses 3.0 ns at ``default`` on
-  commit ``bd64dd2`` (+665.0 ps worst internal path) and at ``min`` on
-  commit ``0992957`` (+703.6 ps). The whole design has not been timed at
+  commit ``f47edd2`` (+660.2 ps worst internal path) and at ``min`` on
+  commit ``0992957`` (+703.6 ps), whose RTL differs from the current in
+  the re-cut sequencer and the update back end. The whole design has not been timed at
   ``max``.
 - The top's own logic grew from 15,481 to 75,919 cells at ``default`` with
-  the re-cut (``make synth-top``, commit ``bd64dd2``), almost all of it in
+  the re-cut (``make synth-top``, commit ``f47edd2``), almost all of it in
   the return path of re-cut reads (Implementation, Top-level timing), and
   it grows with TREES and SLOTS, to roughly 200,000 cells at ``max`` by
   scaling. The word registers of the bucket match and the top hold their
@@ -501,6 +502,11 @@ Physical
   read latency. Both figures are from synthesized copies of the RTL that
   were neither simulated nor proved. A narrower return path, such as
   reading one slot pair per bank group, has not been tried.
+- The spare tree's area has not been measured apart from the rest of the
+  design. Its bucket memories add 1/TREES to the slot banks (about 3.1 Mbit
+  in each lane copy at the default build), and the return path of re-cut
+  reads adds to the top's own logic (item above), but no synthesis
+  separates the spare's cells.
 - At the maximum build only ``cz_bucket_bank_group``, ``cz_placement`` and
   the two parts of the overflow array have been synthesized, each meeting
   3.0 ns between flops. ``cz_tree_index``, ``cz_bucket_control``,
@@ -516,9 +522,9 @@ Physical
   dont-use list for hold repair. On the release 1.0 RTL one drove the 30
   action RAM write enable pins of the result resolver in 1,328 ps, the
   worst internal path of the whole design (+285.7 ps at ``default`` and
-  +293.7 ps at ``min``, ``make synth-top``). On the current RTL that net no
-  longer reaches the write data pins, and the worst internal path at
-  ``default`` has +556.9 ps. Keeping
+  +293.7 ps at ``min``, ``make synth-top``). That net no longer reaches
+  the write data pins, and the worst internal path at ``default`` has
+  +660.2 ps on commit ``f47edd2``. Keeping
   the HB cells out of synthesis alone has not been tried.
 - ``cz_bucket_bank_group`` at the maximum build had +15.7 ps on a port path
   (``make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max``, commit
@@ -537,15 +543,14 @@ Physical
   macros, so each bank's address register drives 20 macro pins, above the 16
   aimed at. The bank group meets 3.0 ns there at synthesis (+913.3 ps
   between flops), but it has not been placed.
-- Eleven of the seventeen layout tops pass ``make pnr-release`` on commit
-  ``bd64dd2``, with the current RTL and port budgets.
-  ``cz_result_resolver``, ``cz_overflow_group``, ``cz_placement``,
-  ``cz_update_back``, ``cz_update_front`` and ``cz_descriptor_reader``
-  have not been laid out with the current port budgets, and all but the
-  overflow group not on the RTL with the re-cut either, because their
-  layouts take 1 to 2 hours each, one at a time, and did not fit beside the
-  other runs. Their last passing runs used the earlier SDC (Implementation,
-  Layout results), so the block has no complete layout sign-off.
+- Every layout top passes ``make pnr-release`` on the current RTL and port
+  budgets (README, Place and route), but ``cz_update_front`` passes with
+  only +19.3 ps of WC setup slack, on the feedthrough from
+  ``placement_ecc_event`` to ``ecc_event`` (commit ``f5237fc``). That path
+  and the two that failed first attempts (the back end's shadow flags, fixed
+  in the RTL, and the front end's move to rule feedthrough, fixed by a pin
+  constraint) are feedthroughs of a large die, and no other feedthrough of
+  the front end was examined.
 - ``cz_bucket_control`` passes with +8.2 ps and ``cz_bucket_bank_group``
   with +15.4 ps of WC setup slack (``make pnr-release``, commit
   ``bd64dd2``), and their worst BC hold slacks are +13.2 ps and +6.7 ps.
@@ -554,16 +559,17 @@ Physical
   and the macro tops have dies sized to their RAM arrays (up to about eight
   times the area of the bucket bank group). On one thread the epoch
   controller's router passed 2.8 GB within two minutes, so each macro top
-  needs 12 to 18 GB to itself while it routes.
-- ``cz_update_back`` passes with +21.7 ps of setup slack at WC (``make
-  pnr PNR_TOP=cz_update_back``, commit ``5765bf6``). Its worst path is the
-  feedthrough from ``overflow_visibility`` to ``overflow_write``, the read of
-  an overflow entry's visibility bits for a clear, which is timed against
-  the SDC's assumed 1,200 ps port budgets on both sides. At synthesis the
-  path has +233.1 ps (``make synth SYNTH_TOP=cz_update_back
-  SYNTH_BUILD=min``), outside the 100 ps margin at which a port path gets a
-  register, and in the whole design both ends are flops of the overflow
-  array (+2269.7 ps, ``make synth-top SYNTH_BUILD=min``).
+  needs 12 to 18 GB to itself while it routes. The update back end, whose
+  die is sized by its 5,742 pins, needed 19.3 GB (``make pnr-release``,
+  commit ``f47edd2``).
+- ``cz_update_back`` passes with +49.7 ps of setup slack at WC (``make
+  pnr-release``, commit ``f47edd2``). Its worst path is the feedthrough
+  from ``overflow_visibility`` to ``overflow_write``, the read of an
+  overflow entry's visibility bits for a clear, which is timed against the
+  SDC's assumed 1,200 ps port budgets on both sides. At synthesis the path
+  has +261.9 ps (``make synth SYNTH_TOP=cz_update_back SYNTH_BUILD=min``),
+  outside the 100 ps margin at which a port path gets a register, and in
+  the whole design both ends are flops of the overflow array.
 - The port-path survey covers the ``min`` build only. Its closest top is
   ``cz_hit_counter_bank``, whose feedthrough from ``inject`` through the
   injection mask to ``group_write_code_p5`` has +122.3 ps since the mask no
@@ -585,11 +591,13 @@ Physical
   +44.9 ps (commit ``3517b04``). The path has no register at either side
   of the boundary.
 - On the build machine ``oom_score_adj`` cannot be set below 0, so a layout
-  cannot be shielded from the kernel's OOM killer, and one layout at a time
+  cannot be shielded from the kernel's OOM killer, and one router at a time
   with nothing else above a few GB is the only safe way to route. The first
   run of ``cz_epoch_ctrl`` on commit ``bd64dd2`` was killed in detailed
   routing beside a ``bash .ci/run`` run, and ``make pnr-release`` reported
-  the top as failed.
+  the top as failed. With 16 GB of swap added to the machine, a top's early
+  stages could run beside another top's router, but a ``bash .ci/run`` run
+  beside a router filled the swap and had to be stopped.
 - The clock tree options cannot buffer macro clock pins like flop clusters,
   because ``-macro_clustering_size 1`` stops OpenROAD 26Q2 clock tree
   synthesis with a segmentation fault and the other options gave a larger
@@ -598,14 +606,13 @@ Physical
 - The gate-level checks cover only the ``min`` build and one random mix
   (seed 2202, 200 commands), because no other build has been synthesized at
   gate level. ``make gate-reset`` and ``make gate-test`` pass on commit
-  ``bd64dd2``.
+  ``f47edd2``.
 - ``make gate-test`` links the ten largest units as Verilator libraries
   (``--lib-create``), whose wrappers pass values across the unit boundaries
   on clock, reset and input changes instead of in one scheduled model. The
-  random mix on the netlist of commit ``bd64dd2`` ends at cycle 38,574 with
-  9,223 lookups and 211 completions checked. The same run on that RTL was
-  not repeated, so the counts were compared with the RTL only on commit
-  ``f6ea58c``, where they matched.
+  random mix on the netlist of commit ``f47edd2`` ends at cycle 38,717 with
+  9,258 lookups and 211 completions checked, the same as the plain RTL
+  build of that commit.
 - The SDC's port delays (1,200 ps maximum, and a hold budget of 50 ps
   that the driving side must hold and the receiving side may count on) are
   assumptions, not figures from a neighbouring block. No run times hold

@@ -164,9 +164,12 @@ since, with the re-cut, have not been read in this way.
 
 Every figure below was printed by the named make target on the commit given.
 The simulation figures of commit `ada8c3e` come from the regression of
-`bash .ci/run` on that commit (`make coverage`), and its RTL is the current
-RTL. Plain and coverage builds were compared log for log only on the runs
-that the Test plan (Plain and coverage builds) names, and the runs added
+`bash .ci/run` on that commit (`make coverage`). Its RTL differs from the
+current RTL in two places: a re-cut that ends FATAL now waits for its moves,
+and the update back end keeps its own registered copy of the re-cut
+sequencer's shadow flags, which gives the same values in every cycle.
+Plain and coverage builds were compared log for log only on the runs that
+the Test plan (Plain and coverage builds) names, and the runs added
 since, the re-cut runs among them, have not been compared (Known issues).
 The single-command figure of commit `bd64dd2` comes from a plain build of
 the same RTL. Each test of the first table fails when its
@@ -224,31 +227,31 @@ WC and BC corners.
 | `cz_hit_counter_bank` | pass, routed with 0 DRC, commit `bd64dd2` | +44.9 ps, +314.4 ps | +43.1 ps, +15.7 ps | `make pnr-release`, `make pnr-check` |
 | `cz_hit_counter_group` | pass, routed with 0 DRC, commit `bd64dd2` | +939.5 ps, +1344.5 ps | +132.4 ps, +49.9 ps | `make pnr-release`, `make pnr-check` |
 | `cz_completion_writer` | pass, routed with 0 DRC, commit `bd64dd2` | +490.7 ps, +1163.8 ps | +32.8 ps, +13.7 ps | `make pnr-release`, `make pnr-check` |
-| `cz_update_recut` | pass, routed with 0 DRC, commit `bd64dd2` | +647.1 ps, +1211.9 ps | +63.6 ps, +9.7 ps | `make pnr-release`, `make pnr-check` |
+| `cz_update_recut` | pass, routed with 0 DRC, commit `f47edd2` | +68.6 ps, +334.8 ps | +37.5 ps, +12.4 ps | `make pnr-release`, `make pnr-check` |
 | `cz_tree_index` | pass, routed with 0 DRC, commit `bd64dd2` | +463.3 ps, +1097.2 ps | +82.9 ps, +10.5 ps | `make pnr-release`, `make pnr-check` |
 | `cz_bucket_bank_group` | pass, routed with 0 DRC, commit `bd64dd2` | +15.4 ps, +301.4 ps | +75.3 ps, +6.7 ps | `make pnr-release`, `make pnr-check` |
 | `cz_bucket_control` | pass, routed with 0 DRC, commit `bd64dd2` | +8.2 ps, +301.8 ps | +49.4 ps, +13.2 ps | `make pnr-release`, `make pnr-check` |
 | `cz_epoch_ctrl` | pass, routed with 0 DRC, commit `bd64dd2`, second attempt (the first was killed in detailed routing by the OOM killer) | +43.5 ps, +311.1 ps | +135.0 ps, +48.3 ps | `make pnr-release`, `make pnr-check` |
-| `cz_result_resolver` | not laid out with the current SDC or RTL. Its last pass was on commit `5337b56`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_result_resolver`, `make pnr-check` |
-| `cz_overflow_group` | not laid out with the current SDC or RTL. Its last pass was on commit `2dae79d`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_overflow_group`, `make pnr-check` |
-| `cz_placement` | not laid out with the current SDC or RTL. Its last pass was on commit `650f5c0`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_placement`, `make pnr-check` |
-| `cz_update_back` | not laid out with the current SDC or RTL. Its last pass was on commit `5765bf6`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_update_back`, `make pnr-check` |
-| `cz_update_front` | not laid out with the current SDC or RTL. Its last pass was on commit `5337b56`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_update_front`, `make pnr-check` |
-| `cz_descriptor_reader` | not laid out with the current SDC or RTL. Its last pass was on commit `1658c7d`, with positive minimum delays on both sides of every port | | | `make pnr PNR_TOP=cz_descriptor_reader`, `make pnr-check` |
+| `cz_result_resolver` | pass, routed with 0 DRC, commit `0992957` | +454.6 ps, +1084.7 ps | +99.1 ps, +20.2 ps | `make pnr-release`, `make pnr-check` |
+| `cz_overflow_group` | pass, routed with 0 DRC, commit `f5237fc` | +429.8 ps, +1108.5 ps | +49.4 ps, +22.2 ps | `make pnr-release`, `make pnr-check` |
+| `cz_placement` | pass, routed with 0 DRC, commit `0992957` | +317.7 ps, +1023.7 ps | +51.8 ps, +14.4 ps | `make pnr-release`, `make pnr-check` |
+| `cz_update_back` | pass, routed with 0 DRC, commit `f47edd2`, second attempt (the first, on commit `eb999ff`, missed WC setup by 114.4 ps on a feedthrough, fixed in the RTL) | +49.7 ps, +321.4 ps | +42.1 ps, +8.3 ps | `make pnr-release`, `make pnr-check` |
+| `cz_update_front` | pass, routed with 0 DRC, commit `f5237fc`, second attempt (the first, on commit `eb999ff`, missed WC setup by 4.4 ps on the wire of a feedthrough, fixed by a pin constraint) | +19.3 ps, +307.0 ps | +80.3 ps, +34.3 ps | `make pnr-release`, `make pnr-check` |
+| `cz_descriptor_reader` | pass, routed with 0 DRC, commit `f47edd2` | +80.1 ps, +936.5 ps | +64.7 ps, +12.6 ps | `make pnr-release`, `make pnr-check` |
 
-The rows marked `bd64dd2` ran on the current RTL and constraints (later
-commits change tests and documents only), one top at a time through `make
-pnr-release`, and Implementation, Layout results, gives the die, wall
-time and memory of each. The six tops without a figure have not been laid
-out with the current port budgets, and five of them not on the RTL with the
-re-cut either (Known issues, Physical).
+Each row ran through `make pnr-release` on the commit it names, with the
+current SDC (minimum input delay 50 ps, minimum output delay -50 ps). No
+file of a top's own hierarchy, nor the SDC or the top's config settings,
+has changed since the commit of its row, and Implementation, Layout
+results, gives the die, wall time and memory of each.
 
 The gate-level checks run on the netlist of the whole design at the minimum
-build (1,165,533 cells, `make gate-synth`, commit `bd64dd2`). `make
+build (1,165,918 cells, `make gate-synth`, commit `f47edd2`). `make
 gate-reset` passes (every control output known for 200 cycles after reset
 from X, in Icarus), and `make gate-test` passes (the random mix with seed
-2202 and 200 commands, 9,223 lookups and 211 completions checked against
-the reference model, ending at cycle 38,574).
+2202 and 200 commands, 9,258 lookups and 211 completions checked against
+the reference model, ending at cycle 38,717). The same run on the plain
+RTL build of that commit ends at the same cycle with the same counts.
 
 ## Synthesis and timing
 
@@ -262,7 +265,7 @@ synthesized.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,877,257 cells (1,343 macros), worst internal path +665.0 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `bd64dd2` | `make synth-top` |
+| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,877,586 cells (1,343 macros), worst internal path +660.2 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `f47edd2` | `make synth-top` |
 | the same at the minimum build | no path misses 3.0 ns | 1,145,921 cells (719 macros), worst internal path +703.6 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `0992957` | `make synth-top SYNTH_BUILD=min` |
 
 ## Known issues
