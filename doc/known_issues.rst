@@ -174,10 +174,14 @@ Verification
   epoch change was delayed by something other than the idle phase (5 of 64
   in a copy aimed off-phase), and the cause was not traced.
 - ``bash .ci/run`` takes longer than the aim of about 30 minutes on eight
-  cores (README, Measured results, for the run on commit ``ada8c3e``). The
-  limit of 100 minutes on two cores was last measured on commit
-  ``a1e68e4``, before the re-cut (Test plan, CI cost), and has not been
-  measured since the re-cut added its runs. The longest top-level runs start
+  cores (README, Measured results). The limit of 100 minutes on two cores
+  was last measured on commit ``a1e68e4``, before the re-cut (Test plan, CI
+  cost), and has not been measured since the re-cut added its runs. On
+  eight busy cores, commit ``110ac8b`` used about 16,800 CPU seconds
+  (coverage 11,233, mutants 3,914, formal 1,520, elab 87, lint 58), against
+  14,428 on commit ``a24fa15`` measured the same way, and eight busy cores
+  have used about twice the CPU seconds of two. The two-core time is
+  therefore expected near 75 minutes, which no run has checked. The longest top-level runs start
   late in ``top.list``, so the end of the coverage target can leave a core
   idle.
 - ``hazard_drain_reuse_min_lichen`` is a listed known failure. The minimum

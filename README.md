@@ -189,11 +189,11 @@ The targets are the requirements' figures.
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `ada8c3e` | `make test-top-table1_placement` |
 | re-cut time under 15-in-16 lookup load (interface specification, Re-cut) | at most 48 x R + 4 x LEAVES + 1,024 cycles for R rules with scrubbing off, 80 x R + 4 x LEAVES + 1,040 with scrubbing on | scrubbing off: 2,048 rules in 54,787 cycles (26.8 per rule) against 101,376 at the default build, 512 rules in 14,017 cycles against 25,856 at the minimum build. SCRUB_INTERVAL 0, both lanes idle in the same cycle: 200 rules in 16,894 cycles against 19,088 (default) and 9,674 against 17,296 (minimum). All counted from the descriptor's arrival | `ada8c3e` | `make test-top-recut_time` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `ada8c3e` | `make unit-placement` |
-| RTL lines hit by the regression | at least 90% | 99.8% | `ada8c3e` | `make coverage` |
-| RTL branches hit by the regression | at least 90% | 99.5% | `ada8c3e` | `make coverage` |
-| cover point bins of the test plan | every bin not waived as unreachable | 175 hit, 22 waived as unreachable with a reason | `ada8c3e` | `make coverage` |
-| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving | `ada8c3e` | `make mutants` |
-| CI wall time | about 30 minutes (the requirements' aim), and within 100 minutes on two cores | eight cores with `JOBS=5`, beside a layout run: 45 min 49 s, passing (coverage 2,750 s, mutants 1,875 s, formal 542 s, elab 264 s, lint 31 s) (`ada8c3e`). Two cores: 64 min 30 s, passing, 7,710 CPU seconds (`a1e68e4`, before the re-cut) | `ada8c3e`, `a1e68e4` | `bash .ci/run` |
+| RTL lines hit by the regression | at least 90% | 99.9% | `110ac8b` | `make coverage` |
+| RTL branches hit by the regression | at least 90% | 99.6% | `110ac8b` | `make coverage` |
+| cover point bins of the test plan | every bin not waived as unreachable | 175 hit, 22 waived as unreachable with a reason | `110ac8b` | `make coverage` |
+| one-line RTL faults | 30, each killed or proved equivalent, at most 2 waived | 28 killed, 1 proved equivalent (m20), 1 waived (m12), none surviving | `110ac8b` | `make mutants` |
+| CI wall time | about 30 minutes (the requirements' aim), and within 100 minutes on two cores | eight cores with `JOBS=4`, beside layout runs in detailed routing: 72 min 5 s, passing, 142 top-level runs and 1 listed known failure (coverage 4,325 s, mutants 3,442 s, formal 1,113 s, elab 84 s, lint 45 s) (`110ac8b`). With `JOBS=5` beside one layout: 45 min 49 s (`ada8c3e`). Two cores: 64 min 30 s, passing, 7,710 CPU seconds (`a1e68e4`, before the re-cut) | `110ac8b`, `ada8c3e`, `a1e68e4` | `bash .ci/run` |
 
 Further figures have no target.
 
