@@ -242,8 +242,9 @@ WC and BC corners.
 Each row ran through `make pnr-release` on the commit it names, with the
 current SDC (minimum input delay 50 ps, minimum output delay -50 ps). No
 file of a top's own hierarchy, nor the SDC or the top's config settings,
-has changed since the commit of its row, and Implementation, Layout
-results, gives the die, wall time and memory of each.
+has changed since the commit of its row in a way that changes the layout,
+and Implementation, Layout results, gives the die, wall time and memory of
+each.
 
 The gate-level checks run on the netlist of the whole design at the minimum
 build (1,165,918 cells, `make gate-synth`, commit `f47edd2`). `make
