@@ -181,7 +181,8 @@ Verification
   (coverage 11,233, mutants 3,914, formal 1,520, elab 87, lint 58), against
   14,428 on commit ``a24fa15`` measured the same way, and eight busy cores
   have used about twice the CPU seconds of two. The two-core time is
-  therefore expected near 75 minutes, which no run has checked. The longest top-level runs start
+  therefore expected near 75 minutes, which no run has checked. The
+  longest top-level runs start
   late in ``top.list``, so the end of the coverage target can leave a core
   idle.
 - ``hazard_drain_reuse_min_lichen`` is a listed known failure. The minimum
@@ -493,7 +494,8 @@ Physical
   (``make synth-top``), where no path misses 3.0 ns at ``default`` on
   commit ``f47edd2`` (+660.2 ps worst internal path) and at ``min`` on
   commit ``0992957`` (+703.6 ps), whose RTL differs from the current in
-  the re-cut sequencer and the update back end. The whole design has not been timed at
+  the re-cut sequencer and the update back end. The whole design has not
+  been timed at
   ``max``.
 - The top's own logic grew from 15,481 to 75,919 cells at ``default`` with
   the re-cut (``make synth-top``, commit ``f47edd2``), almost all of it in
