@@ -948,8 +948,8 @@ one package constant each
 ==============================  ==========================  =============================================
 
 The last row came after the CI, synthesis, gate-level and layout runs on
-commits ``f6ea58c``, ``a24fa15`` and ``78dba9b``, so those runs are on the
-logic of the current RTL but not on its files.
+commits ``f6ea58c``, ``a24fa15`` and ``78dba9b``, so those runs were on the
+logic of the RTL of that time, before the re-cut, but not on its files.
 
 The flop enables added in the same change do alter the logic, because a
 data flop now holds its value in cycles when its stage is empty. Those
@@ -1029,16 +1029,17 @@ a path from one unit through the top's own logic into another appears
 under two pairs.
 
 The table gives the last runs of ``make synth-top`` on the 8-core, 23 GiB
-build machine. The ``min`` run is on commit ``0992957``, whose RTL is the
-current RTL, started with no unit netlist beside a layout in detailed
-routing. The ``default`` runs are on the release 1.0 RTL (commit ``a9a8241``) and on
-commit ``f47edd2``, whose RTL is the current RTL. The second ran in two
-parts beside layouts in detailed routing: a first run made 11 of the unit
-netlists and was stopped to free memory for a layout, and the second
-(24 min 52 s) made the other units and timed the netlist. Synthesis is the sum of the Yosys steps of every unit
-and the top's own logic, with the wall time of each as ``/usr/bin/time``
-gives it. OpenSTA memory is the peak resident size that ``/usr/bin/time``
-reports.
+build machine. The ``min`` run is on commit ``0992957``, whose RTL differs
+from the current in the re-cut sequencer and the update back end, started
+with no unit netlist beside a layout in detailed routing. The ``default``
+runs are on the release 1.0 RTL (commit ``a9a8241``) and on commit
+``f47edd2``, whose RTL is the current RTL. The second ran in two parts
+beside layouts in detailed routing: a first run made 11 of the unit netlists
+and was stopped to free memory for a layout, and the second (24 min 52 s)
+made the other units and timed the netlist. Synthesis is the sum of the
+Yosys steps of every unit and the top's own logic, with the wall time of
+each as ``/usr/bin/time`` gives it. OpenSTA memory is the peak resident size
+that ``/usr/bin/time`` reports.
 
 ===============================  ======================  ======================  ======================
 figure                           ``min``, ``0992957``    ``default``, release    ``default``, ``f47edd2``
@@ -1226,6 +1227,8 @@ top's own logic            1          37,895          57 s    15,481          12
 ``cz_hit_counter_group``   32         1,621 (16)      9 s     1,621 (16)      12 s
 =========================  =========  ==============  ======  ==============  ======
 
-The ``min`` columns are from commit ``0992957``, the current RTL, and the
-``default`` columns from ``a24fa15``, before the re-cut. The unit figures
-of the ``default`` run on commit ``f47edd2`` were not recorded here. The times vary with the load of the shared machine.
+The ``min`` columns are from commit ``0992957``, whose RTL differs from the
+current in the re-cut sequencer and the update back end, and the ``default``
+columns from ``a24fa15``, before the re-cut. The unit figures of the
+``default`` run on commit ``f47edd2`` were not recorded here. The times vary
+with the load of the shared machine.

@@ -151,8 +151,11 @@ overflow compete equally.
 An uncorrectable error gives the fail result when the lookup reads a leaf
 visibility word with an uncorrectable error, when a slot or overflow entry
 that is visible to the lookup has one, or when the action entry of the
-winning rule has one. An error in a slot that is not visible to the lookup is
-counted but does not change the result, because free slots hold no rule.
+winning rule has one. Outside the initialization sweep, every lookup reads
+one leaf of each physical tree, the spare included, at the address that the
+tree's cut set for its profile gives (leaf 0 while that cut set has no cut
+bits). An error in a slot that is not visible to the lookup is counted but
+does not change the result, because free slots hold no rule.
 
 MISS_ACTION and FAIL_ACTION are sampled when the result is formed, 20 cycles
 after the lookup is presented. A register write that lands while lookups are
@@ -465,16 +468,18 @@ RECUT.pending and changes the spare field, and all three changes come
 before the completion record is written (see Registers). The completion record, not
 RECUT, tells you whether a re-cut succeeded.
 
-When both lanes are idle at least one cycle in every aligned 16 and
-scrubbing is off, a re-cut of a tree holding R rules in the epoch being
-built completes within 48 x R + 4 x LEAVES + 1,024 cycles of the cycle
-it starts in. Each rule needs at most three accesses to the re-cut tree's
+When both lanes are idle at least one cycle in every aligned 16,
+scrubbing is off and no read of the re-cut tree's lane memories finds an
+ECC error, a re-cut of a tree holding R rules in the epoch being built
+completes within 48 x R + 4 x LEAVES + 1,024 cycles of the cycle it
+starts in. Each rule needs at most three accesses to the re-cut tree's
 lane memories (a read in each pass and its share of a visibility write), and
 when both lanes are idle in the same cycle only one of them is served in
 that cycle. With CONTROL.scrub_enable set, the bucket scrubbers can take an
 aligned 16 from the re-cut's reads once per scrub tick and at most once per
-re-cut read (see Memory protection), so the re-cut then completes within
-80 x R + 4 x LEAVES + 1,040 cycles at every SCRUB_INTERVAL. Table writes
+re-cut read (see Memory protection), so with the lanes and memories as
+above the re-cut completes within 80 x R + 4 x LEAVES + 1,040 cycles at
+every SCRUB_INTERVAL. Table writes
 and the other work of the re-cut are not delayed by the scrubbers.
 
 A reset at any point of a re-cut or its cleanup walk leaves the block as any
@@ -1124,15 +1129,25 @@ Error counts
 ~~~~~~~~~~~~
 
 Every read that finds an error adds 1 to ECC_CORRECTED or ECC_UNCORRECTABLE
-and is logged in ECC_LAST_MEMORY and ECC_LAST_ADDRESS. The two lane copies of
-a tree's bucket memories, and the two hit counter banks, share one report
-path that passes one report a cycle. When both lanes report in one cycle,
-one report waits. Waiting reports are counted per lane and kind and passed on
-one a cycle, uncorrectable before corrected, taking the two lanes in turn
-from lane 0 after reset. A report is counted and logged when it is passed
-on, so the counts can lag the reads by one cycle for every report waiting
-ahead. A waiting report is logged with the location of the latest report of
-its lane and kind.
+and is logged in ECC_LAST_MEMORY and ECC_LAST_ADDRESS. The memories of each
+group below report at most one error a cycle, so errors that one group finds
+in the same cycle add 1, to ECC_UNCORRECTABLE if any of them is
+uncorrectable and to ECC_CORRECTED otherwise, and one of those memories is
+logged:
+
+* the slot banks and the leaf visibility of one tree in one lane, which a
+  read of a leaf reads together
+* the shadow visibility memories, the action free list and the batch log
+* the rule directory and the leaf counters
+
+The two lane copies of a tree's bucket memories, and the two hit counter
+banks, share one report path that passes one report a cycle. When both lanes
+report in one cycle, one report waits. Waiting reports are counted per lane
+and kind and passed on one a cycle, uncorrectable before corrected, taking
+the two lanes in turn from lane 0 after reset. A report is counted and
+logged when it is passed on, so the counts can lag the reads by one cycle
+for every report waiting ahead. A waiting report is logged with the location
+of the latest report of its lane and kind.
 
 Each lane holds a limited number of waiting reports of each kind:
 

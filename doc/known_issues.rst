@@ -105,10 +105,7 @@ Function
   its own valid. Only the re-cut tree is ever read, but no assertion checks
   that one tree returns at a time.
 - The re-cut time bounds (interface specification, Re-cut) are argued from
-  the re-cut sequencer, the lane control and the scrub credit, not proved,
-  and only for memories without ECC errors. A scrub read that finds a single-bit error adds a write-back
-  cycle, and an uncorrectable word adds a re-cut read of the other lane
-  copy, and the bounds count neither.
+  the re-cut sequencer, the lane control and the scrub credit, not proved.
 
 Verification
 ------------
@@ -549,9 +546,9 @@ Physical
   macros, so each bank's address register drives 20 macro pins, above the 16
   aimed at. The bank group meets 3.0 ns there at synthesis (+913.3 ps
   between flops), but it has not been placed.
-- Every layout top passes ``make pnr-release`` on the current RTL and port
-  budgets (README, Place and route), but ``cz_update_front`` passes with
-  only +19.3 ps of WC setup slack, on the feedthrough from
+- Every layout top passes ``make pnr-release`` with the port budgets, on the
+  commit of its row (README, Place and route), but ``cz_update_front``
+  passes with only +19.3 ps of WC setup slack, on the feedthrough from
   ``placement_ecc_event`` to ``ecc_event`` (commit ``f5237fc``). That path
   and the two that failed first attempts (the back end's shadow flags, fixed
   in the RTL, and the front end's move to rule feedthrough, fixed by a pin

@@ -883,8 +883,8 @@ Time bound
 ~~~~~~~~~~
 
 The interface specification bounds a re-cut of R rules at 48 x R +
-4 x LEAVES + 1,024 cycles with both lanes idle at least one cycle in 16 and
-scrubbing off.
+4 x LEAVES + 1,024 cycles with both lanes idle at least one cycle in 16,
+scrubbing off and no ECC error found in the re-cut tree's lane memories.
 The sequencer is held to 32 x R + 4 x LEAVES + 1,024 cycles of its own, which
 leaves 16 cycles per rule for the engine's lane writes of S. Its share is
 made of these parts:

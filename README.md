@@ -187,7 +187,7 @@ The targets are the requirements' figures.
 | batch visibility after the batch's last lane write, latency 300 cycles | within 64 cycles | worst 39, mean 30.2 cycles over 29 batches | `ada8c3e` | `make test-top-update_rate_mix_latency` |
 | batch visibility with idle cycles at adversarial phases | within 64 cycles | worst 32 cycles over 128 batches, each batch end aimed at the worst of 32 idle phases (64 of 64 aligned at the default build, 62 of 64 at the minimum) | `ada8c3e` | `make test-top-r7_adversarial_idle` |
 | Table I rules placed at the top level, Table III cut fields | 16,384, no reject | 16,384 placed, 0 rejected, 29 in overflow | `ada8c3e` | `make test-top-table1_placement` |
-| re-cut time under 15-in-16 lookup load (interface specification, Re-cut) | at most 48 x R + 4 x LEAVES + 1,024 cycles for R rules with scrubbing off, 80 x R + 4 x LEAVES + 1,040 with scrubbing on | scrubbing off: 2,048 rules in 54,787 cycles (26.8 per rule) against 101,376 at the default build, 512 rules in 14,017 cycles against 25,856 at the minimum build. SCRUB_INTERVAL 0, both lanes idle in the same cycle: 200 rules in 16,894 cycles against 19,088 (default) and 9,674 against 17,296 (minimum). All counted from the descriptor's arrival | `ada8c3e` | `make test-top-recut_time` |
+| re-cut time under 15-in-16 lookup load (interface specification, Re-cut) | at most 48 x R + 4 x LEAVES + 1,024 cycles for R rules with scrubbing off, 80 x R + 4 x LEAVES + 1,040 with scrubbing on, while no read of the re-cut tree finds an ECC error | scrubbing off: 2,048 rules in 54,787 cycles (26.8 per rule) against 101,376 at the default build, 512 rules in 14,017 cycles against 25,856 at the minimum build. SCRUB_INTERVAL 0, both lanes idle in the same cycle: 200 rules in 16,894 cycles against 19,088 (default) and 9,674 against 17,296 (minimum). All counted from the descriptor's arrival | `ada8c3e` | `make test-top-recut_time` |
 | σ 5% profiles placed in full in the placement bench | at least 95 of 100 | 100 of 100 | `ada8c3e` | `make unit-placement` |
 | RTL lines hit by the regression | at least 90% | 99.9% | `110ac8b` | `make coverage` |
 | RTL branches hit by the regression | at least 90% | 99.6% | `110ac8b` | `make coverage` |
@@ -200,7 +200,7 @@ Further figures have no target.
 | figure | measured | commit | make target |
 |---|---|---|---|
 | commit written to the ring with its batch, some behind full batches | worst 42 cycles from the batch's last lane push to the epoch flip over 52 batches | `ada8c3e` | `make test-top-commit_latency` |
-| completion backpressure, write latency 1,200 cycles and B responses 200 cycles apart | longest stall with commands waiting 823 cycles (min) and 807 (default), 8 write bursts outstanding, every completion and lookup checked | `ada8c3e` | `make test-top-completion_backpressure` |
+| completion backpressure, write latency 1,200 cycles and B responses 200 cycles apart | longest stall with commands waiting 823 cycles (min) and 807 (default), measured by CMD_HEAD polls about 5 cycles apart, 8 write bursts outstanding, every completion and lookup checked | `ada8c3e` | `make test-top-completion_backpressure` |
 | single-command batches, each lane idle one cycle in 16 at its own random place, host memory latency 1 to 6 cycles | 49.9 cycles per batch of one random update and its commit over 200 batches, refused updates (27) counted, worst visibility 44 cycles (design review finding R6). Four more seeds run by hand gave 50.0 to 51.2 | `bd64dd2` | `make test-top-r6_single_batches` |
 | corrected-error interrupts from planted errors in consecutive hit counter words | one scrub interval apart at 256 (the reset value), 37 and 0 (one word per cycle) cycles | `ada8c3e` | `make test-top-scrub_interval` |
 | random mix at the minimum build, filled past capacity | live-rule peak 852, 601 FULL rejects, 39 overflow placements (15 spilled from a full leaf) | `ada8c3e` | `make test-top-random_mix` |
