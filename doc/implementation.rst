@@ -743,15 +743,15 @@ router's violations fall from thousands after its first pass to 0 within
 a few passes once it has the memory it needs. Give each layout about 12 GB
 to itself while it routes, and 18 GB for the macro tops.
 
-Every row ran with the current SDC, with a minimum input delay of 50 ps
-and a minimum output delay of -50 ps (Constraints), on the commit it names.
-No file of a top's own hierarchy, nor its config settings, has changed
-since, except that ``syn/front_pins.tcl`` no longer checks a fixed port
-count, which leaves the pins it constrains the same. The tops were laid out one after another, and a top's early stages
-could run while the previous top routed. Only one detailed router ran at a
-time, and a router that would have started beside another was held until
-the other ended. The build machine had 16 GB of swap
-added for these runs, outside the repository.
+Every row ran with the current SDC, with a minimum input delay of 50 ps and
+a minimum output delay of -50 ps (Constraints), on the commit it names. No
+file of a top's own hierarchy, nor its config settings, has changed since,
+except that ``syn/front_pins.tcl`` no longer checks a fixed port count,
+which leaves the pins it constrains the same. The tops were laid out one
+after another, and a top's early stages could run while the previous top
+routed. Only one detailed router ran at a time, and a router that would have
+started beside another was held until the other ended. The build machine had
+16 GB of swap added for these runs, outside the repository.
 
 .. list-table::
    :header-rows: 1

@@ -173,15 +173,14 @@ Verification
 - ``bash .ci/run`` takes longer than the aim of about 30 minutes on eight
   cores (README, Measured results). The limit of 100 minutes on two cores
   was last measured on commit ``a1e68e4``, before the re-cut (Test plan, CI
-  cost), and has not been measured since the re-cut added its runs. On
-  eight busy cores, commit ``110ac8b`` used about 16,800 CPU seconds
-  (coverage 11,233, mutants 3,914, formal 1,520, elab 87, lint 58), against
-  14,428 on commit ``a24fa15`` measured the same way, and eight busy cores
-  have used about twice the CPU seconds of two. The two-core time is
-  therefore expected near 75 minutes, which no run has checked. The
-  longest top-level runs start
-  late in ``top.list``, so the end of the coverage target can leave a core
-  idle.
+  cost), and has not been measured since the re-cut added its runs. On eight
+  busy cores, commit ``110ac8b`` used about 16,800 CPU seconds (coverage
+  11,233, mutants 3,914, formal 1,520, elab 87, lint 58), against 14,428 on
+  commit ``a24fa15`` measured the same way, and eight busy cores have used
+  about twice the CPU seconds of two. The two-core time is therefore
+  expected near 75 minutes, which no run has checked. The longest top-level
+  runs start late in ``top.list``, so the end of the coverage target can
+  leave a core idle.
 - ``hazard_drain_reuse_min_lichen`` is a listed known failure. The minimum
   build holds at most 1,056 rules, so in all 12 rounds more than 15,000
   free action entries are queued ahead of the freed one and none is handed
@@ -488,11 +487,10 @@ Physical
 
 - A flat ``make synth`` of the whole design does not finish on the build
   machine, so the whole design is timed from its linked unit netlists
-  (``make synth-top``), where no path misses 3.0 ns at ``default`` on
-  commit ``f47edd2`` (+660.2 ps worst internal path) and at ``min`` on
-  commit ``0992957`` (+703.6 ps), whose RTL differs from the current in
-  the re-cut sequencer and the update back end. The whole design has not
-  been timed at
+  (``make synth-top``), where no path misses 3.0 ns at ``default`` on commit
+  ``f47edd2`` (+660.2 ps worst internal path) and at ``min`` on commit
+  ``0992957`` (+703.6 ps), whose RTL differs from the current in the re-cut
+  sequencer and the update back end. The whole design has not been timed at
   ``max``.
 - The top's own logic grew from 15,481 to 75,919 cells at ``default`` with
   the re-cut (``make synth-top``, commit ``f47edd2``), almost all of it in

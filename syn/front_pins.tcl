@@ -4,13 +4,14 @@
 # rule ports towards the placement. With the IO placer's free choice they
 # came out on opposite edges of the 485 um die and the wire took the whole
 # 550 ps feedthrough budget, so both groups go on the right edge.
-set move_ports [get_ports {move[*]}]
-set rule_ports [get_ports {rule_valid rule_profile rule_value[*] rule_mask[*]}]
-if {[llength $move_ports] == 0 || [llength $rule_ports] < 3} {
-  error "front_pins.tcl: move or rule ports not found"
-}
 set feedthrough_names {}
-foreach port [concat $move_ports $rule_ports] {
-  lappend feedthrough_names [get_full_name $port]
+foreach pattern {move[*] rule_valid rule_profile rule_value[*] rule_mask[*]} {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] == 0} {
+    error "front_pins.tcl: no port matches $pattern"
+  }
+  foreach port $ports {
+    lappend feedthrough_names [get_full_name $port]
+  }
 }
 set_io_pin_constraint -pin_names $feedthrough_names -region right:*
