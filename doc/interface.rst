@@ -479,8 +479,8 @@ that cycle. With CONTROL.scrub_enable set, the bucket scrubbers can take an
 aligned 16 from the re-cut's reads once per scrub tick and at most once per
 re-cut read (see Memory protection), so with the lanes and memories as
 above the re-cut completes within 80 x R + 4 x LEAVES + 1,040 cycles at
-every SCRUB_INTERVAL. Table writes
-and the other work of the re-cut are not delayed by the scrubbers.
+every SCRUB_INTERVAL. Table writes and the other work of the re-cut are not
+delayed by the scrubbers.
 
 A reset at any point of a re-cut or its cleanup walk leaves the block as any
 reset does: no rules, every cut count 0, the spare back at tree TREES and

@@ -2966,8 +2966,8 @@ run) they took these CPU seconds:
 
 A re-cut of R rules whose reads find no ECC error may take up to
 48 x R + 4 x LEAVES + 1,024 cycles with scrubbing off and
-80 x R + 4 x LEAVES + 1,040 with it on, and the default build simulates about 2,300 cycles per CPU
-second, so the full tree of ``recut_scrub_default_jonquil``, which is re-cut
+80 x R + 4 x LEAVES + 1,040 with it on, and the default build simulates
+about 2,300 cycles per CPU second, so the full tree of ``recut_scrub_default_jonquil``, which is re-cut
 with scrubbing on, can add about 290 CPU seconds and the other default-build
 re-cuts less. The other default-build re-cut runs use fills of 1,024 or
 2,048 rules for that reason, and ``recut_batch_default_dogwood`` leaves out
