@@ -374,9 +374,11 @@ module cz_acl_top
   );
 
   // Result resolver and action fetch, one per lane
-  logic [LANES-1:0]                      resolver_counters_valid;
-  logic [LANES-1:0][COUNTER_INDEX_W-1:0] resolver_counters_index;
-  logic [LANES-1:0][       LENGTH_W-1:0] resolver_counters_length;
+  logic [         LANES-1:0]                      resolver_counters_valid;
+  logic [         LANES-1:0][COUNTER_INDEX_W-1:0] resolver_counters_index;
+  logic [         LANES-1:0][       LENGTH_W-1:0] resolver_counters_length;
+
+  logic [EPOCH_PARITIES-1:0][ PHYSICAL_TREES-1:0] epoch_resolver_in_service;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_back
     logic       [PHYSICAL_TREES-1:0] match_resolver_lane_valid;
@@ -403,6 +405,7 @@ module cz_acl_top
       .bucket_error      (match_resolver_lane_error),
       .overflow_valid    (overflow_resolver_valid[lane]),
       .overflow_candidate(overflow_resolver_candidate[lane]),
+      .tree_in_service   (epoch_resolver_in_service),
       .miss_action       (regs_resolver_miss_action),
       .fail_action       (regs_resolver_fail_action),
       .push              (engine_resolver_push),
@@ -609,6 +612,7 @@ module cz_acl_top
     .recut_old_tree           (engine_epoch_recut_old_tree),
     .recut_new_tree           (engine_epoch_recut_new_tree),
     .recut_pending            (epoch_all_recut_pending),
+    .tree_in_service          (epoch_resolver_in_service),
     .init_done                (epoch_top_init_done),
     .scrub_enable             (regs_all_scrub_enable),
     .scrub_tick               (regs_all_scrub_tick),

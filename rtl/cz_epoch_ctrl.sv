@@ -63,6 +63,9 @@ module cz_epoch_ctrl
   input  tree_t recut_new_tree,
   output logic  recut_pending,
 
+  // Trees in service for lookups of each epoch parity
+  output logic [EPOCH_PARITIES-1:0][PHYSICAL_TREES-1:0] tree_in_service,
+
   // Protection and initialization
   input  logic                             engine_idle,
   output logic                             fatal,
@@ -268,6 +271,34 @@ module cz_epoch_ctrl
   end
 
   assign recut_pending = recut_pending_q;
+
+  // Take the trees in service of the new parity at the flip. A re-cut of the
+  // batch puts every tree but the re-cut tree in service, and without one the
+  // set stays as it was. The old parity keeps its set until the next flip,
+  // which waits for the cleanup and so for the drain of its lookups.
+  localparam logic [PHYSICAL_TREES-1:0] SERVICE_RESET = ~(PHYSICAL_TREES'(1) << TREES);
+
+  logic [EPOCH_PARITIES-1:0][PHYSICAL_TREES-1:0] tree_in_service_q;
+  logic [PHYSICAL_TREES-1:0]                     service_next;
+
+  always_comb begin
+    service_next = tree_in_service_q[epoch_q[0]];
+    if (recut_pending_q) begin
+      for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
+        service_next[tree] = recut_old_tree_q != tree_t'(tree);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_in_service_q <= {EPOCH_PARITIES{SERVICE_RESET}};
+    end else if (commit_accept) begin
+      tree_in_service_q[!epoch_q[0]] <= service_next;
+    end
+  end
+
+  assign tree_in_service = tree_in_service_q;
 
   cz_epoch_cleanup #(
     .TREES      (TREES),

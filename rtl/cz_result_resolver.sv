@@ -24,6 +24,9 @@ module cz_result_resolver
   input logic                            overflow_valid,
   input candidate_t                      overflow_candidate,
 
+  // Trees in service for lookups of each epoch parity
+  input logic [EPOCH_PARITIES-1:0][PHYSICAL_TREES-1:0] tree_in_service,
+
   // Substituted actions
   input logic [ACTION_W-1:0] miss_action,
   input logic [ACTION_W-1:0] fail_action,
@@ -58,6 +61,7 @@ module cz_result_resolver
   localparam logic [ACTION_ADDRESS_W-1:0] ACTION_LAST = ACTION_ADDRESS_W'(ACTION_DEPTH - 1);
 
   typedef struct packed {
+    logic                parity;
     logic                bypass;
     logic [LENGTH_W-1:0] length;
     logic [TAG_W-1:0]    tag;
@@ -74,6 +78,7 @@ module cz_result_resolver
   context_t [STAGE_COUNTER:STAGE_FIRST] context_q;
   context_t                             context_s3;
 
+  assign context_s3.parity = in_lookup_s3.parity;
   assign context_s3.bypass = in_lookup_s3.bypass;
   assign context_s3.length = in_lookup_s3.length;
   assign context_s3.tag = in_lookup_s3.tag;
@@ -106,14 +111,27 @@ module cz_result_resolver
   end
 
   // Best of the trees and the overflow, stages 13 to 16
+  logic       [PHYSICAL_TREES-1:0] service_s13;
   candidate_t [RESOLVE_INPUTS-1:0] resolve_candidate_s13;
   logic       [RESOLVE_INPUTS-1:0] resolve_error_s13;
   logic                            winner_valid_s17;
   candidate_t                      winner_s17;
   logic                            winner_error_s17;
 
-  assign resolve_candidate_s13 = {overflow_candidate, bucket_candidate};
-  assign resolve_error_s13 = {1'b0, bucket_error};
+  // Drop trees out of service in the lookup's epoch. A spare or a tree that a
+  // re-cut emptied holds no rule the lookup can see, so an uncorrectable
+  // visibility word there must not fail the lookup.
+  assign service_s13 = tree_in_service[context_q[STAGE_RESOLVE].parity];
+
+  always_comb begin
+    resolve_candidate_s13[PHYSICAL_TREES] = overflow_candidate;
+    for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
+      resolve_candidate_s13[tree] = bucket_candidate[tree];
+      resolve_candidate_s13[tree].valid = bucket_candidate[tree].valid && service_s13[tree];
+    end
+  end
+
+  assign resolve_error_s13 = {1'b0, bucket_error & service_s13};
 
   cz_priority_tree #(
     .INPUTS (RESOLVE_INPUTS),
@@ -136,7 +154,7 @@ module cz_result_resolver
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_inputs = ^{bucket_valid, overflow_valid, winner_valid_s17, winner_s17.priority_level,
-                           in_lookup_s3.key, in_lookup_s3.profile, in_lookup_s3.parity};
+                           in_lookup_s3.key, in_lookup_s3.profile};
 
   // Action read decision at stage 17
   logic valid_s17;

@@ -14,6 +14,7 @@ module cz_resolver_order_checker
   input candidate_t [PHYSICAL_TREES-1:0] bucket_candidate,
   input logic       [PHYSICAL_TREES-1:0] bucket_error,
   input candidate_t             overflow_candidate,
+  input logic [EPOCH_PARITIES-1:0][PHYSICAL_TREES-1:0] tree_in_service,
   input logic       [ACTION_W-1:0] miss_action,
   input logic       [ACTION_W-1:0] fail_action,
   input logic                   counter_valid,
@@ -47,13 +48,37 @@ module cz_resolver_order_checker
     return {candidate.valid, candidate.priority_level, ~candidate.rule_id};
   endfunction
 
-  // Best of the trees and the overflow at stage 13, which compete equally
+  // Parity of each lookup from stage 3 to stage 13
+  localparam int unsigned PARITY_DELAY = STAGE_RESOLVE - STAGE_BUCKET_PORT;
+
+  logic [PARITY_DELAY-1:0] parity_q;
+
+  always_ff @(posedge clk) begin
+    parity_q <= {parity_q, in_lookup_s3.parity};
+  end
+
+  // Trees in service in the lookup's epoch at stage 13. The others hold no
+  // rule that the lookup can see, so they never offer a candidate.
+  logic [PHYSICAL_TREES-1:0] service;
+
+  assign service = tree_in_service[parity_q[PARITY_DELAY-1]];
+
+  for (genvar tree = 0; tree < PHYSICAL_TREES; tree++) begin : g_silent
+    assert_silent_out_of_service: assert property (
+      bucket_valid[tree] && !service[tree] |-> !bucket_candidate[tree].valid)
+      else $error("tree %0d, out of service in the lookup's epoch, offered rule %0d", tree,
+                  bucket_candidate[tree].rule_id);
+  end
+
+  // Best of the trees in service and the overflow at stage 13, which compete equally
   candidate_t reference_best;
 
   always_comb begin
     reference_best = overflow_candidate;
     for (int tree = 0; tree < PHYSICAL_TREES; tree++) begin
-      if (rank(bucket_candidate[tree]) > rank(reference_best)) reference_best = bucket_candidate[tree];
+      if (service[tree] && rank(bucket_candidate[tree]) > rank(reference_best)) begin
+        reference_best = bucket_candidate[tree];
+      end
     end
   end
 
@@ -74,7 +99,7 @@ module cz_resolver_order_checker
   always_ff @(posedge clk) begin
     bypass_q <= {bypass_q, in_valid_s3 && in_lookup_s3.bypass};
     best_q <= {best_q, reference_best};
-    error_q <= {error_q, |(bucket_error & bucket_valid)};
+    error_q <= {error_q, |(bucket_error & bucket_valid & service)};
   end
 
   // Cycles since the substituted actions last changed
@@ -113,7 +138,7 @@ module cz_resolver_order_checker
                 out_result.hit, out_result.rule_id, best_q[BEST_DELAY-1].valid, best_q[BEST_DELAY-1].rule_id);
 
   assert_error_kept: assert property (out_valid && error_q[BEST_DELAY-1] |-> out_result.error)
-    else $error("resolver dropped a bucket error");
+    else $error("resolver dropped a bucket error of a tree in service");
 
   assert_bypass_miss: assert property (
     out_valid && bypass_q[RESULT_DELAY-1] |-> !out_result.hit && !out_result.error)

@@ -398,6 +398,7 @@ module cz_lookup_result_formal
       .bucket_error      (lane_bucket_error),
       .overflow_valid    (overflow_valid[lane]),
       .overflow_candidate(overflow_candidate[lane]),
+      .tree_in_service   ('1),
       .miss_action       (miss_action),
       .fail_action       (fail_action),
       .push              (action_push),

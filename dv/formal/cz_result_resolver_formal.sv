@@ -16,6 +16,9 @@ module cz_result_resolver_formal
   input logic       [PHYSICAL_TREES-1:0] bucket_error,
   input candidate_t             overflow_candidate,
 
+  // Trees in service of each parity, free in every cycle
+  input logic [EPOCH_PARITIES-1:0][PHYSICAL_TREES-1:0] tree_in_service,
+
   input logic [ACTION_W-1:0] miss_action,
   input logic [ACTION_W-1:0] fail_action,
 
@@ -51,6 +54,7 @@ module cz_result_resolver_formal
     .bucket_error      (bucket_error),
     .overflow_valid    (overflow_valid),
     .overflow_candidate(overflow_candidate),
+    .tree_in_service   (tree_in_service),
     .miss_action       (miss_action),
     .fail_action       (fail_action),
     .push              (push),
@@ -118,8 +122,10 @@ module cz_result_resolver_formal
   assign overflow_valid = resolve_valid;
 
   candidate_t [PHYSICAL_TREES:0] resolve_candidate;
+  logic       [PHYSICAL_TREES-1:0] resolve_service;
 
   assign resolve_candidate = {overflow_candidate, bucket_candidate};
+  assign resolve_service = tree_in_service[resolve_lookup.parity];
 
   always_comb begin
     if (resolve_valid && resolve_lookup.bypass) begin
@@ -140,14 +146,17 @@ module cz_result_resolver_formal
     return {candidate.valid, candidate.priority_level, ~candidate.rule_id};
   endfunction
 
-  // Reference winner at stage 13, delayed to the port. Trees and overflow
-  // compete equally.
+  // Reference winner at stage 13, delayed to the port. The trees in service
+  // in the lookup's epoch and the overflow compete equally, and the other
+  // trees offer nothing.
   candidate_t reference_best;
 
   always_comb begin
-    reference_best = resolve_candidate[0];
-    for (int source = 1; source <= PHYSICAL_TREES; source++) begin
-      if (rank(resolve_candidate[source]) > rank(reference_best)) reference_best = resolve_candidate[source];
+    reference_best = resolve_candidate[PHYSICAL_TREES];
+    for (int source = 0; source < PHYSICAL_TREES; source++) begin
+      if (resolve_service[source] && rank(resolve_candidate[source]) > rank(reference_best)) begin
+        reference_best = resolve_candidate[source];
+      end
     end
   end
 
@@ -158,7 +167,7 @@ module cz_result_resolver_formal
 
   always_ff @(posedge clk) begin
     best_q <= {best_q, reference_best};
-    bucket_error_q <= {bucket_error_q, |bucket_error};
+    bucket_error_q <= {bucket_error_q, |(bucket_error & resolve_service)};
   end
 
   // Hits counted at stage 20, compared at the port
@@ -188,6 +197,7 @@ module cz_result_resolver_formal
       assert (out_valid == expected_valid);
       assert (!out_valid || out_result.tag == expected_lookup.tag);
       assert (!out_valid || !expected_error || out_result.error);
+      assert (!out_valid || expected_error || expected_best.valid || !out_result.error);
       assert (!out_valid || !expected_lookup.bypass || !out_result.hit && !out_result.error);
       assert (!out_valid || out_result.error || out_result.hit == expected_best.valid);
       assert (!out_valid || !out_result.hit || out_result.rule_id == expected_best.rule_id);

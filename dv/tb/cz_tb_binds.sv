@@ -28,7 +28,7 @@ bind cz_bucket_match cz_bucket_drain_checker u_bucket_drain_checker (
 
 bind cz_result_resolver cz_resolver_order_checker #(.TREES(TREES)) u_resolver_order_checker (
   .clk, .rst_n, .in_valid_s3, .in_lookup_s3, .bucket_valid, .bucket_candidate, .bucket_error,
-  .overflow_candidate, .miss_action, .fail_action, .counter_valid, .out_valid, .out_result);
+  .overflow_candidate, .tree_in_service, .miss_action, .fail_action, .counter_valid, .out_valid, .out_result);
 
 bind cz_epoch_ctrl cz_epoch_commit_checker u_epoch_commit_checker (
   .clk, .rst_n, .commit_request, .commit_done, .queues_empty, .idle, .fatal);
@@ -71,3 +71,8 @@ bind cz_acl_top cz_leaf_count_checker #(.TREES(TREES), .LEAVES(LEAVES), .SLOTS(S
   .directory_write(u_update_engine.u_front.u_directory.write),
   .directory_write_id(u_update_engine.u_front.u_directory.write_id),
   .directory_write_entry(u_update_engine.u_front.u_directory.write_entry));
+
+bind cz_acl_top cz_tree_service_checker #(.TREES(TREES)) u_tree_service_checker (
+  .clk, .rst_n(rst_sync_n), .epoch(epoch_all_active), .tree_in_service(epoch_resolver_in_service),
+  .spare_tree(engine_regs_spare_tree), .recut_done(engine_epoch_recut_done),
+  .recut_pending(epoch_all_recut_pending), .commit_accept(u_epoch_ctrl.commit_accept));

@@ -27,6 +27,7 @@ dv/checkers/cz_key_intake_checker.sv
 dv/checkers/cz_tree_index_checker.sv
 dv/checkers/cz_bucket_drain_checker.sv
 dv/checkers/cz_resolver_order_checker.sv
+dv/checkers/cz_tree_service_checker.sv
 dv/checkers/cz_epoch_commit_checker.sv
 dv/checkers/cz_overflow_visibility_checker.sv
 dv/checkers/cz_lookup_result_checker.sv
