@@ -71,7 +71,9 @@ than the 600-second limit, so that proof uses ``bitwuzla``.
 passed in 3 s of wall time and 5 s of CPU time, run while the machine was
 shared with other builds. ``make formal-cz_priority_tree`` and ``make
 formal-cz_result_resolver``, run again after their reference winner changed
-(see Proofs), passed in 1 s and 2 s of wall time.
+(see Proofs), passed in 1 s and 2 s of wall time. The resolver proof passed
+again in 3 s of wall time once it took the trees in service, run beside
+four other proofs.
 
 ``make formal-faults`` plants each fault of ``dv/formal/faults.list`` in a
 copy of the RTL under the build folder and checks that its proof fails. It
@@ -496,10 +498,12 @@ in that function fails them (planted fault ``priority_tie_to_higher_id``).
      - depth 4
      - pass
      - ``cz_key_intake_checker``, ``cz_tree_index_checker``
-   * - winner is the best candidate of the trees and the overflow, bucket
-       errors kept, bypass lookups miss, miss and fail actions substituted,
-       one counter request per error-free hit at stage 20, result at stage 24
-       with its tag
+   * - winner is the best candidate of the trees in service in the
+       lookup's epoch parity and the overflow, their bucket errors kept, no
+       error flag on a lookup with neither a candidate nor such an error,
+       bypass lookups miss, miss and fail actions substituted, one counter
+       request per error-free hit at stage 20, result at stage 24 with its
+       tag. The trees in service of each parity are a free input
      - ``cz_result_resolver``
      - TREES 2
      - k-induction
@@ -881,6 +885,12 @@ trace reaches its commit with the sweep ended after a few cycles instead of
      - an IPv6 rule placed in a leaf adds one to the leaf counter instead of
        two
      - the leaf counter equals the slots set in either plane (cycle 19)
+   * - ``resolver_error_of_spare``
+     - ``cz_result_resolver``
+     - the error flag of a tree out of service in the lookup's epoch is
+       kept
+     - no error flag on a lookup with neither a candidate nor an error of a
+       tree in service
 
 Five of the bound checkers were also shown to fire in simulation with the
 minimum-build random test (``random_mix_min_birch``) on a copy of the RTL. A

@@ -485,9 +485,11 @@ path of the survey below, from ``m_axi_rvalid`` to the buffer's write-data
 pins (+276.0 ps). The reader's worst input path now runs from
 ``command_tail`` through the burst limit to ``requested_q`` (+561.1 ps),
 and its worst internal path from ``fetch_index_q`` to ``requested_q``
-(+1646.8 ps). The resolver's worst internal path at ``min`` (+293.7 ps) runs
-from its write queue through the action RAM write enable net, which
-synthesis drives from one ``HB1xp67`` to 30 loads.
+(+1646.8 ps). On commit ``b23f8aa`` the resolver's worst internal path at
+``min`` (+293.7 ps) ran from its write queue through the action RAM write
+enable net, which synthesis drove from one ``HB1xp67`` to 30 loads. On
+commit ``723af8f`` it runs from the priority tree's delayed error flag to
+``read_address_s1`` (+543.4 ps).
 
 A path that crosses a layout top's port with no flop on one side is timed in
 layout only against the port budgets of the SDC, which leave 550 ps for a
@@ -499,7 +501,9 @@ The table gives every layout top at ``min`` from ``make synth
 SYNTH_TOP=<top> SYNTH_BUILD=min``, run one top at a time. The rows of the
 overflow group, the descriptor reader, the update front end, back end and
 re-cut sequencer are on the current RTL (commit ``f47edd2``), and the
-other rows on commit ``b23f8aa``, before the re-cut. That
+other rows on commit ``b23f8aa``, before the re-cut, except the result
+resolver and the epoch controller, which are on commit ``723af8f``, their
+current RTL. That
 target reports the worst path of each kind on its own: between flops and
 macros (internal), from an input to a flop or macro, from a flop or macro
 to an output, and from an input to an output (feedthrough). A top with no
@@ -518,8 +522,8 @@ top                         cells          internal    inputs      outputs     f
 ``cz_completion_writer``    12,966         +1871.0 ps  +751.4 ps   +1096.1 ps  \-
 ``cz_descriptor_reader``    44,931 (13)    +1540.6 ps  +461.9 ps   +1325.3 ps  \-
 ``cz_regs``                 5,598          +2343.7 ps  +1262.7 ps  +1545.5 ps  \-
-``cz_result_resolver``      8,896 (27)     +293.7 ps   +1012.3 ps  +1430.5 ps  \-
-``cz_epoch_ctrl``           21,912 (12)    +1090.6 ps  +363.0 ps   +1009.1 ps  +262.9 ps
+``cz_result_resolver``      9,202 (27)     +543.4 ps   +989.1 ps   +1467.7 ps  \-
+``cz_epoch_ctrl``           30,750 (12)    +1210.0 ps  +549.4 ps   +1064.4 ps  +170.1 ps
 ``cz_update_front``         63,516 (32)    +703.6 ps   +696.4 ps   +1109.9 ps  +180.2 ps
 ``cz_placement``            25,472         +2107.0 ps  +965.4 ps   +1446.2 ps  \-
 ``cz_update_back``          45,204         +1931.7 ps  +1384.1 ps  +835.2 ps   +261.9 ps
@@ -546,8 +550,8 @@ top                         kind         start                                  
 ``cz_completion_writer``    input        ``completion_size[1]``                           ``beats_left_q[2]``
 ``cz_descriptor_reader``    input        ``command_tail[2]``                              ``u_read_bursts.entry_q[117]``
 ``cz_regs``                 input        ``ecc_event[30]``                                ``u_ecc_log.ecc_pick_memory_q[10]``
-``cz_result_resolver``      input        ``inject[29]``                                   ``u_action_ram`` (macro wd_in)
-``cz_epoch_ctrl``           feedthrough  ``match_push_full[0]``                           ``match_write[11]``
+``cz_result_resolver``      input        ``bucket_candidate[109]``                        ``u_priority_tree.g_level[0].stage_candidate_q[52]``
+``cz_epoch_ctrl``           feedthrough  ``match_push_full[0]``                           ``match_write[13]``
 ``cz_update_front``         feedthrough  ``placement_ecc_event[31]``                      ``ecc_event[10]``
 ``cz_placement``            input        ``rule_profile``                                 ``leaf[13]``
 ``cz_update_back``          feedthrough  ``overflow_visibility[18]``                      ``overflow_write[0]``
@@ -751,7 +755,11 @@ which leaves the pins it constrains the same. The tops were laid out one
 after another, and a top's early stages could run while the previous top
 routed. Only one detailed router ran at a time, and a router that would have
 started beside another was held until the other ended. The build machine had
-16 GB of swap added for these runs, outside the repository.
+16 GB of swap added for these runs, outside the repository. The epoch
+controller and the result resolver on commit ``723af8f`` ran one after the
+other in ``make pnr-release PNR_UNITS="cz_epoch_ctrl cz_result_resolver"``,
+which ended in ``make pnr-check`` of both, with testbench builds and the
+gate-level synthesis beside them.
 
 .. list-table::
    :header-rows: 1
@@ -834,20 +842,19 @@ started beside another was held until the other ended. The build machine had
      - pass: routed, 0 DRC, WC setup +8.2 ps, WC hold +49.4 ps, BC setup
        +301.8 ps, BC hold +13.2 ps
    * - ``cz_epoch_ctrl``
-     - bd64dd2
+     - 723af8f
      - 192 x 370
-     - 0:27:59
-     - 20.23 GB
-     - pass: routed, 0 DRC, WC setup +43.5 ps, WC hold +135.0 ps, BC setup
-       +311.1 ps, BC hold +48.3 ps, second attempt. The first was killed
-       in detailed routing by the OOM killer beside a CI run
+     - 0:34:28
+     - 19.99 GB
+     - pass: routed, 0 DRC, WC setup +49.4 ps, WC hold +131.4 ps, BC setup
+       +312.8 ps, BC hold +53.1 ps, 30,750 cells after synthesis
    * - ``cz_result_resolver``
-     - 0992957
+     - 723af8f
      - 425 x 370
-     - 0:52:19
-     - 13.85 GB
-     - pass: routed, 0 DRC, WC setup +454.6 ps, WC hold +99.1 ps, BC setup
-       +1084.7 ps, BC hold +20.2 ps, 3,665 hold buffers at the clock tree
+     - 0:41:52
+     - 14.79 GB
+     - pass: routed, 0 DRC, WC setup +584.0 ps, WC hold +95.0 ps, BC setup
+       +1135.3 ps, BC hold +14.1 ps, 1,701 hold buffers at the clock tree
    * - ``cz_overflow_group``
      - f5237fc
      - 99.6 x 99.6

@@ -149,13 +149,22 @@ equal priorities the lowest rule ID wins. Rules in every tree and in the
 overflow compete equally.
 
 An uncorrectable error gives the fail result when the lookup reads a leaf
-visibility word with an uncorrectable error, when a slot or overflow entry
-that is visible to the lookup has one, or when the action entry of the
-winning rule has one. Outside the initialization sweep, every lookup reads
-one leaf of each physical tree, the spare included, at the address that the
-tree's cut set for its profile gives (leaf 0 while that cut set has no cut
-bits). An error in a slot that is not visible to the lookup is counted but
-does not change the result, because free slots hold no rule.
+visibility word with an uncorrectable error in a tree in service in its
+epoch, when a slot or overflow entry that is visible to the lookup has one,
+or when the action entry of the winning rule has one. Outside the
+initialization sweep, every lookup reads one leaf of each physical tree, the
+spare included, at the address that the tree's cut set for its profile gives
+(leaf 0 while that cut set has no cut bits).
+
+The trees in service in an epoch are every physical tree but the spare of
+that epoch. After reset the spare of the epoch is tree TREES. A commit whose
+batch holds a re-cut of tree S with OK makes S the spare of the epoch that
+it starts, and any other commit keeps the spare of the epoch before it.
+While a re-cut's batch is open, the spare that it fills stays out of service
+and S stays in service, although RECUT already names S as the spare. An
+error in a tree out of service, or in a slot that is not visible to the
+lookup, is counted and logged (see Memory protection) but does not change
+the result, because neither holds a rule that the lookup can see.
 
 MISS_ACTION and FAIL_ACTION are sampled when the result is formed, 20 cycles
 after the lookup is presented. A register write that lands while lookups are
@@ -1004,8 +1013,8 @@ The effect of an uncorrectable error depends on the memory:
 ==========================  =================================================
 memory                      effect
 ==========================  =================================================
-slot bank, visibility word  lookups that read it get the fail result, see
-                            Results
+slot bank, visibility word  lookups that read it get the fail result in
+                            the cases given under Results
 action table                lookups whose winner uses the entry get the fail
                             result
 hit counter bank            the error is reported and that bank's count of
@@ -1129,7 +1138,9 @@ Error counts
 ~~~~~~~~~~~~
 
 Every read that finds an error adds 1 to ECC_CORRECTED or ECC_UNCORRECTABLE
-and is logged in ECC_LAST_MEMORY and ECC_LAST_ADDRESS. The memories of each
+and is logged in ECC_LAST_MEMORY and ECC_LAST_ADDRESS. This includes a
+lookup's read of a leaf of a tree out of service in its epoch, such as the
+spare, although that error does not change the result (see Results). The memories of each
 group below report at most one error a cycle, so errors that one group finds
 in the same cycle add 1, to ECC_UNCORRECTABLE if any of them is
 uncorrectable and to ECC_CORRECTED otherwise, and one of those memories is

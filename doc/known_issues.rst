@@ -54,15 +54,6 @@ Function
   returns the fail result, so one such error in a visibility word fails
   every lookup of its leaf. The visibility word could be rebuilt from the
   shadow visibility RAM, which holds both planes.
-- The spare tree is looked up like a tree in service, and with its cut
-  count of 0 after reset every lookup reads its leaf 0. A double-bit error
-  in that visibility word therefore fails every lookup of its lane, although
-  the spare holds no rule, and no table command can clear it, because
-  inserts and modifies never place into the spare and a tree-cut writes no
-  lane memory. Only the cleanup walk after a re-cut rewrites the spare's
-  words. Masking the spare's candidate and error in the resolver, by a
-  per-epoch in-service flag of each tree, would remove the case. This was
-  found by reading the RTL, and no test injects it.
 - A few widths are still written as literals in more than one place,
   because they are fixed by a protocol or sit outside the unit that names
   them. The AXI length, size, burst and response fields, the 32-bit
@@ -118,6 +109,14 @@ Verification
   test-top-recut_time``, run by hand). The listed runs check SCRUB_INTERVAL
   0 only, and intervals 16 to 256 were checked against the bound by hand
   runs at both builds, not in CI.
+- ``spare_visibility_uncorrectable`` holds one lane busy in every cycle so
+  that no table write can replace a damaged visibility word, which breaks
+  the idle rule. Both of its runs therefore turn the idle-rule checkers off
+  for the whole run (``+CZ_NO_IDLE_RULE``), as ``recut_ecc`` and
+  ``recut_unreadable`` do. The interface specification does not say whether
+  the cleanup walk after a re-cut rewrites a leaf whose two planes already
+  agree, so the reference model holds such words of the re-cut tree and the
+  new home as unknown, and the test keeps its lookups away from them.
 - ``recut_time`` cuts the re-cut tree and the spare alike, on the
   destination address, so it cannot cut them on different fields. At the
   minimum build its 200 rules sit four to a leaf, because the tree has 64

@@ -65,6 +65,13 @@ pads its output with delay registers for this purpose.
 The lookup side has one tree index output and one bucket match for each of
 the PHYSICAL_TREES = TREES + SPARE_TREES trees, so the spare is looked up
 like any tree and yields no candidate while none of its slots is visible.
+At stage 13 the resolver drops the candidate and the error flag of every
+tree out of service in the lookup's epoch. It picks the epoch controller's
+``tree_in_service`` mask of the lookup's parity, which it carries from stage
+3 with the tag. A lookup that reads a leaf visibility word with an
+uncorrectable error in the spare or in a tree that a committed re-cut has
+emptied therefore keeps its result, and the bucket match still reports the
+error. Both lanes take the same mask, which comes from flops.
 The resolver reduces PHYSICAL_TREES + 1 candidates (10 at the maximum build)
 in the RESOLVE_LEVELS_MAX levels of stages 13 to 16. An elaboration check
 in ``cz_result_resolver`` stops a build whose candidates need more levels,
@@ -652,6 +659,16 @@ buffer is not read again, because the earlier step writes the same word.
 ``idle`` cover the walk, and the next batch's state changes and tree-cuts
 wait for it.
 
+The controller also keeps ``tree_in_service``, one mask of physical trees
+for each epoch parity, reset to every tree but tree ``TREES``. At a flip the
+new parity takes every tree but ``recut_old_tree`` when ``recut_pending`` is
+set, which at a flip means a re-cut completed in the batch, and the active
+parity's mask otherwise. The old parity's mask stays until the next flip,
+which waits for the cleanup and therefore for the drain of the old parity's
+lookups, so every lookup in flight reads the mask of its own epoch. A
+re-cut's completion and a commit never meet in one cycle, because the commit
+is behind the re-cut in the barrier.
+
 The stage-3 write holds the one port of its shadow RAM, so steps into one
 tree issue three in every six cycles. With no lane write waiting, the walk
 takes about 4 x LEAVES cycles.
@@ -1192,8 +1209,14 @@ checker                               what it asserts
 ``cz_tree_index_checker``             one-cycle latency, the gathered leaf address
 ``cz_bucket_drain_checker``           lane writes land within 64 cycles of the last
                                       push, a full queue frees within 32 cycles
-``cz_resolver_order_checker``         the best candidate wins, errors kept, miss and
-                                      fail actions, one counter request per hit
+``cz_resolver_order_checker``         the best candidate of the trees in service
+                                      wins, their errors kept, no candidate from a
+                                      tree out of service, miss and fail actions,
+                                      one counter request per hit
+``cz_tree_service_checker``           one tree out of service per parity, the
+                                      active parity's equal to the placement's
+                                      spare outside a re-cut, the old parity kept
+                                      at a flip, no re-cut completion in a flip cycle
 ``cz_epoch_commit_checker``           a commit with its writes landed flips within 4
                                       cycles
 ``cz_leaf_count_checker``             with no command in flight and the cleanup

@@ -1145,155 +1145,178 @@ only. Tree 0 is cut on the top log2(LEAVES) bits of the destination address,
 tree 1 on the source address where a test needs it, and every other tree on
 one VRF bit that no rule of these tests specifies.
 
-=======================  ===============  ==============================================
-test                     builds           what it drives and checks
-=======================  ===============  ==============================================
-``recut_basic``          min, default     A re-cut of an empty tree (OK, none moved), of
-                                          tree 0 with every leaf full, and of a source-cut
-                                          tree holding IPv4 rules, IPv6 pairs and mixed
-                                          leaves, into a spare cut one bit shorter, so
-                                          that two leaves share a spare leaf. One such
-                                          leaf is filled to its last slot and another
-                                          leaves a hole for pair alignment. Deletes and
-                                          inserts follow in each new home, and a tree-cut
-                                          of the last spare after RECUT.pending clears.
-                                          The default build fills 64 of tree 0's 512
-                                          leaves (``+CZ_FULL_LEAVES=64``), so only the
-                                          minimum build re-cuts a tree that is full.
-``recut_batch``          min, default     Review row R12. Behind a commit, one batch
-                                          inserts into tree 0, deletes, modifies within
-                                          tree 0, deletes and reinserts one ID, and
-                                          modifies a rule into tree 1. Then the re-cut of
-                                          tree 0 and, at once, a delete, a modify and an
-                                          insert in the new home and the delete of the
-                                          rule the batch inserted. Filler modifies then
-                                          hand out every queued action entry ahead of the
-                                          seven the batch freed, and seven inserts take
-                                          those entries while lookups aim at the moved
-                                          rules. The default build leaves out the reuse
-                                          (``+CZ_REUSE=0``), which takes about 16,500
-                                          modifies.
-``recut_refusals``       min, default     Review row R13. NOT_ELIGIBLE from a destination
-                                          port range that straddles a spare cut bit by
-                                          one value and from a wildcard on a spare cut
-                                          bit, FULL one slot short for an IPv4 rule and
-                                          for an IPv6 pair, TREE_NOT_EMPTY for the second
-                                          of two re-cuts in one batch (the first leaves
-                                          tree 0 empty in both planes), and BAD_COMMAND
-                                          for the spare, for trees TREES + 1 and 15 and
-                                          for five reserved bits. After each refusal the
-                                          spare, RECUT.pending and LIVE_RULES are read,
-                                          the failing rule is deleted from its old
-                                          location and reinserted with a probe in its
-                                          leaf, and the spare takes a tree-cut. A re-cut
-                                          written while RECUT.pending is set completes
-                                          with OK once the walk ends.
-``recut_ecc``            min, default     Review row R15. Uncorrectable errors in slot 0
-                                          of a leaf, planted through ECC_INJECT. Both lane
-                                          copies bad gives UNREADABLE with that location,
-                                          ECC_LAST naming the slot bank and no change. One
-                                          copy bad gives OK, with ECC_UNCORRECTABLE at
-                                          most 2 (one read in each pass), ECC_CORRECTED
-                                          at 0 and, when a read was counted, ECC_LAST
-                                          naming lane 0's slot bank and the leaf. Lane 0
-                                          bad and lane 1 with a
-                                          single-bit error, turned bad by a scrub
-                                          write-back once RECUT shows the clear or move
-                                          phase, gives FATAL while lookups go on.
-``recut_scrub``          min, default     Review row R16. A single-bit error in lane 0 of
-                                          slot 0 of leaf LEAVES / 4 of a full tree, with
-                                          30% of the keys steered into that leaf.
-                                          ECC_CORRECTED must equal the lane 0 lookups
-                                          that read the leaf over 4,000 cycles of full
-                                          load. The rule and its bank-group neighbour
-                                          are deleted, the rest of the tree is re-cut
-                                          with scrubbing on, and the error must be
-                                          scrubbed while the re-cut runs and within
-                                          (LEAVES + 2) x (256 + 32) cycles of
-                                          scrub_enable, with ECC_CORRECTED at exactly 1
-                                          afterwards. SCRUB_INTERVAL is left at its
-                                          reset value, which must read back.
-``recut_reset``          min, default     A reset in the check pass, the move pass, the
-                                          cleanup walk and, last, the spare clear of a
-                                          re-cut of a half-full tree (1,024 rules at the
-                                          default build), each found by reading
-                                          RECUT, and a RECUT read driven from the first
-                                          cycle after the reset. The block must then
-                                          show no rules, epoch 0, every cut count of
-                                          trees 0 to TREES at 0 and the spare at TREES,
-                                          and a later re-cut must complete with OK.
-``recut_max``            max              Review row R14. A re-cut puts tree 8 in service
-                                          over a single-bit error planted in its slot
-                                          bank, deletes and modifies follow there over
-                                          two commits, and a leaf counter error is
-                                          planted in tree 8. ECC_LAST must name tree 8
-                                          both times, at the leaf of the planted slot
-                                          and of the deleted rule. The re-cut into tree
-                                          8 is held to the time bound, and a random mix
-                                          with re-cuts follows.
-``recut_time``           min, default     The time of a re-cut of a full tree (min) or of
-                                          2,048 rules (default), with the idle cycles of
-                                          the lanes 31 cycles apart, against the bound of
-                                          48 x R + 4 x LEAVES + 1,024 cycles. The run
-                                          prints a ``target`` line with the cycles per
-                                          rule moved.
-``recut_time``           min              ``recut_time_scrub_min_peony``: 200 rules,
-                                          four to a leaf, with both lanes idle in the
-                                          same cycle of every window
-                                          (``+CZ_SHARED_IDLE``) and scrubbing on at
-                                          SCRUB_INTERVAL 0 (``+CZ_SCRUB_INTERVAL=0``),
-                                          against the bound with scrubbing on, here
-                                          80 x R + 4 x LEAVES + 1,040 cycles.
-``recut_time``           default          ``recut_time_scrub_default_rampion``: as
-                                          above, with each of the 200 rules alone in its
-                                          leaf of the re-cut tree and of the spare.
-``recut_pending``        min              RECUT during a re-cut (old spare, pending
-                                          clear) and after an OK re-cut with no commit
-                                          (new spare, pending set). Ahead of the commit
-                                          a tree-cut of the re-cut tree gives
-                                          TREE_NOT_EMPTY, an insert lands in the new
-                                          home, re-cuts of the new spare and with a
-                                          reserved bit give BAD_COMMAND and one of the
-                                          new home TREE_NOT_EMPTY. A commit, two
-                                          tree-cuts of the re-cut tree and a re-cut of
-                                          tree 1 into it, written together, complete
-                                          OK. RECUT reads must show
-                                          the walk open while the tree-cut waits and
-                                          pending clear in the second re-cut's check
-                                          pass. Cut sets of trees 0 and TREES are read
-                                          back through CUT_SELECT.
-``recut_epoch_copies``   min              A lane 0 double-bit error in the slot of a
-                                          rule that is re-cut, with the scoreboard told
-                                          of it and 40% of the keys steered into its
-                                          leaf. Lane 0 lookups must fail before the
-                                          re-cut and between the re-cut and its commit,
-                                          and hit from the flip on, which tells the copy
-                                          in the re-cut tree from the one in the new
-                                          home. Each window must hold such lookups.
-``recut_unreadable``     min              IPv6 pairs whose odd word, then even word, is
-                                          bad in both lane copies, in a tree whose spare
-                                          cannot take IPv6 rules: UNREADABLE at the odd
-                                          and the even slot, with ECC_LAST naming that
-                                          slot bank. A clean IPv6 rule earlier in walk
-                                          order then gives NOT_ELIGIBLE with its ID.
-``recut_after_stop``     min              A delete that reads a poisoned directory entry
-                                          stops the engine. Re-cuts of tree 0, of the
-                                          spare, of tree 15 and with a reserved bit
-                                          follow and must complete FATAL with placement
-                                          0, RECUT still naming tree TREES.
-``recut_fatal_drain``    min, default     Two IPv4 rules in slots 0 and 1 of leaf 3 of
-                                          tree 0, then a re-cut of tree 0 with a commit
-                                          and an insert behind it. Once a RECUT read
-                                          shows the clear phase, the testbench top flips
-                                          two bits of slot 1 in both lane copies, so the
-                                          move pass hands over the slot-0 move and then
-                                          finds slot 1 unreadable. The re-cut, the commit
-                                          and the insert must complete FATAL, the engine
-                                          must go idle, STATUS.engine_fatal and IRQ cause
-                                          4 must be set, ECC_LAST must name slot bank 1 of
-                                          tree 0 at leaf 3, and RECUT must still name the
-                                          old spare.
-=======================  ===============  ==============================================
+==================================  ===============  ==============================================
+test                                builds           what it drives and checks
+==================================  ===============  ==============================================
+``recut_basic``                     min, default     A re-cut of an empty tree (OK, none moved), of
+                                                     tree 0 with every leaf full, and of a source-cut
+                                                     tree holding IPv4 rules, IPv6 pairs and mixed
+                                                     leaves, into a spare cut one bit shorter, so
+                                                     that two leaves share a spare leaf. One such
+                                                     leaf is filled to its last slot and another
+                                                     leaves a hole for pair alignment. Deletes and
+                                                     inserts follow in each new home, and a tree-cut
+                                                     of the last spare after RECUT.pending clears.
+                                                     The default build fills 64 of tree 0's 512
+                                                     leaves (``+CZ_FULL_LEAVES=64``), so only the
+                                                     minimum build re-cuts a tree that is full.
+``recut_batch``                     min, default     Review row R12. Behind a commit, one batch
+                                                     inserts into tree 0, deletes, modifies within
+                                                     tree 0, deletes and reinserts one ID, and
+                                                     modifies a rule into tree 1. Then the re-cut of
+                                                     tree 0 and, at once, a delete, a modify and an
+                                                     insert in the new home and the delete of the
+                                                     rule the batch inserted. Filler modifies then
+                                                     hand out every queued action entry ahead of the
+                                                     seven the batch freed, and seven inserts take
+                                                     those entries while lookups aim at the moved
+                                                     rules. The default build leaves out the reuse
+                                                     (``+CZ_REUSE=0``), which takes about 16,500
+                                                     modifies.
+``recut_refusals``                  min, default     Review row R13. NOT_ELIGIBLE from a destination
+                                                     port range that straddles a spare cut bit by
+                                                     one value and from a wildcard on a spare cut
+                                                     bit, FULL one slot short for an IPv4 rule and
+                                                     for an IPv6 pair, TREE_NOT_EMPTY for the second
+                                                     of two re-cuts in one batch (the first leaves
+                                                     tree 0 empty in both planes), and BAD_COMMAND
+                                                     for the spare, for trees TREES + 1 and 15 and
+                                                     for five reserved bits. After each refusal the
+                                                     spare, RECUT.pending and LIVE_RULES are read,
+                                                     the failing rule is deleted from its old
+                                                     location and reinserted with a probe in its
+                                                     leaf, and the spare takes a tree-cut. A re-cut
+                                                     written while RECUT.pending is set completes
+                                                     with OK once the walk ends.
+``recut_ecc``                       min, default     Review row R15. Uncorrectable errors in slot 0
+                                                     of a leaf, planted through ECC_INJECT. Both lane
+                                                     copies bad gives UNREADABLE with that location,
+                                                     ECC_LAST naming the slot bank and no change. One
+                                                     copy bad gives OK, with ECC_UNCORRECTABLE at
+                                                     most 2 (one read in each pass), ECC_CORRECTED
+                                                     at 0 and, when a read was counted, ECC_LAST
+                                                     naming lane 0's slot bank and the leaf. Lane 0
+                                                     bad and lane 1 with a
+                                                     single-bit error, turned bad by a scrub
+                                                     write-back once RECUT shows the clear or move
+                                                     phase, gives FATAL while lookups go on.
+``recut_scrub``                     min, default     Review row R16. A single-bit error in lane 0 of
+                                                     slot 0 of leaf LEAVES / 4 of a full tree, with
+                                                     30% of the keys steered into that leaf.
+                                                     ECC_CORRECTED must equal the lane 0 lookups
+                                                     that read the leaf over 4,000 cycles of full
+                                                     load. The rule and its bank-group neighbour
+                                                     are deleted, the rest of the tree is re-cut
+                                                     with scrubbing on, and the error must be
+                                                     scrubbed while the re-cut runs and within
+                                                     (LEAVES + 2) x (256 + 32) cycles of
+                                                     scrub_enable, with ECC_CORRECTED at exactly 1
+                                                     afterwards. SCRUB_INTERVAL is left at its
+                                                     reset value, which must read back.
+``recut_reset``                     min, default     A reset in the check pass, the move pass, the
+                                                     cleanup walk and, last, the spare clear of a
+                                                     re-cut of a half-full tree (1,024 rules at the
+                                                     default build), each found by reading
+                                                     RECUT, and a RECUT read driven from the first
+                                                     cycle after the reset. The block must then
+                                                     show no rules, epoch 0, every cut count of
+                                                     trees 0 to TREES at 0 and the spare at TREES,
+                                                     and a later re-cut must complete with OK.
+``recut_max``                       max              Review row R14. A re-cut puts tree 8 in service
+                                                     over a single-bit error planted in its slot
+                                                     bank, deletes and modifies follow there over
+                                                     two commits, and a leaf counter error is
+                                                     planted in tree 8. ECC_LAST must name tree 8
+                                                     both times, at the leaf of the planted slot
+                                                     and of the deleted rule. The re-cut into tree
+                                                     8 is held to the time bound, and a random mix
+                                                     with re-cuts follows.
+``recut_time``                      min, default     The time of a re-cut of a full tree (min) or of
+                                                     2,048 rules (default), with the idle cycles of
+                                                     the lanes 31 cycles apart, against the bound of
+                                                     48 x R + 4 x LEAVES + 1,024 cycles. The run
+                                                     prints a ``target`` line with the cycles per
+                                                     rule moved.
+``recut_time``                      min              ``recut_time_scrub_min_peony``: 200 rules,
+                                                     four to a leaf, with both lanes idle in the
+                                                     same cycle of every window
+                                                     (``+CZ_SHARED_IDLE``) and scrubbing on at
+                                                     SCRUB_INTERVAL 0 (``+CZ_SCRUB_INTERVAL=0``),
+                                                     against the bound with scrubbing on, here
+                                                     80 x R + 4 x LEAVES + 1,040 cycles.
+``recut_time``                      default          ``recut_time_scrub_default_rampion``: as
+                                                     above, with each of the 200 rules alone in its
+                                                     leaf of the re-cut tree and of the spare.
+``recut_pending``                   min              RECUT during a re-cut (old spare, pending
+                                                     clear) and after an OK re-cut with no commit
+                                                     (new spare, pending set). Ahead of the commit
+                                                     a tree-cut of the re-cut tree gives
+                                                     TREE_NOT_EMPTY, an insert lands in the new
+                                                     home, re-cuts of the new spare and with a
+                                                     reserved bit give BAD_COMMAND and one of the
+                                                     new home TREE_NOT_EMPTY. A commit, two
+                                                     tree-cuts of the re-cut tree and a re-cut of
+                                                     tree 1 into it, written together, complete
+                                                     OK. RECUT reads must show
+                                                     the walk open while the tree-cut waits and
+                                                     pending clear in the second re-cut's check
+                                                     pass. Cut sets of trees 0 and TREES are read
+                                                     back through CUT_SELECT.
+``recut_epoch_copies``              min              A lane 0 double-bit error in the slot of a
+                                                     rule that is re-cut, with the scoreboard told
+                                                     of it and 40% of the keys steered into its
+                                                     leaf. Lane 0 lookups must fail before the
+                                                     re-cut and between the re-cut and its commit,
+                                                     and hit from the flip on, which tells the copy
+                                                     in the re-cut tree from the one in the new
+                                                     home. Each window must hold such lookups.
+``recut_unreadable``                min              IPv6 pairs whose odd word, then even word, is
+                                                     bad in both lane copies, in a tree whose spare
+                                                     cannot take IPv6 rules: UNREADABLE at the odd
+                                                     and the even slot, with ECC_LAST naming that
+                                                     slot bank. A clean IPv6 rule earlier in walk
+                                                     order then gives NOT_ELIGIBLE with its ID.
+``recut_after_stop``                min              A delete that reads a poisoned directory entry
+                                                     stops the engine. Re-cuts of tree 0, of the
+                                                     spare, of tree 15 and with a reserved bit
+                                                     follow and must complete FATAL with placement
+                                                     0, RECUT still naming tree TREES.
+``recut_fatal_drain``               min, default     Two IPv4 rules in slots 0 and 1 of leaf 3 of
+                                                     tree 0, then a re-cut of tree 0 with a commit
+                                                     and an insert behind it. Once a RECUT read
+                                                     shows the clear phase, the testbench top flips
+                                                     two bits of slot 1 in both lane copies, so the
+                                                     move pass hands over the slot-0 move and then
+                                                     finds slot 1 unreadable. The re-cut, the commit
+                                                     and the insert must complete FATAL, the engine
+                                                     must go idle, STATUS.engine_fatal and IRQ cause
+                                                     4 must be set, ECC_LAST must name slot bank 1 of
+                                                     tree 0 at leaf 3, and RECUT must still name the
+                                                     old spare.
+``spare_visibility_uncorrectable``  min, default     A double-bit error in one lane's leaf
+                                                     visibility of the spare, planted by the
+                                                     initialization sweep and found by a scrub
+                                                     pass, with 40% of the keys steered into its
+                                                     leaf. Lookups of both lanes must not fail with
+                                                     the spare at rest and while a re-cut of tree 0
+                                                     fills it around that leaf. The commit is made
+                                                     with the damaged lane busy in every cycle, so
+                                                     that no write replaces the word, and that
+                                                     lane's lookups of the leaf must then fail. An
+                                                     insert into the leaf rewrites the word. The
+                                                     new home is then re-cut into tree 0, whose
+                                                     first move write takes a double-bit injection
+                                                     for the other lane. Lookups of that leaf must
+                                                     not fail up to the commit, and must fail after
+                                                     it on the held lane until the cleanup rewrites
+                                                     the leaf. After each step ECC_UNCORRECTABLE
+                                                     must equal the lookup reads of the damaged
+                                                     word that the reference model counts,
+                                                     ECC_CORRECTED must be 0 and ECC_LAST must name
+                                                     the word and its leaf. The busy lanes break
+                                                     the idle rule, so both runs turn its checkers
+                                                     off (``+CZ_NO_IDLE_RULE``).
+==================================  ===============  ==============================================
 
 The random mixes at the minimum, default and maximum builds write a re-cut
 batch every 30, 12 and 8 batches (``+CZ_RECUT_EVERY``), which is one to
@@ -1323,6 +1346,15 @@ pass, so the other-lane retry is a cover point rather than a check.
 ``recut_ecc`` and ``recut_scrub`` keep the lookups away from the planted
 leaves, so that the planted words decide no result.
 
+``spare_visibility_uncorrectable`` keeps the keys away from the damaged leaf
+while a write to it can land at a time the ports do not show, from the
+release of a held lane until the word is known to be rewritten. The
+reference model holds the word as open for that time, and a lookup of a tree
+in service that reads an open word fails the run. The interface
+specification does not say whether the cleanup walk writes a leaf that its
+batch left unchanged, so the model never takes a word of the re-cut tree or
+of the new home as rewritten by the walk alone.
+
 ``recut_fatal_drain`` loses slot 1 through a backdoor in ``cz_tb_top``,
 because an ECC_INJECT injection acts only on a write and the words of S are
 not written between the passes. The test raises a request on the testbench
@@ -1337,6 +1369,8 @@ repeated on that copy.
 Every run of the table passes in the regression of ``bash .ci/run`` on
 commit ``ada8c3e``, ``recut_max`` included. ``recut_fatal_drain`` was added
 later and has been run only through ``make test-top-recut_fatal_drain``.
+``spare_visibility_uncorrectable`` was added after it and has been run only
+in the two runs that ``make test-top-spare_visibility_uncorrectable`` starts.
 
 Specification rules without stimulus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2397,3 +2397,332 @@ class cz_test_recut_fatal_drain extends cz_recut_test;
     recut_finish();
   endtask
 endclass
+
+// A double-bit error in a leaf visibility word of a tree out of service: the
+// spare at rest, the spare while a re-cut fills it, and the re-cut tree after
+// the commit that takes it out of service. Lookups of both lanes read the
+// word, none may fail, and ECC_UNCORRECTABLE must count every read on the
+// damaged lane. Each tree then enters service with the word still bad, its
+// lane held with no idle cycle, and that lane's lookups of the leaf fail.
+class cz_test_spare_visibility_uncorrectable extends cz_recut_test;
+  localparam int unsigned WINDOW = 3000;
+
+  // Model reads of damaged words and fail results at the last check, the
+  // reads of the steered leaf since then, and the word ECC_LAST must name
+  longint unsigned        reads_cleared;
+  longint unsigned        open_cleared;
+  longint unsigned        fails_checked;
+  longint unsigned        phase_reads[LANES];
+  logic [MEMORY_ID_W-1:0] logged_memory;
+  int unsigned            logged_leaf;
+
+  function new(cz_tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Two distinct payload bits of a visibility word
+  function void pick_visibility_bits(output int unsigned first, output int unsigned second);
+    first = $urandom % (2 * env.slots);
+    second = (first + 1 + $urandom % (2 * env.slots - 1)) % (2 * env.slots);
+  endfunction
+
+  // Bring the block up with a double-bit injection armed for one lane's leaf
+  // visibility of the spare, so that a write of the initialization sweep
+  // takes it
+  task plant_in_sweep(int unsigned lane);
+    int unsigned first;
+    int unsigned second;
+    logic [31:0] value;
+    env.reset_block(8);
+    pick_visibility_bits(first, second);
+    cz_tb_log::info($sformatf("arming a double-bit error in lane %0d leaf visibility of spare %0d, code-word bits %0d and %0d, during the initialization sweep",
+                              lane, spare, first, second));
+    arm_injection(MEMORY_VISIBILITY, lane, spare, 0, 1'b1, first, second);
+    env.wait_init();
+    read_register(REG_ECC_INJECT, value);
+    if (value[ECC_INJECT_ARMED]) cz_tb_log::fatal("the initialization sweep did not take the injection");
+    env.set_actions(64'hDEAD_0000_0000_0001, 64'hFA11_0000_0000_0002);
+    env.host.program_rings(1'b0);
+  endtask
+
+  // The sweep's timing decides the leaf, so scrub until the word is found
+  // and take its leaf from ECC_LAST_ADDRESS
+  task find_damaged_leaf(logic [MEMORY_ID_W-1:0] memory, output int unsigned leaf);
+    logic [31:0]     value;
+    logic [31:0]     address;
+    longint unsigned start;
+    env.registers.write_checked(REG_SCRUB_INTERVAL, 0);
+    env.host.set_scrub(1'b1);
+    start = env.cycle;
+    do begin
+      env.wait_cycles(64);
+      read_register(REG_ECC_UNCORRECTABLE, value);
+    end while (value == 0 && env.cycle - start < 20 * env.leaves + 4096);
+    env.host.set_scrub(1'b0);
+    env.registers.write_checked(REG_SCRUB_INTERVAL, 32'(SCRUB_INTERVAL_RESET));
+    if (value == 0) cz_tb_log::fatal($sformatf("no scrub read found the planted word in %0d cycles", env.cycle - start));
+    read_register(REG_ECC_LAST_MEMORY, value);
+    read_register(REG_ECC_LAST_ADDRESS, address);
+    if (value != (32'(memory) | (32'(1) << ECC_LAST_UNCORRECTABLE)) || address >= env.leaves) begin
+      cz_tb_log::fatal($sformatf("scrub pass: ECC_LAST_MEMORY 0x%0h ECC_LAST_ADDRESS %0d, expected 0x%0h and a leaf", value,
+                                 address, 32'(memory) | (32'(1) << ECC_LAST_UNCORRECTABLE)));
+    end
+    leaf = address;
+    cz_tb_log::info($sformatf("scrub pass: ECC_LAST_MEMORY 0x%0h ECC_LAST_ADDRESS %0d after %0d cycles", value, address,
+                              env.cycle - start));
+    read_register(REG_ECC_CORRECTED, value);
+    if (value != 0) cz_tb_log::error($sformatf("scrub pass: ECC_CORRECTED %0d, expected 0", value));
+    read_register(REG_STATUS, value);
+    if (value[STATUS_ENGINE_FATAL]) cz_tb_log::error("scrub pass: STATUS.engine_fatal set by a bucket scrub read");
+  endtask
+
+  // Clear the counts with no lookup running and take the model's reads as
+  // the new origin
+  task clear_counts();
+    env.wait_cycles(64);
+    env.registers.write_checked(REG_ECC_UNCORRECTABLE, 0);
+    env.registers.write_checked(REG_ECC_CORRECTED, 0);
+    env.registers.write_checked(REG_IRQ_STATUS, '1);
+    reads_cleared = env.model.visibility_error_reads();
+    open_cleared = env.model.visibility_open_reads();
+    fails_checked = env.scoreboard.fails;
+  endtask
+
+  function void steer(int unsigned tree, int unsigned leaf);
+    keys.spots.delete();
+    keys.add_spot(tree, leaf, cuts_written[tree]);
+  endfunction
+
+  task window(int unsigned cycles, string what);
+    longint unsigned start[LANES];
+    start = keys.reads;
+    env.wait_cycles(cycles);
+    foreach (phase_reads[lane]) phase_reads[lane] += keys.reads[lane] - start[lane];
+    cz_tb_log::info($sformatf("%s: %0d lane 0 and %0d lane 1 lookups of tree %0d leaf %0d in %0d cycles", what,
+                              keys.reads[0] - start[0], keys.reads[1] - start[1], keys.spots[0].tree,
+                              keys.spots[0].leaf, cycles));
+  endtask
+
+  // Stop the lookups and check the counts against the reads that the model
+  // counted, then start them again. The model's fail results since the last
+  // check must match the step, and both lanes must have read the leaf.
+  task check_counts(string when, bit fails_wanted);
+    logic [31:0]     uncorrectable;
+    logic [31:0]     corrected;
+    logic [31:0]     memory;
+    logic [31:0]     address;
+    longint unsigned wanted;
+    longint unsigned fails;
+    env.drain_lookups();
+    env.wait_cycles(16);
+    wanted = env.model.visibility_error_reads() - reads_cleared;
+    fails = env.scoreboard.fails - fails_checked;
+    fails_checked = env.scoreboard.fails;
+    read_register(REG_ECC_UNCORRECTABLE, uncorrectable);
+    read_register(REG_ECC_CORRECTED, corrected);
+    if (env.model.visibility_open_reads() != open_cleared) begin
+      cz_tb_log::error($sformatf("%s: %0d lookup reads of a damaged word while a write to it could land, so the count is not predicted",
+                                 when, env.model.visibility_open_reads() - open_cleared));
+    end
+    if (uncorrectable != wanted || corrected != 0) begin
+      cz_tb_log::error($sformatf("%s: ECC_UNCORRECTABLE %0d ECC_CORRECTED %0d, expected %0d lookup reads of the damaged word and 0",
+                                 when, uncorrectable, corrected, wanted));
+    end else begin
+      cz_tb_log::info($sformatf("%s: ECC_UNCORRECTABLE %0d, the lookup reads of the damaged word, ECC_CORRECTED 0", when,
+                                uncorrectable));
+    end
+    if (wanted > 0) begin
+      read_register(REG_ECC_LAST_MEMORY, memory);
+      read_register(REG_ECC_LAST_ADDRESS, address);
+      if (memory != (32'(logged_memory) | (32'(1) << ECC_LAST_UNCORRECTABLE)) || address != logged_leaf) begin
+        cz_tb_log::error($sformatf("%s: ECC_LAST_MEMORY 0x%0h ECC_LAST_ADDRESS %0d, expected 0x%0h at leaf %0d", when, memory,
+                                   address, 32'(logged_memory) | (32'(1) << ECC_LAST_UNCORRECTABLE), logged_leaf));
+      end
+    end
+    if (phase_reads[0] == 0 || phase_reads[1] == 0) begin
+      cz_tb_log::error($sformatf("%s: %0d lane 0 and %0d lane 1 lookups read the steered leaf, expected some on both", when,
+                                 phase_reads[0], phase_reads[1]));
+    end
+    if (fails_wanted && fails == 0) cz_tb_log::error($sformatf("%s: the model predicted no fail result", when));
+    if (!fails_wanted && fails != 0) cz_tb_log::error($sformatf("%s: the model predicted %0d fail results, expected none", when, fails));
+    cz_tb_log::info($sformatf("%s: %0d fail results checked", when, fails));
+    phase_reads = '{default: 0};
+    start_lookups();
+  endtask
+
+  // Keep one lane busy in every cycle, so that no table write reaches its
+  // memories. The wait lets the window in progress end.
+  task hold_lane(int unsigned lane);
+    env.lookups.no_idle_lanes = '0;
+    env.lookups.no_idle_lanes[lane] = 1'b1;
+    env.lookups.no_idle_windows = 1000000;
+    env.wait_cycles(48);
+    env.model.hold_lane_writes(lane);
+    cz_tb_log::info($sformatf("lane %0d held with no idle cycle", lane));
+  endtask
+
+  // Steer the keys away before the lane's idle cycles return, because the
+  // held writes land from then on
+  task release_lane(int unsigned lane);
+    keys.avoid = 1;
+    env.wait_cycles(LOOKUP_LATENCY + 16);
+    env.model.release_lane_writes(lane);
+    env.lookups.no_idle_windows = 0;
+    cz_tb_log::info($sformatf("lane %0d released", lane));
+  endtask
+
+  // An IPv4 rule on every cut bit of tree 0 but leaf bit 0. No tree can take
+  // it, so it goes to the overflow, and it matches the keys of leaf and leaf ^ 1.
+  function rule_t overflow_rule_for(int unsigned leaf);
+    rule_t rule;
+    rule = rule_at(PROFILE_IPV4, destination_top(PROFILE_IPV4), leaf_bits, leaf);
+    rule.mask[destination_top(PROFILE_IPV4)] = 1'b0;
+    rule.value[destination_top(PROFILE_IPV4)] = 1'b0;
+    return rule;
+  endfunction
+
+  virtual task run();
+    cz_slot_error_policy policy;
+    command_t            commands[$];
+    move_t               moves[$];
+    int unsigned         lane;
+    int unsigned         other;
+    int unsigned         home;
+    int unsigned         damaged_leaf;
+    int unsigned         first_leaf;
+    int unsigned         moved_leaf;
+    int unsigned         filled;
+    int unsigned         index;
+    int unsigned         failing;
+    int unsigned         first;
+    int unsigned         second;
+    int unsigned         sharing;
+    logic [31:0]         value;
+
+    lane = $urandom % 2;
+    other = 1 - lane;
+    home = spare;
+    keys.focus_percent = 40;
+
+    // Plant the spare's error in the sweep and find its leaf
+    plant_in_sweep(lane);
+    policy = new(env.model);
+    env.scoreboard.policy = policy;
+    logged_memory = memory_id(MEMORY_VISIBILITY, lane, spare, 0);
+    find_damaged_leaf(logged_memory, damaged_leaf);
+    logged_leaf = damaged_leaf;
+    env.model.mark_visibility_error(logged_memory, damaged_leaf);
+    clear_counts();
+
+    // Fill tree 0 away from the damaged leaf, one rule in its lowest leaf
+    set_layout(1'b0);
+    first_leaf = damaged_leaf == 0 ? 1 : 0;
+    commands.push_back(env.insert(rule_at(PROFILE_IPV4, destination_top(PROFILE_IPV4), leaf_bits, first_leaf)));
+    filled = 0;
+    for (int unsigned leaf = env.leaves - 1; leaf > first_leaf && filled < 3; leaf--) begin
+      if (leaf == damaged_leaf) continue;
+      repeat (2) commands.push_back(env.insert(rule_at(PROFILE_IPV4, destination_top(PROFILE_IPV4), leaf_bits, leaf)));
+      filled++;
+    end
+    index = env.host.tail + commands.size();
+    commands.push_back(env.insert(overflow_rule_for(damaged_leaf)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    run_expecting(commands, "rules of tree 0 and the overflow", STATUS_OK);
+    if (!env.host.received[index].location.overflow) cz_tb_log::fatal("the rule for the damaged leaf's keys was not placed in the overflow");
+
+    // Spare at rest
+    steer(spare, damaged_leaf);
+    keys.avoid = 0;
+    start_lookups();
+    window(WINDOW, "spare at rest");
+    check_counts("spare at rest", 1'b0);
+
+    // Re-cut tree 0 into the spare, with no rule moved into the damaged leaf
+    if (predict(0, moves, failing) != STATUS_OK) cz_tb_log::error("the re-cut of tree 0 is not predicted to complete with OK");
+    foreach (moves[position]) begin
+      if (moves[position].to.leaf == damaged_leaf) cz_tb_log::fatal("a rule of tree 0 would move into the damaged leaf");
+    end
+    recut(0, 1'b0, "re-cut of tree 0 into the damaged spare", index, moves);
+    window(WINDOW, "re-cut batch open");
+    wait_quiet();
+    check_counts("while the re-cut fills the spare", 1'b0);
+
+    // Commit with the damaged lane held, so the word stays bad in the new home
+    hold_lane(lane);
+    env.commit();
+    window(WINDOW, "new home in service, damaged lane held");
+    release_lane(lane);
+    wait_pending_clear("after the commit of the first re-cut");
+    check_counts("new home in service", 1'b1);
+
+    // Rewrite the word with an insert into the damaged leaf
+    index = env.host.tail;
+    commands.delete();
+    commands.push_back(env.insert(rule_at(PROFILE_IPV4, destination_top(PROFILE_IPV4), leaf_bits, damaged_leaf)));
+    commands.push_back(cz_tb_stimulus::commit_command());
+    run_expecting(commands, "insert into the damaged leaf of the new home", STATUS_OK);
+    if (env.host.received[index].location.overflow || env.host.received[index].location.tree != home ||
+        env.host.received[index].location.leaf != damaged_leaf) begin
+      cz_tb_log::fatal($sformatf("the insert did not land in tree %0d leaf %0d", home, damaged_leaf));
+    end
+    wait_quiet();
+    env.model.cleanup_seen();
+    keys.avoid = 0;
+    window(WINDOW, "leaf rewritten by the insert");
+    check_counts("after the insert rewrote the word", 1'b0);
+
+    // Re-cut the new home back into tree 0. The first move is alone in its
+    // leaf of tree 0, so its write takes the other lane's injection.
+    commands.delete();
+    for (int profile = 0; profile < 2; profile++) commands.push_back(cut_copy(0, profile, cuts_written[0][profile]));
+    run_expecting(commands, "tree-cuts of tree 0", STATUS_OK);
+    if (predict(home, moves, failing) != STATUS_OK || moves.size() == 0) begin
+      cz_tb_log::fatal("the re-cut of the new home is not predicted to move rules with OK");
+    end
+    moved_leaf = moves[0].to.leaf;
+    sharing = 0;
+    foreach (moves[position]) if (moves[position].to.leaf == moved_leaf) sharing++;
+    if (sharing != 1) cz_tb_log::fatal($sformatf("%0d rules would move into tree 0 leaf %0d, expected 1", sharing, moved_leaf));
+    steer(0, moved_leaf);
+    keys.avoid = 1;
+    wait_quiet();
+    pick_visibility_bits(first, second);
+    cz_tb_log::info($sformatf("arming a double-bit error in lane %0d leaf visibility of tree 0, code-word bits %0d and %0d, for the move into leaf %0d",
+                              other, first, second, moved_leaf));
+    arm_injection(MEMORY_VISIBILITY, other, 0, 0, 1'b1, first, second);
+    recut(home, 1'b0, "re-cut of the new home into tree 0", index, moves);
+    wait_quiet();
+    wait_taken("lane visibility of tree 0");
+    logged_memory = memory_id(MEMORY_VISIBILITY, other, 0, 0);
+    logged_leaf = moved_leaf;
+    env.model.mark_visibility_error(logged_memory, moved_leaf);
+
+    // Tree 0 stays out of service until the commit
+    keys.avoid = 0;
+    window(WINDOW, "re-cut tree damaged while it is filled");
+    check_counts("re-cut tree out of service", 1'b0);
+
+    // Commit with the other lane held, so tree 0 enters service with the word bad
+    hold_lane(other);
+    env.commit();
+    window(WINDOW, "tree 0 in service, damaged lane held");
+    release_lane(other);
+    wait_pending_clear("after the commit of the second re-cut");
+    check_counts("tree 0 back in service", 1'b1);
+
+    // The cleanup rewrote the leaf it moved a rule into
+    keys.avoid = 0;
+    window(WINDOW, "leaf rewritten by the cleanup");
+    check_counts("after the cleanup rewrote the word", 1'b0);
+
+    // Check that no other error was reported
+    read_register(REG_IRQ_STATUS, value);
+    if (!value[IRQ_ECC_UNCORRECTABLE] || value[IRQ_ECC_CORRECTED] || value[IRQ_ENGINE_FATAL]) begin
+      cz_tb_log::error($sformatf("IRQ_STATUS 0x%0h, expected cause 3 set and causes 2 and 4 clear", value));
+    end
+    read_register(REG_STATUS, value);
+    if (value[STATUS_ENGINE_FATAL]) cz_tb_log::error("STATUS.engine_fatal set");
+    env.drain_lookups();
+    recut_finish();
+  endtask
+endclass

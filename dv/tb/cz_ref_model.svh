@@ -72,6 +72,28 @@ class cz_ref_order;
   cz_ref_version versions[2][$];
 endclass
 
+// A leaf visibility word with an uncorrectable error in one lane copy. A
+// write that can land at a time the ports do not show leaves the word open,
+// so no lookup that reads it can be predicted until the write is known to
+// have landed.
+class cz_ref_visibility_error;
+  int unsigned lane;
+  int unsigned tree;
+  int unsigned leaf;
+  bit          open;
+
+  // Written by the open batch, so clean from its commit on
+  bit          batch_write;
+
+  // Damaged by a write of the open batch. The cleanup after the commit
+  // writes the leaf again, and its write is pending once the commit is made.
+  bit          cleanup_due;
+  bit          cleanup_pending;
+
+  // Write due on a held lane
+  bit          held;
+endclass
+
 class cz_ref_model;
 
   localparam int unsigned NEVER = 32'hFFFF_FFFF;
@@ -138,6 +160,15 @@ class cz_ref_model;
   protected int unsigned   injection_lane;
   protected int unsigned   injection_tree;
   protected int unsigned   injection_bank;
+
+  // Leaf visibility words with an uncorrectable error, the lanes whose
+  // table writes a test holds back with no idle cycle, the spare of every
+  // kept epoch, and the lookup reads of those words: known, and of open ones
+  protected cz_ref_visibility_error visibility_errors[$];
+  protected bit              lane_held[LANES];
+  protected int unsigned     epoch_spares[int unsigned];
+  protected longint unsigned visibility_reads_known;
+  protected longint unsigned visibility_reads_open;
 
   // Stored versions, their index and the ones waiting to be dropped
   protected cz_ref_version versions_all[longint unsigned];
@@ -206,6 +237,12 @@ class cz_ref_model;
     recut_moved_total = 0;
     damaged.delete();
     injection_armed = 1'b0;
+    visibility_errors.delete();
+    lane_held = '{default: 1'b0};
+    epoch_spares.delete();
+    epoch_spares[0] = trees;
+    visibility_reads_known = 0;
+    visibility_reads_open = 0;
     versions_all.delete();
     buckets.delete();
     retired.delete();
@@ -286,6 +323,7 @@ class cz_ref_model;
   // The host read RECUT.pending clear after the commit of an OK re-cut
   function void recut_walk_seen();
     walk_open = 1'b0;
+    cleanup_seen();
   endfunction
 
   // Rules of the last OK re-cut that were read from their other lane copy,
@@ -719,6 +757,7 @@ class cz_ref_model;
     cz_ref_version version;
     oldest = active_serial + 1 >= history ? active_serial + 1 - history : 0;
     while (orders.first(serial) != 0 && serial < oldest) orders.delete(serial);
+    while (epoch_spares.first(serial) != 0 && serial < oldest) epoch_spares.delete(serial);
     while (retired.size() > 0 && retired[0].end_epoch <= oldest) begin
       version = retired.pop_front();
       found = buckets[version.bucket].versions.find_first_index(item) with (item == version);
@@ -727,6 +766,19 @@ class cz_ref_model;
       versions_all.delete(version.serial);
       found = damaged.find_first_index(item) with (item == version);
       if (found.size() > 0) damaged.delete(found[0]);
+    end
+  endfunction
+
+  // A batch write of a location. It writes the leaf's visibility word in
+  // both lane copies before the commit, at a time the ports do not show.
+  protected function void touch(location_t location);
+    batch_touched.push_back(location);
+    if (location.overflow) return;
+    foreach (visibility_errors[index]) begin
+      if (visibility_errors[index].tree == location.tree && visibility_errors[index].leaf == location.leaf) begin
+        visibility_errors[index].batch_write = 1'b1;
+        visibility_write_due(visibility_errors[index]);
+      end
     end
   endfunction
 
@@ -948,7 +1000,7 @@ class cz_ref_model;
     current[rule.rule_id] = version;
     if (current.size() > live_peak) live_peak = current.size();
     set_building(location, 1'b1);
-    batch_touched.push_back(location);
+    touch(location);
     completion.placed = 1'b1;
     completion.location = location;
     return STATUS_OK;
@@ -957,7 +1009,7 @@ class cz_ref_model;
   protected function void remove(cz_ref_version version);
     set_building(version.location, 1'b0);
     batch_freed.push_back(version.action_entry);
-    batch_touched.push_back(version.location);
+    touch(version.location);
     version.end_epoch = active_serial + 1;
     order_remove(orders[active_serial + 1], version);
     retired.push_back(version);
@@ -982,7 +1034,7 @@ class cz_ref_model;
     version.action_entry = take_entry();
     written(version);
     set_building(location, 1'b1);
-    batch_touched.push_back(location);
+    touch(location);
     remove(current[rule.rule_id]);
     current[rule.rule_id] = version;
     completion.placed = 1'b1;
@@ -994,6 +1046,10 @@ class cz_ref_model;
   // the batch log already names, so settling the logged locations has the
   // same effect on the planes and leaf counters
   protected function void commit();
+    bit          walked;
+    int unsigned home;
+    walked = recut_pending;
+    home = spare_of(active_serial);
     walk_open = 1'b0;
     if (recut_pending) begin
       recut_pending = 1'b0;
@@ -1003,7 +1059,9 @@ class cz_ref_model;
     batch_touched.delete();
     release_entries();
     batch_commands = 0;
+    commit_visibility(walked, spare, home);
     active_serial++;
+    epoch_spares[active_serial] = spare;
     open_order();
     purge_retired();
   endfunction
@@ -1053,9 +1111,9 @@ class cz_ref_model;
     version.action_entry = old_version.action_entry;
     written(version);
     set_building(location, 1'b1);
-    batch_touched.push_back(location);
+    touch(location);
     set_building(old_version.location, 1'b0);
-    batch_touched.push_back(old_version.location);
+    touch(old_version.location);
     old_version.end_epoch = active_serial + 1;
     order_remove(orders[active_serial + 1], old_version);
     retired.push_back(old_version);
@@ -1217,7 +1275,172 @@ class cz_ref_model;
       location = damaged[index].location;
       if (key_leaf(key, damaged[index].tree_cut[profile]) == location.leaf) return 1'b1;
     end
-    return 1'b0;
+    return visibility_read_fails(lane, serial, key, profile);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Leaf visibility errors
+
+  // Spare of an epoch by its serial. A commit of an OK re-cut makes the re-cut
+  // tree the spare of the epoch it starts, and every other commit keeps it.
+  protected function int unsigned spare_of(int unsigned serial);
+    if (epoch_spares.exists(serial)) return epoch_spares[serial];
+    return spare;
+  endfunction
+
+  protected function void visibility_write_due(cz_ref_visibility_error error);
+    if (lane_held[error.lane]) error.held = 1'b1;
+    else error.open = 1'b1;
+  endfunction
+
+  // The word of one lane copy at a leaf is uncorrectable from now on. Call
+  // this once the test knows the write that damaged it has landed and that
+  // no later write has reached it. A word damaged by a write of the open
+  // batch is written again by the cleanup after the commit. Cut the word's
+  // tree only while no lookup runs, because the ports do not show the cycle
+  // in which a tree-cut moves the lookups to other leaves.
+  function void mark_visibility_error(logic [MEMORY_ID_W-1:0] memory, int unsigned leaf);
+    cz_ref_visibility_error error;
+    int unsigned lane;
+    int unsigned tree;
+    if (memory[MEMORY_CLASS_LSB+:MEMORY_CLASS_W] != MEMORY_VISIBILITY) begin
+      $fatal(1, "cz_ref_model: memory ID 0x%0h is not a leaf visibility memory", memory);
+    end
+    lane = memory[MEMORY_LANE_BIT];
+    tree = memory[MEMORY_TREE_LSB+:TREE_W];
+    error = null;
+    foreach (visibility_errors[index]) begin
+      if (visibility_errors[index].lane == lane && visibility_errors[index].tree == tree &&
+          visibility_errors[index].leaf == leaf) error = visibility_errors[index];
+    end
+    if (error == null) begin
+      error = new();
+      error.lane = lane;
+      error.tree = tree;
+      error.leaf = leaf;
+      visibility_errors.push_back(error);
+    end
+    error.open = 1'b0;
+    error.batch_write = 1'b0;
+    error.cleanup_pending = 1'b0;
+    error.held = 1'b0;
+    error.cleanup_due = 1'b0;
+    foreach (batch_touched[index]) begin
+      if (!batch_touched[index].overflow && batch_touched[index].tree == tree && batch_touched[index].leaf == leaf) begin
+        error.cleanup_due = 1'b1;
+      end
+    end
+  endfunction
+
+  // A test holds a lane with no idle cycle in any window, so no table write
+  // lands in that lane's memories until it lets the lane go. Release the
+  // lane before its first idle cycle, because every write held back can
+  // land from then on.
+  function void hold_lane_writes(int unsigned lane);
+    lane_held[lane] = 1'b1;
+  endfunction
+
+  function void release_lane_writes(int unsigned lane);
+    lane_held[lane] = 1'b0;
+    foreach (visibility_errors[index]) begin
+      if (visibility_errors[index].lane == lane && visibility_errors[index].held) begin
+        visibility_errors[index].held = 1'b0;
+        visibility_errors[index].open = 1'b1;
+      end
+    end
+  endfunction
+
+  // At a commit every write of the batch has landed, and the cleanup of the
+  // commit before has ended. The cleanup walk of a re-cut's batch can write
+  // any leaf of the re-cut tree and of the new home.
+  protected function void commit_visibility(bit walked, int unsigned source, int unsigned home);
+    cz_ref_visibility_error kept[$];
+    foreach (visibility_errors[index]) begin
+      cz_ref_visibility_error error;
+      error = visibility_errors[index];
+      if (error.batch_write) continue;
+      if (error.cleanup_pending && !error.held) continue;
+      if (error.cleanup_due) begin
+        error.cleanup_due = 1'b0;
+        error.cleanup_pending = 1'b1;
+        visibility_write_due(error);
+      end
+      if (walked && (error.tree == source || error.tree == home)) visibility_write_due(error);
+      kept.push_back(error);
+    end
+    visibility_errors = kept;
+  endfunction
+
+  // The test has seen the cleanup of the last commit end, so its rewrites
+  // of the leaves the batch changed have landed
+  function void cleanup_seen();
+    cz_ref_visibility_error kept[$];
+    foreach (visibility_errors[index]) begin
+      if (visibility_errors[index].cleanup_pending && !visibility_errors[index].held) continue;
+      kept.push_back(visibility_errors[index]);
+    end
+    visibility_errors = kept;
+  endfunction
+
+  // Damaged words of one lane that a lookup reads under each tree's cut set
+  // for its profile: the known ones and the open ones, and whether one of
+  // them lies in a tree in service in the lookup's epoch
+  protected function void visibility_words_read(int unsigned lane, int unsigned serial, logic [KEY_W-1:0] key,
+                                                logic profile, output int unsigned known, output int unsigned open,
+                                                output bit known_in_service, output bit open_in_service);
+    known = 0;
+    open = 0;
+    known_in_service = 1'b0;
+    open_in_service = 1'b0;
+    foreach (visibility_errors[index]) begin
+      cz_ref_visibility_error error;
+      bit                     service;
+      error = visibility_errors[index];
+      if (error.lane != lane || key_leaf(key, cuts[error.tree][profile]) != error.leaf) continue;
+      service = error.tree != spare_of(serial);
+      if (error.open) begin
+        open++;
+        if (service) open_in_service = 1'b1;
+      end else begin
+        known++;
+        if (service) known_in_service = 1'b1;
+      end
+    end
+  endfunction
+
+  protected function bit visibility_read_fails(int unsigned lane, int unsigned serial, logic [KEY_W-1:0] key,
+                                               logic profile);
+    int unsigned known;
+    int unsigned open;
+    bit          known_in_service;
+    bit          open_in_service;
+    visibility_words_read(lane, serial, key, profile, known, open, known_in_service, open_in_service);
+    return known_in_service;
+  endfunction
+
+  // Count the reads of damaged visibility words by one lookup. Returns 1 when
+  // the result hangs on an open word of a tree in service.
+  function bit note_visibility_reads(int unsigned lane, int unsigned epoch, logic [KEY_W-1:0] key, logic profile);
+    int unsigned known;
+    int unsigned open;
+    bit          known_in_service;
+    bit          open_in_service;
+    if (visibility_errors.size() == 0) return 1'b0;
+    visibility_words_read(lane, epoch_serial(epoch), key, profile, known, open, known_in_service, open_in_service);
+    visibility_reads_known += known;
+    visibility_reads_open += open;
+    return open_in_service;
+  endfunction
+
+  // Lookup reads of damaged visibility words since reset. Each known read
+  // adds 1 to ECC_UNCORRECTABLE unless the lookup reads a bad slot word of
+  // the same tree and lane with it, and an open read may or may not.
+  function longint unsigned visibility_error_reads();
+    return visibility_reads_known;
+  endfunction
+
+  function longint unsigned visibility_open_reads();
+    return visibility_reads_open;
   endfunction
 
   // Expected completion of the next command in ring order

@@ -8,9 +8,10 @@ class cz_error_policy;
   endfunction
 endclass
 
-// Fail results of slot words the model knows to be uncorrectable, in the
-// lane copy a lookup reads. Tests tell the model of each slot bank error
-// through arm_slot_error or mark_slot_error.
+// Fail results of slot words and leaf visibility words the model knows to be
+// uncorrectable, in the lane copy a lookup reads. Tests tell the model of
+// each slot bank error through arm_slot_error or mark_slot_error, and of each
+// leaf visibility error through mark_visibility_error.
 class cz_slot_error_policy extends cz_error_policy;
   cz_ref_model model;
   cz_error_policy other;
@@ -88,6 +89,10 @@ class cz_scoreboard;
   // answers that differed from its search
   longint unsigned     index_checks;
   longint unsigned     index_disagreements;
+
+  // Lookups whose result hangs on a leaf visibility word that the model
+  // holds as open
+  longint unsigned     open_results;
 
   // Lookups a reset dropped without a compare: those whose result had not
   // returned, and those whose result returned before the model reached
@@ -201,6 +206,14 @@ class cz_scoreboard;
         cz_tb_log::seed, record.lane, record.cycle, record.epoch, record.profile, record.key, hit,
         rule_id, action, counter_index, index_hit, index_rule_id, index_action,
         index_counter_index));
+    end
+
+    // The test must keep lookups away from a damaged word while a write to it may land
+    if (model.note_visibility_reads(record.lane, record.epoch, record.key, record.profile)) begin
+      open_results++;
+      cz_tb_log::error($sformatf(
+        "seed %0d lane %0d lookup of cycle %0d epoch %0d profile %0d key 0x%0h: reads a damaged leaf visibility word of a tree in service while a write to it may land, so its result cannot be predicted",
+        cz_tb_log::seed, record.lane, record.cycle, record.epoch, record.profile, record.key));
     end
 
     record.resolved = 1;

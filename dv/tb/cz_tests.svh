@@ -7190,6 +7190,7 @@ function automatic cz_test create_test(string name, cz_tb_env env);
     "recut_unreadable": begin cz_test_recut_unreadable test = new(env, name); return test; end
     "recut_after_stop": begin cz_test_recut_after_stop test = new(env, name); return test; end
     "recut_fatal_drain": begin cz_test_recut_fatal_drain test = new(env, name); return test; end
+    "spare_visibility_uncorrectable": begin cz_test_spare_visibility_uncorrectable test = new(env, name); return test; end
     default: return null;
   endcase
 endfunction

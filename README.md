@@ -231,8 +231,8 @@ WC and BC corners.
 | `cz_tree_index` | pass, routed with 0 DRC, commit `bd64dd2` | +463.3 ps, +1097.2 ps | +82.9 ps, +10.5 ps | `make pnr-release`, `make pnr-check` |
 | `cz_bucket_bank_group` | pass, routed with 0 DRC, commit `bd64dd2` | +15.4 ps, +301.4 ps | +75.3 ps, +6.7 ps | `make pnr-release`, `make pnr-check` |
 | `cz_bucket_control` | pass, routed with 0 DRC, commit `bd64dd2` | +8.2 ps, +301.8 ps | +49.4 ps, +13.2 ps | `make pnr-release`, `make pnr-check` |
-| `cz_epoch_ctrl` | pass, routed with 0 DRC, commit `bd64dd2`, second attempt (the first was killed in detailed routing by the OOM killer) | +43.5 ps, +311.1 ps | +135.0 ps, +48.3 ps | `make pnr-release`, `make pnr-check` |
-| `cz_result_resolver` | pass, routed with 0 DRC, commit `0992957` | +454.6 ps, +1084.7 ps | +99.1 ps, +20.2 ps | `make pnr-release`, `make pnr-check` |
+| `cz_epoch_ctrl` | pass, routed with 0 DRC, commit `723af8f` | +49.4 ps, +312.8 ps | +131.4 ps, +53.1 ps | `make pnr-release`, `make pnr-check` |
+| `cz_result_resolver` | pass, routed with 0 DRC, commit `723af8f` | +584.0 ps, +1135.3 ps | +95.0 ps, +14.1 ps | `make pnr-release`, `make pnr-check` |
 | `cz_overflow_group` | pass, routed with 0 DRC, commit `f5237fc` | +429.8 ps, +1108.5 ps | +49.4 ps, +22.2 ps | `make pnr-release`, `make pnr-check` |
 | `cz_placement` | pass, routed with 0 DRC, commit `0992957` | +317.7 ps, +1023.7 ps | +51.8 ps, +14.4 ps | `make pnr-release`, `make pnr-check` |
 | `cz_update_back` | pass, routed with 0 DRC, commit `f47edd2`, second attempt (the first, on commit `eb999ff`, missed WC setup by 114.4 ps on a feedthrough, fixed in the RTL) | +49.7 ps, +321.4 ps | +42.1 ps, +8.3 ps | `make pnr-release`, `make pnr-check` |
