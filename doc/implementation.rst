@@ -1036,29 +1036,26 @@ a path from one unit through the top's own logic into another appears
 under two pairs.
 
 The table gives the last runs of ``make synth-top`` on the 8-core, 23 GiB
-build machine. The ``min`` run is on commit ``0992957``, whose RTL differs
-from the current in the re-cut sequencer and the update back end, started
-with no unit netlist beside a layout in detailed routing. The ``default``
-runs are on the release 1.0 RTL (commit ``a9a8241``) and on commit
-``f47edd2``, whose RTL is the current RTL. The second ran in two parts
-beside layouts in detailed routing: a first run made 11 of the unit netlists
-and was stopped to free memory for a layout, and the second (24 min 52 s)
-made the other units and timed the netlist. Synthesis is the sum of the
+build machine. The ``min`` run and the second ``default`` run are on commit
+``723af8f``, the current RTL. They started together with no unit netlist,
+beside the gate-level checks, and the ``default`` run's OpenSTA step ran
+beside a ``bash .ci/run`` run. The first ``default`` run is on the release
+1.0 RTL (commit ``a9a8241``). Synthesis is the sum of the
 Yosys steps of every unit and the top's own logic, with the wall time of
 each as ``/usr/bin/time`` gives it. OpenSTA memory is the peak resident size
 that ``/usr/bin/time`` reports.
 
 ===============================  ======================  ======================  ======================
-figure                           ``min``, ``0992957``    ``default``, release    ``default``, ``f47edd2``
+figure                           ``min``, ``723af8f``    ``default``, release    ``default``, ``723af8f``
 ===============================  ======================  ======================  ======================
-cells (of them macros)           1,145,921 (719)         2,319,958 (1,199)       2,877,586 (1,343)
-flops                            169,710                 312,343                 380,244
+cells (of them macros)           1,146,517 (719)         2,319,958 (1,199)       2,877,674 (1,343)
+flops                            169,738                 312,343                 380,274
 unit instances                   84                      137                     156
 cells of the top's own logic     37,895                  15,461                  75,919
-synthesis, all units             855 s                   1,570 s                 1,384 s
-OpenSTA                          351 s, 4.2 GiB          1,097 s, 8.3 GiB        1,019 s, 8.6 GiB
-whole run                        20 min 10 s             44 min 37 s             see below
-worst internal path              +703.6 ps               +285.7 ps               +660.2 ps
+synthesis, all units             826 s                   1,570 s                 1,061 s
+OpenSTA                          209 s, 4.2 GiB          1,097 s, 8.3 GiB        1,028 s, 9.9 GiB
+whole run                        about 17 min            44 min 37 s             about 35 min
+worst internal path              +543.4 ps               +285.7 ps               +517.3 ps
 worst path through a unit port   +659.0 ps               +390.7 ps               +659.0 ps
 worst path out of a macro        +2389.0 ps              +2389.0 ps              +2389.0 ps
 worst top input, top output      +659.0 ps, +1133.9 ps   +390.7 ps, +1178.4 ps   +659.0 ps, +1133.9 ps
@@ -1074,9 +1071,11 @@ tree into one register. A cell-by-cell attribution of a Yosys run with the
 same units as black boxes (outside the repository, not ``make synth-top``)
 put 52,079 cells in the pair select and 4,214 in the tree merge at
 ``default``, with 25,595 of the 25,762 ``AO22x1`` and ``AO32x1`` cells.
-At ``f47edd2`` the worst internal path at ``default`` runs from
+At ``f47edd2`` the worst internal path at ``default`` ran from
 ``lookup_head_q`` of the update engine's back end to the epoch
-controller, and the worst port path from ``m_axi_rvalid`` to the
+controller (+660.2 ps). At ``723af8f`` it runs in a result resolver from
+``init_done`` to ``read_address_s1`` (+517.3 ps), a path that the tree
+mask does not reach, and the worst port path from ``m_axi_rvalid`` to the
 descriptor buffer count.
 
 No path misses the 3.0 ns clock and no endpoint comes within 100 ps of it
@@ -1092,11 +1091,13 @@ the worst internal path ran in the resolver from the write queue's
 ``count_q[1]`` to ``read_address_s1`` (+556.9 ps) and the worst path
 through a unit port from ``m_axi_rdata`` to the descriptor buffer's
 register files (+942.7 ps). The worst path out of a macro runs from a hit counter register
-file to its read decode. At ``min`` on commit ``0992957`` the worst internal
-path runs in the update front end from the directory's read decode to its
-``read_address_q`` (+703.6 ps), the worst path between two units from the
-update back end's ``lookup_head_q`` into the epoch controller (+971.7 ps),
-and every other path between units has more than 1,300 ps.
+file to its read decode. At ``min`` on commit ``723af8f`` the worst internal
+path runs in the result resolver from the priority tree's delayed error
+flag to ``read_address_s1`` (+543.4 ps), the worst path between two units
+from the update back end's ``lookup_head_q`` into the epoch controller
+(+807.4 ps), and every other path between units has more than 1,300 ps.
+The path from the epoch controller's ``tree_in_service`` flops through the
+resolver's tree mask into its priority tree has +2330.9 ps.
 
 The worst slack through the ports of each unit, with ``min`` on commit
 ``0992957`` and ``default`` on commit ``a24fa15``, before the re-cut:
@@ -1214,28 +1215,27 @@ The units and their synthesis, with the Yosys time of each at ``min`` and
 unit                       instances  cells, min      time    cells, default  time
                            (default)
 =========================  =========  ==============  ======  ==============  ======
-top's own logic            1          37,895          57 s    15,481          123 s
-``cz_key_intake``          2          1,185           5 s     1,185           10 s
-``cz_tree_index``          2          12,547          19 s    24,062          79 s
-``cz_priority_tree``       2          1,734           5 s     5,811           24 s
-``cz_bucket_bank_group``   64         19,933 (4)      47 s    20,470 (8)      108 s
-``cz_overflow_group``      16         27,599          48 s    27,599          100 s
+top's own logic            1          37,895          70 s    15,481          123 s
+``cz_key_intake``          2          1,185           6 s     1,185           10 s
+``cz_tree_index``          2          12,547          20 s    24,062          79 s
+``cz_priority_tree``       2          1,734           7 s     5,811           24 s
+``cz_bucket_bank_group``   64         19,933 (4)      52 s    20,470 (8)      108 s
+``cz_overflow_group``      16         27,599          62 s    27,599          100 s
 ``cz_bucket_control``      8          23,020          23 s    20,355 (4)      33 s
-``cz_completion_writer``   1          14,237          19 s    12,966          37 s
-``cz_descriptor_reader``   1          44,931 (13)     86 s    44,881 (13)     175 s
-``cz_regs``                1          6,278           16 s    6,470           27 s
-``cz_result_resolver``     2          9,218 (27)      11 s    9,824 (27)      24 s
-``cz_epoch_ctrl``          1          30,293 (12)     66 s    15,044 (28)     74 s
-``cz_update_front``        1          63,516 (32)     79 s    45,449 (32)     82 s
-``cz_placement``           1          38,293          137 s   51,214 (16)     243 s
-``cz_update_back``         1          44,933          140 s   53,276          159 s
-``cz_update_recut``        1          19,685          62 s    not recorded
-``cz_hit_counter_bank``    2          8,898           26 s    8,995           29 s
-``cz_hit_counter_group``   32         1,621 (16)      9 s     1,621 (16)      12 s
+``cz_completion_writer``   1          14,237          26 s    12,966          37 s
+``cz_descriptor_reader``   1          44,931 (13)     120 s   44,881 (13)     175 s
+``cz_regs``                1          6,278           21 s    6,470           27 s
+``cz_result_resolver``     2          9,202 (27)      16 s    9,824 (27)      24 s
+``cz_epoch_ctrl``          1          30,750 (12)     95 s    15,044 (28)     74 s
+``cz_update_front``        1          63,516 (32)     78 s    45,449 (32)     82 s
+``cz_placement``           1          38,293          80 s    51,214 (16)     243 s
+``cz_update_back``         1          45,204          103 s   53,276          159 s
+``cz_update_recut``        1          19,585          26 s    not recorded
+``cz_hit_counter_bank``    2          8,898           15 s    8,995           29 s
+``cz_hit_counter_group``   32         1,621 (16)      6 s     1,621 (16)      12 s
 =========================  =========  ==============  ======  ==============  ======
 
-The ``min`` columns are from commit ``0992957``, whose RTL differs from the
-current in the re-cut sequencer and the update back end, and the ``default``
-columns from ``a24fa15``, before the re-cut. The unit figures of the
+The ``min`` columns are from commit ``723af8f``, the current RTL, and the
+``default`` columns from ``a24fa15``, before the re-cut. The unit figures of the
 ``default`` run on commit ``f47edd2`` were not recorded here. The times vary
 with the load of the shared machine.

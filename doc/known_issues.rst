@@ -486,11 +486,9 @@ Physical
 
 - A flat ``make synth`` of the whole design does not finish on the build
   machine, so the whole design is timed from its linked unit netlists
-  (``make synth-top``), where no path misses 3.0 ns at ``default`` on commit
-  ``f47edd2`` (+660.2 ps worst internal path) and at ``min`` on commit
-  ``0992957`` (+703.6 ps), whose RTL differs from the current in the re-cut
-  sequencer and the update back end. The whole design has not been timed at
-  ``max``.
+  (``make synth-top``), where no path misses 3.0 ns at ``default`` or at
+  ``min`` on commit ``723af8f`` (+517.3 ps and +543.4 ps worst internal
+  path). The whole design has not been timed at ``max``.
 - The top's own logic grew from 15,481 to 75,919 cells at ``default`` with
   the re-cut (``make synth-top``, commit ``f47edd2``), almost all of it in
   the return path of re-cut reads (Implementation, Top-level timing), and
@@ -524,7 +522,7 @@ Physical
   worst internal path of the whole design (+285.7 ps at ``default`` and
   +293.7 ps at ``min``, ``make synth-top``). That net no longer reaches
   the write data pins, and the worst internal path at ``default`` has
-  +660.2 ps on commit ``f47edd2``. Keeping
+  +517.3 ps on commit ``723af8f``. Keeping
   the HB cells out of synthesis alone has not been tried.
 - ``cz_bucket_bank_group`` at the maximum build had +15.7 ps on a port path
   (``make synth SYNTH_TOP=cz_bucket_bank_group SYNTH_BUILD=max``, commit
@@ -606,11 +604,11 @@ Physical
 - The gate-level checks cover only the ``min`` build and one random mix
   (seed 2202, 200 commands), because no other build has been synthesized at
   gate level. ``make gate-reset`` and ``make gate-test`` pass on commit
-  ``f47edd2``.
+  ``723af8f``.
 - ``make gate-test`` links the ten largest units as Verilator libraries
   (``--lib-create``), whose wrappers pass values across the unit boundaries
   on clock, reset and input changes instead of in one scheduled model. The
-  random mix on the netlist of commit ``f47edd2`` ends at cycle 38,717 with
+  random mix on the netlist of commit ``723af8f`` ends at cycle 38,717 with
   9,258 lookups and 211 completions checked, the same as the plain RTL
   build of that commit.
 - The SDC's port delays (1,200 ps maximum, and a hold budget of 50 ps

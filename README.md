@@ -247,7 +247,7 @@ and Implementation, Layout results, gives the die, wall time and memory of
 each.
 
 The gate-level checks run on the netlist of the whole design at the minimum
-build (1,165,918 cells, `make gate-synth`, commit `f47edd2`). `make
+build (1,175,039 cells, `make gate-synth`, commit `723af8f`). `make
 gate-reset` passes (every control output known for 200 cycles after reset
 from X, in Icarus), and `make gate-test` passes (the random mix with seed
 2202 and 200 commands, 9,258 lookups and 211 completions checked against
@@ -266,8 +266,8 @@ synthesized.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,877,586 cells (1,343 macros), worst internal path +660.2 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `f47edd2` | `make synth-top` |
-| the same at the minimum build | no path misses 3.0 ns | 1,145,921 cells (719 macros), worst internal path +703.6 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `0992957` | `make synth-top SYNTH_BUILD=min` |
+| whole design at the default build, synthesized unit by unit, linked and timed in one run at the slow corner with an ideal clock | no path misses 3.0 ns | 2,877,674 cells (1,343 macros), worst internal path +517.3 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `723af8f` | `make synth-top` |
+| the same at the minimum build | no path misses 3.0 ns | 1,146,517 cells (719 macros), worst internal path +543.4 ps, worst path through a unit port +659.0 ps, no endpoint within 100 ps, commit `723af8f` | `make synth-top SYNTH_BUILD=min` |
 
 ## Known issues
 
