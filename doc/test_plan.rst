@@ -1367,10 +1367,7 @@ fatal ends did not wait for move results, the minimum-build run stopped on
 repeated on that copy.
 
 Every run of the table passes in the regression of ``bash .ci/run`` on
-commit ``ada8c3e``, ``recut_max`` included. ``recut_fatal_drain`` was added
-later and has been run only through ``make test-top-recut_fatal_drain``.
-``spare_visibility_uncorrectable`` was added after it and has been run only
-in the two runs that ``make test-top-spare_visibility_uncorrectable`` starts.
+commit ``ea78043``, ``recut_max`` included.
 
 Specification rules without stimulus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
