@@ -109,6 +109,13 @@ Verification
   test-top-recut_time``, run by hand). The listed runs check SCRUB_INTERVAL
   0 only, and intervals 16 to 256 were checked against the bound by hand
   runs at both builds, not in CI.
+- No test reads an uncorrectable visibility word of the tree that a re-cut
+  takes out of service, in the epochs from that re-cut's commit on.
+  ``spare_visibility_uncorrectable`` plants its errors in the spare at rest
+  and in the spare while a re-cut fills it, and the word it damages in the
+  new home is rewritten before that tree leaves service again. The case
+  uses the same mask as the spare at rest, and ``cz_tree_service_checker``
+  checks that mask at every flip, but no lookup result checks it there.
 - ``spare_visibility_uncorrectable`` holds one lane busy in every cycle so
   that no table write can replace a damaged visibility word, which breaks
   the idle rule. Both of its runs therefore turn the idle-rule checkers off

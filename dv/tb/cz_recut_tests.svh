@@ -2399,8 +2399,8 @@ class cz_test_recut_fatal_drain extends cz_recut_test;
 endclass
 
 // A double-bit error in a leaf visibility word of a tree out of service: the
-// spare at rest, the spare while a re-cut fills it, and the re-cut tree after
-// the commit that takes it out of service. Lookups of both lanes read the
+// spare at rest and the spare while a re-cut fills it, once in each of the
+// two trees that take turns as the spare. Lookups of both lanes read the
 // word, none may fail, and ECC_UNCORRECTABLE must count every read on the
 // damaged lane. Each tree then enters service with the word still bad, its
 // lane held with no idle cycle, and that lane's lookups of the leaf fail.
@@ -2697,10 +2697,10 @@ class cz_test_spare_visibility_uncorrectable extends cz_recut_test;
     logged_leaf = moved_leaf;
     env.model.mark_visibility_error(logged_memory, moved_leaf);
 
-    // Tree 0 stays out of service until the commit
+    // Tree 0, now the spare, stays out of service until the commit
     keys.avoid = 0;
-    window(WINDOW, "re-cut tree damaged while it is filled");
-    check_counts("re-cut tree out of service", 1'b0);
+    window(WINDOW, "tree 0 damaged while it is filled");
+    check_counts("tree 0 out of service while it is filled", 1'b0);
 
     // Commit with the other lane held, so tree 0 enters service with the word bad
     hold_lane(other);
