@@ -112,9 +112,52 @@ def check_top(pnr_dir, build, top):
     return verdict
 
 
+def glue_cells(stat_file, units):
+    """Cells of the top's own logic, outside every layout top."""
+    problems = []
+    counts = {}
+    if not stat_file.is_file():
+        problems.append(f"missing {stat_file}")
+    else:
+        # The cell list follows the cell count of the module
+        section = False
+        listing = False
+        for line in stat_file.read_text(errors="replace").splitlines():
+            fields = line.split()
+            if fields[:1] == ["==="]:
+                section = fields[1:2] == ["cz_acl_top"]
+                listing = False
+            elif section and len(fields) == 3 and fields[0].isdigit():
+                if fields[2] == "cells":
+                    listing = True
+                elif listing:
+                    counts[fields[2]] = counts.get(fields[2], 0) + int(fields[0])
+            elif listing:
+                listing = False
+        if not counts:
+            problems.append(f"no cell list of cz_acl_top in {stat_file}")
+
+    # Tie cells only strap unit inputs, which are ports of the unit layouts
+    missing = [unit for unit in units if unit not in counts]
+    problems += [f"no instance of {unit} in {stat_file}" for unit in missing]
+    logic = {cell: count for cell, count in counts.items() if cell not in units and not cell.startswith("TIE")}
+    total = sum(logic.values())
+    flops = sum(count for cell, count in logic.items() if cell.startswith("DFF"))
+    print(f"pnr-check: top's own logic outside the layout tops: {total} cells, {flops} flops")
+    for cell, count in sorted(logic.items(), key=lambda item: -item[1])[:10]:
+        print(f"pnr-check:   {count:>8} {cell}")
+    for problem in problems:
+        print(f"pnr-check:   {problem}")
+    verdict = total == 0 and not problems
+    print(f"pnr-check: coverage: {'PASS' if verdict else 'FAIL'}")
+    return 0 if verdict else 1
+
+
 def main():
+    if len(sys.argv) >= 3 and sys.argv[1] == "--glue":
+        return glue_cells(Path(sys.argv[2]), sys.argv[3:])
     if len(sys.argv) < 4:
-        print("usage: pnr_check.py <pnr dir> <build> <top>...")
+        print("usage: pnr_check.py <pnr dir> <build> <top>... | --glue <synth_stat.txt> <unit>...")
         return 2
     pnr_dir = Path(sys.argv[1])
     build = sys.argv[2]

@@ -2,25 +2,31 @@
 #
 # The whole design is past 40,000 cells even at the minimum build, because the
 # rule directory, the action tables, the counter banks and the free list are
-# sized by the rule count and not by TREES, LEAVES, SLOTS or OVERFLOW. The
-# release flow therefore lays out the units one at a time at the minimum
-# build (TREES 2, LEAVES 64, SLOTS 8, OVERFLOW 32), from this config and SDC
-# (make pnr-release), and make pnr-check reads their reports. make synth
-# synthesizes and times one top flat, and make synth-top times the whole
-# design from one netlist per unit (below). Pick another top or build with,
+# sized by the rule count and not by TREES, LEAVES, SLOTS or OVERFLOW. It is
+# therefore synthesized and laid out unit by unit, from one config and SDC.
+#
+#   make synth   synthesizes every unit of PNR_UNITS and the top's own logic
+#                at the default build, links them into one netlist and times
+#                it at the slow corner (make synth-top, below)
+#   make pnr     lays out every unit of PNR_UNITS at the minimum build (TREES
+#                2, LEAVES 64, SLOTS 8, OVERFLOW 32), checks each layout,
+#                runs the gate-level checks and checks that no logic is left
+#                outside the layout tops
+#
+# Each fails when a check fails. Pick one top, another build or a stage with,
 # for example:
 #
-#   make pnr PNR_TOP=cz_overflow_group
-#   make synth SYNTH_TOP=cz_overflow_array SYNTH_BUILD=max
+#   make synth SYNTH_TOP=cz_overflow_group SYNTH_BUILD=max
 #   make synth-top SYNTH_BUILD=min
+#   make pnr PNR_TOP=cz_regs PNR_STAGE=grt
 
 ORFS_MAKEFILE = $(FLOW_HOME)/Makefile
 SYN_CONFIG = $(abspath syn/config.mk)
 SYN_ROOT = $(abspath .)
 
-SYNTH_TOP ?= cz_acl_top
+SYNTH_TOP ?=
 SYNTH_BUILD ?= default
-PNR_TOP ?= cz_acl_top
+PNR_TOP ?=
 PNR_BUILD ?= min
 SYNTH_DIR ?= $(abspath $(BUILD))/synth
 PNR_DIR ?= $(abspath $(BUILD))/pnr
@@ -58,8 +64,8 @@ TOP_PARAMETERS_cz_epoch_ctrl = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_regs = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_placement = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_update_recut = TREES LEAVES SLOTS
-LAYOUT_TOPS = cz_acl_top cz_bucket_match cz_overflow_array $(PNR_UNITS)
-SYNTH_TOPS = $(LAYOUT_TOPS) cz_update_engine cz_hit_counters cz_ring_fetch
+LAYOUT_TOPS = $(PNR_UNITS)
+SYNTH_TOPS = $(LAYOUT_TOPS) cz_bucket_match cz_overflow_array cz_update_engine cz_hit_counters cz_ring_fetch
 
 # The overflow reduction takes one input per group of eight entries and
 # reaches the resolve stage six cycles after the group trees
@@ -80,14 +86,21 @@ check_top = $(if $(filter $(1),$(3)),,$(error syn: FAIL, $(1) is not one of $(3)
 orfs = $(MAKE) -C $(1) -f $(ORFS_MAKEFILE) DESIGN_CONFIG=$(SYN_CONFIG) \
   CZ_ROOT=$(SYN_ROOT) CZ_TOP=$(2) CZ_PARAMS="$(call top_params,$(2),$(3))" FLOW_VARIANT=$(3)
 
-.PHONY: synth pnr pnr-release pnr-check flow-home
+.PHONY: synth synth-unit pnr pnr-unit pnr-release pnr-check pnr-coverage flow-home
 
 flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(ORFS_MAKEFILE)" || \
 	  { echo "syn: FAIL, FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
 
-# Synthesize one top and time it at the slow corner
-synth: flow-home
+# Synthesize and time the whole design, or one top with SYNTH_TOP
+ifeq ($(strip $(SYNTH_TOP)),)
+synth: synth-top
+else
+synth: synth-unit
+endif
+
+# Synthesize one top flat and time it at the slow corner
+synth-unit: flow-home
 	$(call check_top,$(SYNTH_TOP),$(SYNTH_BUILD),$(SYNTH_TOPS))
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: $(SYNTH_TOP), build $(SYNTH_BUILD), $(call top_params,$(SYNTH_TOP),$(SYNTH_BUILD))"
@@ -105,14 +118,33 @@ synth: flow-home
 
 # Lay out one top to a routed, checked design. PNR_STAGE stops the flow after
 # an ORFS stage (synth, floorplan, place, cts, grt, route); a later make pnr
-# of the same top goes on from there.
+# of the same top goes on from there. A whole run ends in make pnr-check
+# unless PNR_CHECK is empty.
 PNR_STAGE ?=
-pnr: flow-home
+PNR_CHECK ?= yes
+pnr-unit: flow-home
 	$(call check_top,$(PNR_TOP),$(PNR_BUILD),$(LAYOUT_TOPS))
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr: $(PNR_TOP), build $(PNR_BUILD), $(call top_params,$(PNR_TOP),$(PNR_BUILD)) $(PNR_STAGE)"
 	$(call orfs,$(PNR_DIR),$(PNR_TOP),$(PNR_BUILD)) $(PNR_STAGE)
 	@echo "pnr: reports in $(PNR_DIR)/reports/asap7/$(PNR_TOP)/$(PNR_BUILD)"
+	$(if $(PNR_STAGE)$(if $(PNR_CHECK),,no),,@$(MAKE) --no-print-directory pnr-check PNR_CHECK_TOPS=$(PNR_TOP))
+
+# Lay out and check every unit, run the gate-level checks and check that
+# every cell of the design lies in a layout top, or lay out one top with
+# PNR_TOP. A failing step fails the target once the others have run.
+ifeq ($(strip $(PNR_TOP)),)
+pnr: flow-home
+	@failed=""; \
+	$(MAKE) --no-print-directory pnr-release PNR_BUILD=min || failed="$$failed layout"; \
+	$(MAKE) --no-print-directory gate-reset || failed="$$failed gate-reset"; \
+	$(MAKE) --no-print-directory gate-test || failed="$$failed gate-test"; \
+	$(MAKE) --no-print-directory pnr-coverage || failed="$$failed coverage"; \
+	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; \
+	echo "pnr: PASS, $(words $(PNR_UNITS)) layout tops, gate-level checks and coverage"
+else
+pnr: pnr-unit
+endif
 
 # Lay out every release top in turn from clean stage folders, then check
 # them all. A top whose flow stops fails the target once the others have
@@ -122,7 +154,7 @@ pnr-release: flow-home
 	  echo "pnr-release: $$unit, $(available_memory)"; \
 	  rm -rf $(foreach stage,logs results reports objects,$(PNR_DIR)/$(stage)/asap7/$$unit/min); \
 	  /usr/bin/time -f "pnr-release: $$unit wall %e s, peak %M KiB" \
-	    $(MAKE) --no-print-directory pnr PNR_TOP=$$unit PNR_BUILD=min || \
+	    $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit PNR_BUILD=min PNR_CHECK= || \
 	    { echo "pnr-release: FAIL, the flow stopped on $$unit"; failed="$$failed $$unit"; }; \
 	done; \
 	$(MAKE) --no-print-directory pnr-check PNR_BUILD=min PNR_CHECK_TOPS="$(PNR_UNITS)" || failed="$$failed check"; \
@@ -132,6 +164,13 @@ pnr-release: flow-home
 # Routing, DRC and per-corner slack of every layout top, from the ORFS reports
 pnr-check:
 	python3 syn/pnr_check.py $(PNR_DIR) $(PNR_BUILD) $(PNR_CHECK_TOPS)
+
+# Check that the layout tops hold every cell of the design, from the top's
+# own logic synthesized with every unit as a black box (make synth-top)
+pnr-coverage: flow-home
+	$(MAKE) --no-print-directory synth-top-glue SYNTH_BUILD=$(PNR_BUILD)
+	python3 syn/pnr_check.py --glue \
+	  $(abspath $(BUILD))/synth-top/$(PNR_BUILD)/orfs/reports/asap7/cz_acl_top/$(PNR_BUILD)/synth_stat.txt $(PNR_UNITS)
 
 # Gate-level checks of the minimum-build top (outside CI)
 #
@@ -296,9 +335,9 @@ top_yosys = TMPDIR=/tmp TERM=$${TERM:-dumb} /usr/bin/time -o $(TOP_SYNTH_DIR)/lo
   echo "synth-top: FAIL, Yosys on $(1), see $(TOP_SYNTH_DIR)/logs/$(1).log"; exit 1; }; \
   cat $(TOP_SYNTH_DIR)/logs/$(1).time
 
-.PHONY: synth-top synth-top-netlist
+.PHONY: synth-top synth-top-netlist synth-top-glue
 
-ifneq ($(filter synth-top synth-top-netlist,$(MAKECMDGOALS)),)
+ifneq ($(filter synth-top synth-top-netlist $(if $(strip $(SYNTH_TOP)),,synth),$(MAKECMDGOALS)),)
 -include $(TOP_UNITS:%=$(TOP_SYNTH_DIR)/units/%.d)
 endif
 
@@ -337,6 +376,8 @@ $(TOP_LINKED): $(TOP_GLUE) $(TOP_UNIT_NETLISTS)
 	cat $^ > $@
 
 synth-top-netlist: flow-home $(TOP_LINKED)
+
+synth-top-glue: flow-home $(TOP_GLUE)
 
 # Time the linked netlist at the slow corner
 synth-top: synth-top-netlist

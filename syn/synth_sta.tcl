@@ -15,23 +15,14 @@ link_design $::env(CZ_TOP)
 read_sdc $::env(CZ_SDC)
 
 # Before placement the reset tree is one unbuffered net, so leave the
-# asynchronous reset pins out of this report and time data pins only. The
-# whole design resets from its synchronizer, a unit from its rst_n port.
-if {$::env(CZ_TOP) eq "cz_acl_top"} {
-  set reset_nets [get_nets -hierarchical rst_sync_n]
-  if {[llength $reset_nets] == 0} {
-    puts "synth: FAIL, the internal reset net rst_sync_n is missing from the netlist"
-    exit 1
-  }
-  set_false_path -through $reset_nets
-} else {
-  set reset_ports [get_ports -quiet rst_n]
-  if {[llength $reset_ports] == 0} {
-    puts "synth: FAIL, $::env(CZ_TOP) has no rst_n port"
-    exit 1
-  }
-  set_false_path -from $reset_ports
+# asynchronous reset pins out of this report and time data pins only. A unit
+# resets from its rst_n port.
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] == 0} {
+  puts "synth: FAIL, $::env(CZ_TOP) has no rst_n port"
+  exit 1
 }
+set_false_path -from $reset_ports
 
 # Report port paths apart from internal ones, because a unit's ports carry
 # the block's port budgets and not the budget of its neighbour units
@@ -71,3 +62,15 @@ foreach {kind group from to} [list internal clk $launch_points $capture_pins \
   report_checks -path_delay max -path_group $group -from $from -to $to -group_path_count 1 -format summary \
     -digits 1
 }
+
+# Judge the setup slack
+set worst [worst_slack -max]
+if {$worst >= 1e29} {
+  puts "synth: FAIL, no timed path"
+  exit 1
+}
+if {$worst < 0.0} {
+  puts [format "synth: FAIL, worst setup slack %.1f ps" $worst]
+  exit 1
+}
+puts [format "synth: PASS, worst setup slack %+.1f ps" $worst]

@@ -233,3 +233,15 @@ foreach group {clk inputs outputs feedthrough} {
   puts "synth-top: worst path, group $group"
   report_checks -path_delay max -path_group $group -group_path_count 1 -format summary -digits 1
 }
+
+# Judge the setup slack of the whole design
+set worst [worst_slack -max]
+if {$worst >= 1e29} {
+  puts "synth-top: FAIL, no timed path"
+  exit 1
+}
+if {$worst < 0.0} {
+  puts [format "synth-top: FAIL, worst setup slack %.1f ps" $worst]
+  exit 1
+}
+puts [format "synth-top: PASS, worst setup slack %+.1f ps" $worst]
