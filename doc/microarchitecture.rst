@@ -951,12 +951,15 @@ to about 32 cycles per rule.
 Hit counters
 ------------
 
-``cz_hit_counters`` holds the host side of the counters and, for each lane,
-one ``cz_hit_counter_bank`` with the 16 ``cz_hit_counter_group`` RAM groups
-that hold its words. It takes one request at a time from the register
-block, starts it in both banks, adds the two values they return with
-saturation and registers the sum as the response. It also merges the two
-banks' ECC reports into one per cycle in ``cz_ecc_event_merge``.
+``cz_hit_counters`` contains no logic of its own. It connects
+``cz_hit_counter_host``, the host side of the counters, to one
+``cz_hit_counter_bank`` per lane and the 16 ``cz_hit_counter_group`` RAM
+groups that hold each bank's words. The host side takes one request at a
+time from the register block, starts it in both banks, adds the two values
+they return with saturation and registers the sum as the response. It also
+merges the two banks' ECC reports into one per cycle in
+``cz_ecc_event_merge`` and reports the initialization sweep done when both
+banks have finished it.
 
 A bank is a read-modify-write pipeline over 16,384 words of 96 bits (88
 payload bits and 8 check bits). In every cycle it starts at most one

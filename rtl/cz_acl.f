@@ -29,6 +29,7 @@ rtl/cz_overflow_array.sv
 rtl/cz_result_resolver.sv
 rtl/cz_hit_counter_group.sv
 rtl/cz_hit_counter_bank.sv
+rtl/cz_hit_counter_host.sv
 rtl/cz_hit_counters.sv
 rtl/cz_update_fifo.sv
 rtl/cz_descriptor_buffer.sv

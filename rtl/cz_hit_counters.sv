@@ -27,87 +27,36 @@ module cz_hit_counters
   output ecc_event_t  ecc_event
 );
 
-  // Sum of two counter values, saturated at the field widths
-  function automatic counter_value_t counter_sum(input counter_value_t first, input counter_value_t second);
-    logic           [PACKET_COUNT_W:0] packet_sum;
-    logic           [  BYTE_COUNT_W:0] byte_sum;
-    counter_value_t                    total;
-    packet_sum = {1'b0, first.packets} + {1'b0, second.packets};
-    byte_sum = {1'b0, first.bytes} + {1'b0, second.bytes};
-    total.packets = packet_sum[PACKET_COUNT_W] ? '1 : packet_sum[PACKET_COUNT_W-1:0];
-    total.bytes = byte_sum[BYTE_COUNT_W] ? '1 : byte_sum[BYTE_COUNT_W-1:0];
-    return total;
-  endfunction
+  // Host side
+  logic                         host_bank_request_start;
+  counter_request_t             host_bank_request;
+  logic             [LANES-1:0] bank_host_request_done;
+  counter_value_t   [LANES-1:0] bank_host_request_value;
+  logic             [LANES-1:0] bank_host_init_done;
+  logic             [LANES-1:0] bank_host_inject_taken;
+  ecc_event_t       [LANES-1:0] bank_host_event;
 
-  // Initialization sweep, run by both banks in step
-  logic [LANES-1:0] bank_init_done;
-
-  assign init_done = &bank_init_done;
-
-  // Host request, one at a time
-  logic                         request_busy_q;
-  counter_request_t             request_q;
-  logic             [LANES-1:0] request_captured_q;
-  logic             [LANES-1:0] request_done;
-  counter_value_t   [LANES-1:0] request_value;
-  logic                         request_accept;
-  logic                         request_complete;
-
-  assign request_ready = init_done && !request_busy_q;
-  assign request_accept = request_valid && request_ready;
-  assign request_complete = request_busy_q && (&request_captured_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_busy_q <= 1'b0;
-      request_captured_q <= '0;
-    end else begin
-      if (request_accept) begin
-        request_busy_q <= 1'b1;
-        request_captured_q <= '0;
-      end else begin
-        if (request_complete) begin
-          request_busy_q <= 1'b0;
-        end
-        request_captured_q <= request_complete ? '0 : request_captured_q | request_done;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request_accept) begin
-      request_q <= request;
-    end
-  end
-
-  // Sum both banks for the response
-  logic           response_valid_q;
-  counter_value_t response_q;
-  counter_value_t response_sum;
-
-  assign response_sum = counter_sum(request_value[0], request_value[1]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      response_valid_q <= 1'b0;
-    end else begin
-      response_valid_q <= request_complete;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request_complete) begin
-      response_q <= response_sum;
-    end
-  end
-
-  assign response_valid = response_valid_q;
-  assign response = response_q;
+  cz_hit_counter_host u_host (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .request_valid     (request_valid),
+    .request           (request),
+    .request_ready     (request_ready),
+    .response_valid    (response_valid),
+    .response          (response),
+    .init_done         (init_done),
+    .inject_taken      (inject_taken),
+    .ecc_event         (ecc_event),
+    .bank_request_start(host_bank_request_start),
+    .bank_request      (host_bank_request),
+    .bank_request_done (bank_host_request_done),
+    .bank_request_value(bank_host_request_value),
+    .bank_init_done    (bank_host_init_done),
+    .bank_inject_taken (bank_host_inject_taken),
+    .bank_event        (bank_host_event)
+  );
 
   // One bank per lane, with its sixteen RAM groups of 1,024 words beside it
-  logic       [LANES-1:0] bank_inject_taken;
-  ecc_event_t [LANES-1:0] bank_event;
-
   for (genvar lane = 0; lane < LANES; lane++) begin : g_bank
     logic [COUNTER_GROUPS-1:0]                     bank_group_read_load_p0;
     logic [COUNTER_WORD_W-1:0]                     bank_group_read_address_p0;
@@ -123,16 +72,16 @@ module cz_hit_counters
       .hit_valid             (hit_valid[lane]),
       .hit_index             (hit_index[lane]),
       .hit_length            (hit_length[lane]),
-      .request_start         (request_accept),
-      .request               (request_q),
-      .request_done          (request_done[lane]),
-      .request_value         (request_value[lane]),
+      .request_start         (host_bank_request_start),
+      .request               (host_bank_request),
+      .request_done          (bank_host_request_done[lane]),
+      .request_value         (bank_host_request_value[lane]),
       .scrub_enable          (scrub_enable),
       .scrub_tick            (scrub_tick),
-      .init_done             (bank_init_done[lane]),
+      .init_done             (bank_host_init_done[lane]),
       .inject                (inject),
-      .inject_taken          (bank_inject_taken[lane]),
-      .ecc_event             (bank_event[lane]),
+      .inject_taken          (bank_host_inject_taken[lane]),
+      .ecc_event             (bank_host_event[lane]),
       .group_read_load_p0    (bank_group_read_load_p0),
       .group_read_address_p0 (bank_group_read_address_p0),
       .group_write_load_p5   (bank_group_write_load_p5),
@@ -157,19 +106,5 @@ module cz_hit_counters
       );
     end
   end
-
-  assign inject_taken = |bank_inject_taken;
-
-  // Merge the two banks' reports, one per cycle. A bank reports an error in a
-  // word once, because every operation writes the word back, so a count of
-  // COUNTER_INDEX_W + 1 bits holds a report for every word of the bank.
-  cz_ecc_event_merge #(
-    .WAIT_W(COUNTER_INDEX_W + 1)
-  ) u_event_merge (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .lane_event(bank_event),
-    .ecc_event (ecc_event)
-  );
 
 endmodule

@@ -39,6 +39,7 @@ UNIT_RUNS = {
     "rtl/cz_secded_encode.sv": "ecc_ram/ecc_ram_first",
     "rtl/cz_secded_decode.sv": "ecc_ram/ecc_ram_first",
     "rtl/cz_hit_counters.sv": "hit_counters/hit_counters_sum_saturation",
+    "rtl/cz_hit_counter_host.sv": "hit_counters/hit_counters_sum_saturation",
     "rtl/cz_hit_counter_bank.sv": "hit_counters/hit_counters_traffic",
     "rtl/cz_hit_counter_group.sv": "hit_counters/hit_counters_sum_saturation",
     "rtl/cz_placement.sv": "placement/placement_minimum_build",

@@ -10,6 +10,7 @@ rtl/cz_ecc_event_reg.sv
 rtl/cz_ecc_event_merge.sv
 rtl/cz_hit_counter_group.sv
 rtl/cz_hit_counter_bank.sv
+rtl/cz_hit_counter_host.sv
 rtl/cz_hit_counters.sv
 dv/checkers/cz_check_start.sv
 dv/checkers/cz_handshake_checker.sv
