@@ -39,7 +39,7 @@ PNR_DIR ?= $(abspath $(BUILD))/pnr
 # and descriptor reader, and the update engine as its front end, placement,
 # back end and re-cut sequencer. The counter group takes no build
 # parameter, and its defaults are the size the counters use.
-PNR_UNITS = cz_key_intake cz_tree_index cz_priority_tree cz_bucket_bank_group cz_overflow_group \
+PNR_UNITS = cz_key_intake cz_tree_index cz_priority_tree cz_hit_counter_host cz_bucket_bank_group cz_overflow_group \
   cz_bucket_control cz_completion_writer cz_descriptor_reader cz_regs cz_result_resolver \
   cz_epoch_ctrl cz_update_front cz_placement cz_update_back cz_update_recut cz_hit_counter_bank \
   cz_hit_counter_group
