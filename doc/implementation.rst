@@ -1066,8 +1066,9 @@ The top's own logic grew from 15,481 to 75,919 cells with the re-cut.
 Almost all of the growth is the re-cut read's return path. Each bucket
 match picks the addressed slot pair from the corrected words of every slot
 of both lanes (``recut_word`` to ``recut_data_word``, 2 x 367 bits, one
-AND-OR term per lane and slot pair), and the top merges the pairs of every
-tree into one register. A cell-by-cell attribution of a Yosys run with the
+AND-OR term per lane and slot pair), and the top merged the pairs of every
+tree into one register, which the re-cut sequencer does now. A
+cell-by-cell attribution of a Yosys run with the
 same units as black boxes (outside the repository, not ``make synth-top``)
 put 52,079 cells in the pair select and 4,214 in the tree merge at
 ``default``, with 25,595 of the 25,762 ``AO22x1`` and ``AO32x1`` cells.

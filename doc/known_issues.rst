@@ -498,14 +498,14 @@ Physical
   path). The whole design has not been timed at ``max``.
 - The top's own logic grew from 15,481 to 75,919 cells at ``default`` with
   the re-cut (``make synth-top``, commit ``f47edd2``), almost all of it in
-  the return path of re-cut reads (Implementation, Top-level timing), and
-  it grows with TREES and SLOTS, to roughly 200,000 cells at ``max`` by
-  scaling. The word registers of the bucket match and the top hold their
-  data with a load enable although the engine takes the words only under
-  their valid, which costs about 6,300 cells at ``default``, and a single
-  register stage would save about 8,300 more at one cycle less of re-cut
-  read latency. Both figures are from synthesized copies of the RTL that
-  were neither simulated nor proved. A narrower return path, such as
+  the return path of re-cut reads (Implementation, Top-level timing), and it
+  grows with TREES and SLOTS, to roughly 200,000 cells at ``max`` by
+  scaling. The word registers of the bucket match and the re-cut sequencer
+  hold their data with a load enable although the engine takes the words
+  only under their valid, which costs about 6,300 cells at ``default``, and
+  a single register stage would save about 8,300 more at one cycle less of
+  re-cut read latency. Both figures are from synthesized copies of the RTL
+  that were neither simulated nor proved. A narrower return path, such as
   reading one slot pair per bank group, has not been tried.
 - The spare tree's area has not been measured apart from the rest of the
   design. Its bucket memories add 1/TREES to the slot banks (about 3.1 Mbit
@@ -523,6 +523,14 @@ Physical
   SYNTH_TOP=cz_update_engine``, commit ``375f59f``), before the back end
   registered ``epoch_busy``. It is not a layout top and has not been
   synthesized again, nor ever at ``min`` or ``max``.
+- ``cz_update_recut`` has a feedthrough from ``recut_read_tree`` to the
+  per-tree ``recut_read_valid`` through two gates. At ``min`` its hold slack
+  is +3.1 ps against the external delays of the SDC, the smallest of the
+  unit, and its setup slack +442.5 ps (``make synth SYNTH_TOP=cz_update_recut
+  SYNTH_BUILD=min``, ideal clocks). Decoding the sequencer's own tree
+  register instead would remove the path, but it gives the same reads only
+  if the back end never starts a re-cut while the sequencer runs, which has
+  not been checked.
 - Synthesis uses the ``HB1xp67`` hold buffer, which the config lets past the
   dont-use list for hold repair. On the release 1.0 RTL one drove the 30
   action RAM write enable pins of the result resolver in 1,328 ps, the

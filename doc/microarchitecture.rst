@@ -250,11 +250,11 @@ Requests are served one a cycle and return in request order. The words
 reach the group's corrected word registers at stage 7 and are registered in
 the bucket match one cycle later, so ``recut_data_*`` is valid exactly 5
 cycles after the cycle in which the lane control scheduled the read, and at
-least 6 cycles after the request was taken. The top level registers the
-words of the tree that returns them (``top_engine_recut_data_*``) before the
-update engine, 7 cycles after the schedule. A re-cut read reports corrected
-and uncorrectable errors as ECC events like a lookup read, with the leaf of
-the read as the address.
+least 6 cycles after the request was taken. The re-cut sequencer merges
+the words of every tree, each gated by its own ``recut_data_valid``, and
+registers them (``data_*_q``), 7 cycles after the schedule. A re-cut read
+reports corrected and uncorrectable errors as ECC events like a lookup
+read, with the leaf of the read as the address.
 
 The address and the bank enables of the read are picked from registered
 state (the queue head and the lane control's pending work), so the read
@@ -758,7 +758,9 @@ parity given with ``start``) through the read port of S's bucket match,
 rebuilds the rule with ``rule_from_slots`` and hands it to the back pipeline
 as a ``move_command_t``. The engine takes a move like a command at issue and
 answers at stage 6 with ``move_result_*``. The sequencer is a layout top of
-its own inside the engine, and every output it drives comes from a flop.
+its own inside the engine, and every output it drives comes from a flop,
+except the per-tree ``recut_read_valid``, which decodes the request flop
+with ``recut_read_tree``.
 
 =============================  ==============================================
 port group                     use
@@ -771,8 +773,10 @@ port group                     use
 ``shadow_*``,                  shadow reads of S (data two cycles later),
 ``counter_clear``              clears of the spare's shadow word and leaf
                                counter at ``shadow_leaf``
-``recut_read_*``,              bank group reads of S, valid held until
-``recut_data_*``               ready, words back in request order
+``recut_read_tree``,           bank group reads of S at the bucket match of
+``recut_read_*``,              ``recut_read_tree`` (the back end's re-cut
+``recut_data_*``               tree), one port per tree, valid held until
+                               ready, words back in request order
 ``move_*``,                    moves offered and taken, results in take order
 ``engine_stopped``, ``fatal``  and the engine's fatal flag, ``fatal`` raised
                                for a rule lost in the move pass

@@ -239,17 +239,16 @@ module cz_acl_top
     .action_code_write(encode_resolver_write)
   );
 
-  // Re-cut reads from the engine, to the bucket match of one tree
-  logic                                       engine_match_recut_read_valid;
-  tree_t                                      engine_match_recut_read_tree;
+  // Re-cut reads between the engine and the bucket match of every tree
+  logic       [PHYSICAL_TREES-1:0]            engine_match_recut_read_valid;
   logic       [         LANES-1:0]            engine_match_recut_read_lanes;
   logic       [        LEAF_W-1:0]            engine_match_recut_read_leaf;
   logic       [        SLOT_W-1:0]            engine_match_recut_read_slot;
   logic       [PHYSICAL_TREES-1:0]            match_engine_recut_read_ready;
-  logic       [PHYSICAL_TREES-1:0]            match_top_recut_data_valid;
-  logic       [PHYSICAL_TREES-1:0]            match_top_recut_data_lane;
-  slot_word_t [PHYSICAL_TREES-1:0][      1:0] match_top_recut_data_word;
-  logic       [PHYSICAL_TREES-1:0][      1:0] match_top_recut_data_uncorrectable;
+  logic       [PHYSICAL_TREES-1:0]            match_engine_recut_data_valid;
+  logic       [PHYSICAL_TREES-1:0]            match_engine_recut_data_lane;
+  slot_word_t [PHYSICAL_TREES-1:0][      1:0] match_engine_recut_data_word;
+  logic       [PHYSICAL_TREES-1:0][      1:0] match_engine_recut_data_uncorrectable;
 
   // Bucket match, one per physical tree
   logic       [PHYSICAL_TREES-1:0][LANES-1:0] match_resolver_valid;
@@ -286,68 +285,16 @@ module cz_acl_top
       .inject                  (regs_all_inject),
       .inject_taken            (all_regs_inject_taken[ECC_SOURCE_BUCKET+tree]),
       .ecc_event               (all_regs_ecc_event[ECC_SOURCE_BUCKET+tree]),
-      .recut_read_valid        (engine_match_recut_read_valid && engine_match_recut_read_tree == TREE_W'(tree)),
+      .recut_read_valid        (engine_match_recut_read_valid[tree]),
       .recut_read_lanes        (engine_match_recut_read_lanes),
       .recut_read_leaf         (engine_match_recut_read_leaf),
       .recut_read_slot         (engine_match_recut_read_slot),
       .recut_read_ready        (match_engine_recut_read_ready[tree]),
-      .recut_data_valid        (match_top_recut_data_valid[tree]),
-      .recut_data_lane         (match_top_recut_data_lane[tree]),
-      .recut_data_word         (match_top_recut_data_word[tree]),
-      .recut_data_uncorrectable(match_top_recut_data_uncorrectable[tree])
+      .recut_data_valid        (match_engine_recut_data_valid[tree]),
+      .recut_data_lane         (match_engine_recut_data_lane[tree]),
+      .recut_data_word         (match_engine_recut_data_word[tree]),
+      .recut_data_uncorrectable(match_engine_recut_data_uncorrectable[tree])
     );
-  end
-
-  // Register the returned words before the engine. Only the re-cut tree
-  // returns words, so each tree's words are gated by its own valid.
-  logic             top_engine_recut_data_valid;
-  logic             top_engine_recut_data_lane;
-  slot_word_t [1:0] top_engine_recut_data_word;
-  logic       [1:0] top_engine_recut_data_uncorrectable;
-  logic             top_recut_data_any;
-  logic             top_recut_data_lane;
-  slot_word_t [1:0] top_recut_data_word;
-  logic       [1:0] top_recut_data_uncorrectable;
-  logic             match_engine_recut_ready;
-
-  always_comb begin
-    match_engine_recut_ready = 1'b0;
-    for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
-      if (engine_match_recut_read_tree == TREE_W'(tree)) begin
-        match_engine_recut_ready = match_engine_recut_read_ready[tree];
-      end
-    end
-  end
-
-  always_comb begin
-    top_recut_data_any = 1'b0;
-    top_recut_data_lane = 1'b0;
-    top_recut_data_word = '0;
-    top_recut_data_uncorrectable = '0;
-    for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
-      if (match_top_recut_data_valid[tree]) begin
-        top_recut_data_any = 1'b1;
-        top_recut_data_lane = top_recut_data_lane | match_top_recut_data_lane[tree];
-        top_recut_data_word = top_recut_data_word | match_top_recut_data_word[tree];
-        top_recut_data_uncorrectable = top_recut_data_uncorrectable | match_top_recut_data_uncorrectable[tree];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      top_engine_recut_data_valid <= 1'b0;
-    end else begin
-      top_engine_recut_data_valid <= top_recut_data_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (top_recut_data_any) begin
-      top_engine_recut_data_lane <= top_recut_data_lane;
-      top_engine_recut_data_word <= top_recut_data_word;
-      top_engine_recut_data_uncorrectable <= top_recut_data_uncorrectable;
-    end
   end
 
   // Overflow array, shared by both lanes
@@ -544,15 +491,14 @@ module cz_acl_top
     .epoch_fatal              (epoch_engine_fatal),
     .shadow_read_uncorrectable(epoch_engine_shadow_read_uncorrectable),
     .recut_read_valid         (engine_match_recut_read_valid),
-    .recut_read_tree          (engine_match_recut_read_tree),
     .recut_read_lanes         (engine_match_recut_read_lanes),
     .recut_read_leaf          (engine_match_recut_read_leaf),
     .recut_read_slot          (engine_match_recut_read_slot),
-    .recut_read_ready         (match_engine_recut_ready),
-    .recut_data_valid         (top_engine_recut_data_valid),
-    .recut_data_lane          (top_engine_recut_data_lane),
-    .recut_data_word          (top_engine_recut_data_word),
-    .recut_data_uncorrectable (top_engine_recut_data_uncorrectable),
+    .recut_read_ready         (match_engine_recut_read_ready),
+    .recut_data_valid         (match_engine_recut_data_valid),
+    .recut_data_lane          (match_engine_recut_data_lane),
+    .recut_data_word          (match_engine_recut_data_word),
+    .recut_data_uncorrectable (match_engine_recut_data_uncorrectable),
     .recut_done               (engine_epoch_recut_done),
     .recut_old_tree           (engine_epoch_recut_old_tree),
     .recut_new_tree           (engine_epoch_recut_new_tree),

@@ -61,17 +61,16 @@ module cz_update_engine
   input  logic                                           epoch_fatal,
   input  logic          [PHYSICAL_TREES-1:0]             shadow_read_uncorrectable,
 
-  // Re-cut reads of the re-cut tree, through its bucket match
-  output logic                    recut_read_valid,
-  output tree_t                   recut_read_tree,
-  output logic       [ LANES-1:0] recut_read_lanes,
-  output logic       [LEAF_W-1:0] recut_read_leaf,
-  output logic       [SLOT_W-1:0] recut_read_slot,
-  input  logic                    recut_read_ready,
-  input  logic                    recut_data_valid,
-  input  logic                    recut_data_lane,
-  input  slot_word_t [       1:0] recut_data_word,
-  input  logic       [       1:0] recut_data_uncorrectable,
+  // Re-cut reads, one bucket match port per tree
+  output logic       [PHYSICAL_TREES-1:0]      recut_read_valid,
+  output logic       [         LANES-1:0]      recut_read_lanes,
+  output logic       [        LEAF_W-1:0]      recut_read_leaf,
+  output logic       [        SLOT_W-1:0]      recut_read_slot,
+  input  logic       [PHYSICAL_TREES-1:0]      recut_read_ready,
+  input  logic       [PHYSICAL_TREES-1:0]      recut_data_valid,
+  input  logic       [PHYSICAL_TREES-1:0]      recut_data_lane,
+  input  slot_word_t [PHYSICAL_TREES-1:0][1:0] recut_data_word,
+  input  logic       [PHYSICAL_TREES-1:0][1:0] recut_data_uncorrectable,
 
   // Re-cut outcome and state
   output logic         recut_done,
@@ -316,6 +315,7 @@ module cz_update_engine
     .shadow_read_data         (recut_shadow_read_data),
     .shadow_read_uncorrectable(recut_shadow_read_uncorrectable),
     .counter_clear            (counter_clear),
+    .recut_read_tree          (recut_old_tree),
     .recut_read_valid         (recut_read_valid),
     .recut_read_lanes         (recut_read_lanes),
     .recut_read_leaf          (recut_read_leaf),
@@ -338,8 +338,6 @@ module cz_update_engine
     .done_location            (done_location),
     .done_moved               (done_moved)
   );
-
-  assign recut_read_tree = recut_old_tree;
 
   // Issue, state writes, completions and lane queues
   cz_update_back #(

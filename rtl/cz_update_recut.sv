@@ -3,11 +3,12 @@
 module cz_update_recut
   import cz_acl_pkg::*;
 #(
-  parameter int unsigned TREES        = TREES_DEFAULT,
-  parameter int unsigned LEAVES       = LEAVES_DEFAULT,
-  parameter int unsigned SLOTS        = SLOTS_DEFAULT,
-  parameter int unsigned READ_ENTRIES = 4,
-  parameter int unsigned MOVE_ENTRIES = 8
+  parameter  int unsigned TREES          = TREES_DEFAULT,
+  parameter  int unsigned LEAVES         = LEAVES_DEFAULT,
+  parameter  int unsigned SLOTS          = SLOTS_DEFAULT,
+  parameter  int unsigned READ_ENTRIES   = 4,
+  parameter  int unsigned MOVE_ENTRIES   = 8,
+  localparam int unsigned PHYSICAL_TREES = TREES + SPARE_TREES
 ) (
   input logic clk,
   input logic rst_n,
@@ -31,16 +32,17 @@ module cz_update_recut
   input  logic              shadow_read_uncorrectable,
   output logic              counter_clear,
 
-  // Bucket read port of S
-  output logic                    recut_read_valid,
-  output logic       [ LANES-1:0] recut_read_lanes,
-  output logic       [LEAF_W-1:0] recut_read_leaf,
-  output logic       [SLOT_W-1:0] recut_read_slot,
-  input  logic                    recut_read_ready,
-  input  logic                    recut_data_valid,
-  input  logic                    recut_data_lane,
-  input  slot_word_t [       1:0] recut_data_word,
-  input  logic       [       1:0] recut_data_uncorrectable,
+  // Bucket read ports of every tree, of which recut_read_tree is in use
+  input  tree_t                                recut_read_tree,
+  output logic       [PHYSICAL_TREES-1:0]      recut_read_valid,
+  output logic       [         LANES-1:0]      recut_read_lanes,
+  output logic       [        LEAF_W-1:0]      recut_read_leaf,
+  output logic       [        SLOT_W-1:0]      recut_read_slot,
+  input  logic       [PHYSICAL_TREES-1:0]      recut_read_ready,
+  input  logic       [PHYSICAL_TREES-1:0]      recut_data_valid,
+  input  logic       [PHYSICAL_TREES-1:0]      recut_data_lane,
+  input  slot_word_t [PHYSICAL_TREES-1:0][1:0] recut_data_word,
+  input  logic       [PHYSICAL_TREES-1:0][1:0] recut_data_uncorrectable,
 
   // Moves into the back pipeline
   output logic          move_valid,
@@ -59,7 +61,6 @@ module cz_update_recut
   output logic      [RULE_COUNT_W-1:0] done_moved
 );
 
-  localparam int unsigned PHYSICAL_TREES = TREES + SPARE_TREES;
   localparam int unsigned GROUPS = SLOTS / BANK_GROUP_SLOTS;
   localparam int unsigned GROUP_W = SLOT_W - 1;
   localparam int unsigned LEAF_AHEAD = 4;
@@ -166,13 +167,69 @@ module cz_update_recut
   assign walking = phase_q == RECUT_CHECK || phase_q == RECUT_MOVE;
   assign halting = failed_q || unreadable_q || stopped_q || engine_stopped || result_halt || shadow_bad;
 
+  // Pick the ready of the tree in use
+  logic read_ready;
+
+  always_comb begin
+    read_ready = 1'b0;
+    for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
+      if (recut_read_tree == TREE_W'(tree)) begin
+        read_ready = recut_read_ready[tree];
+      end
+    end
+  end
+
+  // Merge the returned words. Each tree's words are gated by its own valid,
+  // because only the tree in use returns words and the others hold stale ones.
+  logic             return_valid;
+  logic             return_lane;
+  slot_word_t [1:0] return_word;
+  logic       [1:0] return_uncorrectable;
+
+  always_comb begin
+    return_valid = 1'b0;
+    return_lane = 1'b0;
+    return_word = '0;
+    return_uncorrectable = '0;
+    for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
+      if (recut_data_valid[tree]) begin
+        return_valid = 1'b1;
+        return_lane = return_lane | recut_data_lane[tree];
+        return_word = return_word | recut_data_word[tree];
+        return_uncorrectable = return_uncorrectable | recut_data_uncorrectable[tree];
+      end
+    end
+  end
+
+  // Register the returned words
+  logic             data_valid_q;
+  logic             data_lane_q;
+  slot_word_t [1:0] data_word_q;
+  logic       [1:0] data_uncorrectable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_valid_q <= 1'b0;
+    end else begin
+      data_valid_q <= return_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (return_valid) begin
+      data_lane_q <= return_lane;
+      data_word_q <= return_word;
+      data_uncorrectable_q <= return_uncorrectable;
+    end
+  end
+
   // Handshakes
   logic                     read_take;
   logic                     move_take;
   logic [ENTRY_INDEX_W-1:0] data_entry;
   logic                     data_retry;
 
-  assign read_take = read_valid_q && recut_read_ready;
+  assign read_take = read_valid_q && read_ready;
   assign move_take = move_valid_q && move_ready;
   assign data_entry = flight_q[flight_head_q][ENTRY_INDEX_W-1:0];
   assign data_retry = flight_q[flight_head_q][ENTRY_INDEX_W];
@@ -244,7 +301,7 @@ module cz_update_recut
   logic retry_load;
   logic group_load;
 
-  assign read_free = !read_valid_q || recut_read_ready;
+  assign read_free = !read_valid_q || read_ready;
   assign retry_load = walking && !halting && read_free && retry_any;
   assign group_load = walking && !halting && read_free && !retry_any && ahead_count_q != '0 &&
                       entry_count_q != ENTRY_COUNT_W'(READ_ENTRIES);
@@ -583,10 +640,10 @@ module cz_update_recut
       if (read_take) begin
         flight_tail_q <= flight_tail_q + 1'b1;
       end
-      if (recut_data_valid) begin
+      if (data_valid_q) begin
         flight_head_q <= flight_head_q + 1'b1;
       end
-      flight_count_q <= flight_count_q + ENTRY_COUNT_W'(read_take) - ENTRY_COUNT_W'(recut_data_valid);
+      flight_count_q <= flight_count_q + ENTRY_COUNT_W'(read_take) - ENTRY_COUNT_W'(data_valid_q);
     end
   end
 
@@ -599,7 +656,7 @@ module cz_update_recut
   // Keep the group entries in walk order
   logic [1:0] data_bad;
 
-  assign data_bad = recut_data_uncorrectable & entry_plane_q[data_entry];
+  assign data_bad = data_uncorrectable_q & entry_plane_q[data_entry];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -633,17 +690,17 @@ module cz_update_recut
       end
 
       // Fill an entry from its first read or its other-lane read
-      if (recut_data_valid && !data_retry) begin
+      if (data_valid_q && !data_retry) begin
         entry_bad_q[data_entry] <= data_bad;
         if (data_bad != '0) begin
           entry_retry_q[data_entry] <= 1'b1;
-          entry_retry_lanes_q[data_entry] <= ~(LANES'(1) << recut_data_lane);
+          entry_retry_lanes_q[data_entry] <= ~(LANES'(1) << data_lane_q);
         end else begin
           entry_complete_q[data_entry] <= 1'b1;
         end
       end
-      if (recut_data_valid && data_retry) begin
-        entry_bad_q[data_entry] <= entry_bad_q[data_entry] & recut_data_uncorrectable;
+      if (data_valid_q && data_retry) begin
+        entry_bad_q[data_entry] <= entry_bad_q[data_entry] & data_uncorrectable_q;
         entry_complete_q[data_entry] <= 1'b1;
       end
 
@@ -666,8 +723,8 @@ module cz_update_recut
       entry_plane_q[entry_tail_q] <= head_pair;
     end
     for (int word = 0; word < 2; word++) begin
-      if (recut_data_valid && (!data_retry || (entry_bad_q[data_entry][word] && !recut_data_uncorrectable[word]))) begin
-        entry_word_q[data_entry][word] <= recut_data_word[word];
+      if (data_valid_q && (!data_retry || (entry_bad_q[data_entry][word] && !data_uncorrectable_q[word]))) begin
+        entry_word_q[data_entry][word] <= data_word_q[word];
       end
     end
   end
@@ -726,6 +783,13 @@ module cz_update_recut
     end
   end
 
+  // Send the request to the tree in use
+  always_comb begin
+    for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
+      recut_read_valid[tree] = read_valid_q && recut_read_tree == TREE_W'(tree);
+    end
+  end
+
   // Outputs
   assign running = phase_q != RECUT_IDLE;
   assign phase = phase_q;
@@ -733,7 +797,6 @@ module cz_update_recut
   assign shadow_clear_ahead = shadow_clear_ahead_d;
   assign shadow_leaf = shadow_leaf_q;
   assign counter_clear = shadow_clear_q;
-  assign recut_read_valid = read_valid_q;
   assign recut_read_lanes = read_lanes_q;
   assign recut_read_leaf = read_leaf_q;
   assign recut_read_slot = {read_group_q, 1'b0};

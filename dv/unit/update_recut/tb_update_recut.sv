@@ -16,10 +16,10 @@ module tb_update_recut;
   localparam int unsigned STOP_DELAY = 2;
   localparam int unsigned HISTORY = 64;
 
-  // Read latency from the port schedule to the words at the sequencer: the
-  // bank read, the correction, the bucket match's output register and the
-  // top-level register
-  localparam int unsigned READ_LATENCY = STAGE_BUCKET_CORRECT - STAGE_BUCKET_PORT + 2;
+  // Read latency from the port schedule to the words at the sequencer's
+  // port: the bank read, the correction and the bucket match's output
+  // register. The sequencer registers the words once more.
+  localparam int unsigned READ_LATENCY = STAGE_BUCKET_CORRECT - STAGE_BUCKET_PORT + 1;
 
   typedef enum int {
     PASS_CHECK = 0,
@@ -53,43 +53,44 @@ module tb_update_recut;
     int unsigned      lane;
   } read_t;
 
-  logic                             clk;
-  logic                             rst_n;
-  logic                             start;
-  tree_t                            start_tree;
-  tree_t                            start_spare;
-  logic                             start_parity;
-  logic                             running;
-  recut_phase_e                     phase;
-  logic                             shadow_read_ahead;
-  logic                             shadow_clear_ahead;
-  logic                             shadow_read;
-  logic                             shadow_clear;
-  logic          [      LEAF_W-1:0] shadow_leaf;
-  logic          [       VIS_W-1:0] shadow_read_data;
-  logic                             shadow_read_uncorrectable;
-  logic                             counter_clear;
-  logic                             recut_read_valid;
-  logic          [       LANES-1:0] recut_read_lanes;
-  logic          [      LEAF_W-1:0] recut_read_leaf;
-  logic          [      SLOT_W-1:0] recut_read_slot;
-  logic                             recut_read_ready;
-  logic                             recut_data_valid;
-  logic                             recut_data_lane;
-  slot_word_t    [             1:0] recut_data_word;
-  logic          [             1:0] recut_data_uncorrectable;
-  logic                             move_valid;
-  move_command_t                    move;
-  logic                             move_ready;
-  logic                             move_result_valid;
-  status_e                          move_result_status;
-  logic                             engine_stopped;
-  logic                             fatal;
-  logic                             done_valid;
-  status_e                          done_status;
-  logic          [   RULE_ID_W-1:0] done_rule_id;
-  location_t                        done_location;
-  logic          [RULE_COUNT_W-1:0] done_moved;
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    start;
+  tree_t                                   start_tree;
+  tree_t                                   start_spare;
+  logic                                    start_parity;
+  logic                                    running;
+  recut_phase_e                            phase;
+  logic                                    shadow_read_ahead;
+  logic                                    shadow_clear_ahead;
+  logic                                    shadow_read;
+  logic                                    shadow_clear;
+  logic          [        LEAF_W-1:0]      shadow_leaf;
+  logic          [         VIS_W-1:0]      shadow_read_data;
+  logic                                    shadow_read_uncorrectable;
+  logic                                    counter_clear;
+  tree_t                                   recut_read_tree;
+  logic          [PHYSICAL_TREES-1:0]      recut_read_valid;
+  logic          [         LANES-1:0]      recut_read_lanes;
+  logic          [        LEAF_W-1:0]      recut_read_leaf;
+  logic          [        SLOT_W-1:0]      recut_read_slot;
+  logic          [PHYSICAL_TREES-1:0]      recut_read_ready;
+  logic          [PHYSICAL_TREES-1:0]      recut_data_valid;
+  logic          [PHYSICAL_TREES-1:0]      recut_data_lane;
+  slot_word_t    [PHYSICAL_TREES-1:0][1:0] recut_data_word;
+  logic          [PHYSICAL_TREES-1:0][1:0] recut_data_uncorrectable;
+  logic                                    move_valid;
+  move_command_t                           move;
+  logic                                    move_ready;
+  logic                                    move_result_valid;
+  status_e                                 move_result_status;
+  logic                                    engine_stopped;
+  logic                                    fatal;
+  logic                                    done_valid;
+  status_e                                 done_status;
+  logic          [     RULE_ID_W-1:0]      done_rule_id;
+  location_t                               done_location;
+  logic          [  RULE_COUNT_W-1:0]      done_moved;
 
   cz_update_recut #(
     .TREES       (TREES),
@@ -111,6 +112,7 @@ module tb_update_recut;
     .shadow_read_data         (shadow_read_data),
     .shadow_read_uncorrectable(shadow_read_uncorrectable),
     .counter_clear            (counter_clear),
+    .recut_read_tree          (recut_read_tree),
     .recut_read_valid         (recut_read_valid),
     .recut_read_lanes         (recut_read_lanes),
     .recut_read_leaf          (recut_read_leaf),
@@ -205,6 +207,7 @@ module tb_update_recut;
   bit                       shadow_wait;
   int unsigned              shadow_wait_leaf;
   int unsigned              lane_idle_position  [  LANES];
+  logic         [     63:0] stale_state;
 
   // Clock
   initial clk = 1'b0;
@@ -230,6 +233,25 @@ module tb_update_recut;
     logic [SLOT_WORD_W-1:0] bits;
     for (int unsigned bit_index = 0; bit_index < SLOT_WORD_W; bit_index++) bits[bit_index] = 1'($urandom);
     return slot_word_t'(bits);
+  endfunction
+
+  // Draw the stale port values of the trees that serve no read from an
+  // xorshift generator of the bench's own. Verilator's $random(seed) reseeds
+  // the simulator's generator, which would change the rules and the port
+  // timing that a seed gives.
+  function automatic logic [31:0] stale_bits();
+    stale_state ^= stale_state << 13;
+    stale_state ^= stale_state >> 7;
+    stale_state ^= stale_state << 17;
+    return stale_state[63:32];
+  endfunction
+
+  function automatic slot_word_t stale_word();
+    logic [SLOT_WORD_W+31:0] bits;
+    for (int unsigned bit_index = 0; bit_index < SLOT_WORD_W; bit_index += 32) begin
+      bits[bit_index+:32] = stale_bits();
+    end
+    return slot_word_t'(bits[SLOT_WORD_W-1:0]);
   endfunction
 
   function automatic string status_name(input status_e status);
@@ -506,19 +528,45 @@ module tb_update_recut;
     end
   end
 
-  // Bucket read port model: lanes busy 15 of 16 cycles, served in order at a fixed latency
+  // Re-cut tree of the back end, loaded with the start
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recut_read_ready <= 1'b0;
-      recut_data_valid <= 1'b0;
-      recut_data_lane <= 1'b0;
+      recut_read_tree <= '0;
+    end else if (start) begin
+      recut_read_tree <= start_tree;
+    end
+  end
+
+  // Bucket read port model of S: lanes busy 15 of 16 cycles, served in order
+  // at a fixed latency. The ports of the other trees take no read, toggle
+  // their ready and hold stale words that the sequencer must ignore.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recut_read_ready <= '0;
+      recut_data_valid <= '0;
+      recut_data_lane <= '0;
       recut_data_word <= '0;
       recut_data_uncorrectable <= '0;
     end else begin
-      read_t       read;
-      int unsigned group;
-      bit          served;
-      bit          bad;
+      read_t                            read;
+      int unsigned                      group;
+      bit                               served;
+      bit                               bad;
+      logic        [PHYSICAL_TREES-1:0] ready;
+
+      // Check that only S is asked
+      if ((recut_read_valid & ~(PHYSICAL_TREES'(1) << tree_s)) != '0) begin
+        $fatal(1, "tb_update_recut: FAIL, cycle %0d read valid %b with S tree %0d", cycle, recut_read_valid, tree_s);
+      end
+
+      // Draw the ports of the other trees
+      ready = PHYSICAL_TREES'(stale_bits());
+      for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
+        if (tree == tree_s) continue;
+        recut_data_lane[tree] <= 1'(stale_bits());
+        recut_data_uncorrectable[tree] <= 2'(stale_bits());
+        for (int unsigned word = 0; word < 2; word++) recut_data_word[tree][word] <= stale_word();
+      end
 
       // Draw the idle cycle of each lane in the window
       if (cycle % WINDOW == 0) begin
@@ -541,7 +589,7 @@ module tb_update_recut;
       end
 
       // Take a request and check that the walk needs it
-      if (recut_read_valid && recut_read_ready) begin
+      if (recut_read_valid[tree_s] && recut_read_ready[tree_s]) begin
         read.lanes = recut_read_lanes;
         read.leaf = recut_read_leaf;
         read.slot = recut_read_slot;
@@ -573,21 +621,22 @@ module tb_update_recut;
         group_lane[read.leaf][group] = -1;
         port_queue.push_back(read);
       end
-      recut_read_ready <= port_queue.size() < PORT_DEPTH && !(stall_percent > 0 && $urandom_range(99) < stall_percent);
+      ready[tree_s] = port_queue.size() < PORT_DEPTH && !(stall_percent > 0 && $urandom_range(99) < stall_percent);
+      recut_read_ready <= ready;
 
       // Return the words of a group
-      recut_data_valid <= 1'b0;
+      recut_data_valid <= '0;
       if (returns.size() > 0 && returns[0].due == cycle + 1) begin
         read = returns.pop_front();
         group = read.slot / 2;
-        recut_data_valid <= 1'b1;
-        recut_data_lane <= read.lane[0];
+        recut_data_valid[tree_s] <= 1'b1;
+        recut_data_lane[tree_s] <= read.lane[0];
         group_lane[read.leaf][group] = int'(read.lane);
         group_bad[read.leaf][group] = 1'b0;
         for (int unsigned word = 0; word < 2; word++) begin
           bad = s_bad[read.leaf][read.slot+word][read.lane];
-          recut_data_word[word] <= bad ? s_garbage[read.leaf][read.slot+word] : s_word[read.leaf][read.slot+word];
-          recut_data_uncorrectable[word] <= bad;
+          recut_data_word[tree_s][word] <= bad ? s_garbage[read.leaf][read.slot+word] : s_word[read.leaf][read.slot+word];
+          recut_data_uncorrectable[tree_s][word] <= bad;
           if (bad && plane_bit(read.leaf, read.slot + word)) group_bad[read.leaf][group] = 1'b1;
         end
       end
@@ -754,7 +803,7 @@ module tb_update_recut;
       $display("tb_update_recut: cycle %0d reset in phase %0d after %0d cycles of it", cycle, phase, hold);
       rst_n <= 1'b0;
       #1;
-      if (phase != RECUT_IDLE || running || move_valid || recut_read_valid || shadow_read || shadow_clear ||
+      if (phase != RECUT_IDLE || running || move_valid || recut_read_valid != '0 || shadow_read || shadow_clear ||
           done_valid || fatal) begin
         $fatal(1, "tb_update_recut: FAIL, phase %0d running %0d or a request during reset", phase, running);
       end
@@ -852,6 +901,7 @@ module tb_update_recut;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    stale_state = {32'h9e3779b9, seed} | 64'd1;
     if (!$value$plusargs("fill=%d", fill_percent)) fill_percent = 40;
     if (!$value$plusargs("pairs=%d", pair_percent)) pair_percent = 20;
     if (!$value$plusargs("one_lane_bad=%d", one_lane_bad)) one_lane_bad = 0;
@@ -900,7 +950,7 @@ module tb_update_recut;
       run_recut(number, reset_phase != 0 && number == 1);
     end
     repeat (20) @(posedge clk);
-    if (running || move_valid || recut_read_valid)
+    if (running || move_valid || recut_read_valid != '0)
       $fatal(1, "tb_update_recut: FAIL, sequencer busy after its last re-cut");
     $display("tb_update_recut: PASS, %0d re-cuts", recuts);
     $finish;
