@@ -12,6 +12,7 @@ rtl/cz_ecc_read_decode.sv
 rtl/cz_ecc_ram.sv
 rtl/cz_ecc_ram_1r1w.sv
 rtl/cz_reset_sync.sv
+rtl/cz_acl_control.sv
 rtl/cz_scrub_credit.sv
 rtl/cz_ecc_event_reg.sv
 rtl/cz_ecc_event_merge.sv

@@ -108,24 +108,8 @@ module cz_acl_top
     $error("OVERFLOW must be a power of two from 32 to 256");
   end
 
-  logic rst_sync_n;
-
-  cz_reset_sync u_reset_sync (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
-  );
-
-  // Lanes accept lookups from the cycle after the internal reset ends
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      acl_parser_ready <= 1'b0;
-    end else begin
-      acl_parser_ready <= 1'b1;
-    end
-  end
-
   // Shared state between units
+  logic                                  rst_sync_n;
   logic        [       EPOCH_W-1:0]      epoch_all_active;
   logic                                  top_all_init_done;
   logic        [PHYSICAL_TREES-1:0]      match_top_init_done;
@@ -133,6 +117,9 @@ module cz_acl_top
   logic                                  counters_top_init_done;
   logic                                  engine_top_init_done;
   logic                                  epoch_top_init_done;
+  logic                                  top_epoch_queues_empty;
+  logic        [PHYSICAL_TREES-1:0]      match_top_queues_empty;
+  logic        [         LANES-1:0]      resolver_top_queue_empty;
   cut_config_t [PHYSICAL_TREES-1:0][1:0] engine_index_cut;
   logic        [              63:0]      regs_resolver_miss_action;
   logic        [              63:0]      regs_resolver_fail_action;
@@ -142,33 +129,24 @@ module cz_acl_top
   logic        [   ECC_SOURCES-1:0]      all_regs_inject_taken;
   ecc_event_t  [   ECC_SOURCES-1:0]      all_regs_ecc_event;
 
-  assign top_all_init_done = (&match_top_init_done) && (&resolver_top_init_done) && counters_top_init_done &&
-                             engine_top_init_done && epoch_top_init_done;
-
-  // Lookup input register, stage 0
-  logic    [LANES-1:0] top_intake_valid_s1;
-  lookup_t [LANES-1:0] top_intake_lookup_s1;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      top_intake_valid_s1 <= '0;
-    end else begin
-      top_intake_valid_s1 <= parser_acl_valid & {LANES{acl_parser_ready}};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (parser_acl_valid[lane] && acl_parser_ready) begin
-        top_intake_lookup_s1[lane].profile <= parser_acl_profile[lane];
-        top_intake_lookup_s1[lane].parity <= epoch_all_active[0];
-        top_intake_lookup_s1[lane].bypass <= !top_all_init_done;
-        top_intake_lookup_s1[lane].length <= parser_acl_length[lane];
-        top_intake_lookup_s1[lane].tag <= parser_acl_tag[lane];
-        top_intake_lookup_s1[lane].key <= parser_acl_key[lane];
-      end
-    end
-  end
+  // Reset, parser ready and unit flags
+  cz_acl_control #(
+    .TREES(TREES)
+  ) u_control (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rst_sync_n          (rst_sync_n),
+    .parser_ready        (acl_parser_ready),
+    .match_init_done     (match_top_init_done),
+    .resolver_init_done  (resolver_top_init_done),
+    .counters_init_done  (counters_top_init_done),
+    .engine_init_done    (engine_top_init_done),
+    .epoch_init_done     (epoch_top_init_done),
+    .match_queues_empty  (match_top_queues_empty),
+    .resolver_queue_empty(resolver_top_queue_empty),
+    .all_init_done       (top_all_init_done),
+    .queues_empty        (top_epoch_queues_empty)
+  );
 
   assign acl_action_epoch = epoch_all_active;
 
@@ -184,8 +162,14 @@ module cz_acl_top
     cz_key_intake u_key_intake (
       .clk           (clk),
       .rst_n         (rst_sync_n),
-      .in_valid_s1   (top_intake_valid_s1[lane]),
-      .in_lookup_s1  (top_intake_lookup_s1[lane]),
+      .in_valid_s0   (parser_acl_valid[lane]),
+      .in_profile_s0 (parser_acl_profile[lane]),
+      .in_length_s0  (parser_acl_length[lane]),
+      .in_tag_s0     (parser_acl_tag[lane]),
+      .in_key_s0     (parser_acl_key[lane]),
+      .ready         (acl_parser_ready),
+      .parity        (epoch_all_active[0]),
+      .init_done     (top_all_init_done),
       .out_valid_s2  (intake_index_valid_s2[lane]),
       .out_lookup_s2 (intake_index_lookup_s2[lane]),
       .idle_violation(intake_regs_idle_violation[lane])
@@ -214,17 +198,13 @@ module cz_acl_top
   logic          [PHYSICAL_TREES-1:0] top_match_push;
   tree_write_t                        top_encode_write;
   logic          [PHYSICAL_TREES-1:0] match_all_push_full;
-  logic          [PHYSICAL_TREES-1:0] match_top_queues_empty;
   logic                               engine_resolver_push;
   action_write_t                      engine_resolver_write;
   logic          [         LANES-1:0] resolver_engine_push_full;
-  logic          [         LANES-1:0] resolver_top_queue_empty;
-  logic                               top_epoch_queues_empty;
 
   // The epoch controller owns the queues only while the engine is held off
   assign top_match_push = (|epoch_match_push) ? epoch_match_push : engine_match_push;
   assign top_encode_write = (|epoch_match_push) ? epoch_match_write : engine_match_write;
-  assign top_epoch_queues_empty = (&match_top_queues_empty) && (&resolver_top_queue_empty);
 
   // Encode table writes once for both lane copies
   tree_code_write_t   encode_match_write;

@@ -6,8 +6,15 @@ module cz_key_intake
   input logic clk,
   input logic rst_n,
 
-  input logic    in_valid_s1,
-  input lookup_t in_lookup_s1,
+  input logic                in_valid_s0,
+  input logic                in_profile_s0,
+  input logic [LENGTH_W-1:0] in_length_s0,
+  input logic [   TAG_W-1:0] in_tag_s0,
+  input logic [   KEY_W-1:0] in_key_s0,
+
+  input logic ready,
+  input logic parity,
+  input logic init_done,
 
   output logic    out_valid_s2,
   output lookup_t out_lookup_s2,
@@ -17,6 +24,32 @@ module cz_key_intake
 
   localparam int unsigned WINDOW_W = 4;
   localparam logic [KEY_W-1:0] V4_KEY_BITS = {{(KEY_W - V4_USED_W) {1'b0}}, {V4_USED_W{1'b1}}};
+
+  // Register the lookup from the port
+  logic    accept_s0;
+  logic    in_valid_s1;
+  lookup_t in_lookup_s1;
+
+  assign accept_s0 = in_valid_s0 && ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_s1 <= 1'b0;
+    end else begin
+      in_valid_s1 <= accept_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_s0) begin
+      in_lookup_s1.profile <= in_profile_s0;
+      in_lookup_s1.parity <= parity;
+      in_lookup_s1.bypass <= !init_done;
+      in_lookup_s1.length <= in_length_s0;
+      in_lookup_s1.tag <= in_tag_s0;
+      in_lookup_s1.key <= in_key_s0;
+    end
+  end
 
   // Zero the key bits outside the profile
   lookup_t lookup;

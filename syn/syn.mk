@@ -58,8 +58,9 @@ TOP_PARAMETERS_cz_epoch_ctrl = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_regs = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_placement = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_update_recut = TREES LEAVES SLOTS
+TOP_PARAMETERS_cz_acl_control = TREES
 LAYOUT_TOPS = cz_acl_top cz_bucket_match cz_overflow_array $(PNR_UNITS)
-SYNTH_TOPS = $(LAYOUT_TOPS) cz_update_engine cz_hit_counters cz_ring_fetch
+SYNTH_TOPS = $(LAYOUT_TOPS) cz_update_engine cz_hit_counters cz_ring_fetch cz_acl_control
 
 # The overflow reduction takes one input per group of eight entries and
 # reaches the resolve stage six cycles after the group trees

@@ -9,8 +9,14 @@ module cz_lookup_front_formal
 ) (
   input logic                           clk,
   input logic                           rst_n,
-  input logic                           in_valid_s1,
-  input lookup_t                        in_lookup_s1,
+  input logic                           in_valid_s0,
+  input logic                           in_profile_s0,
+  input logic [LENGTH_W-1:0]            in_length_s0,
+  input logic [TAG_W-1:0]               in_tag_s0,
+  input logic [KEY_W-1:0]               in_key_s0,
+  input logic                           ready,
+  input logic                           parity,
+  input logic                           init_done,
   input cut_config_t [PHYSICAL_TREES-1:0][1:0]   cut
 );
 
@@ -27,8 +33,14 @@ module cz_lookup_front_formal
   cz_key_intake u_key_intake (
     .clk           (clk),
     .rst_n         (rst_n),
-    .in_valid_s1   (in_valid_s1),
-    .in_lookup_s1  (in_lookup_s1),
+    .in_valid_s0   (in_valid_s0),
+    .in_profile_s0 (in_profile_s0),
+    .in_length_s0  (in_length_s0),
+    .in_tag_s0     (in_tag_s0),
+    .in_key_s0     (in_key_s0),
+    .ready         (ready),
+    .parity        (parity),
+    .init_done     (init_done),
     .out_valid_s2  (key_valid_s2),
     .out_lookup_s2 (key_lookup_s2),
     .idle_violation(idle_violation)
@@ -71,12 +83,33 @@ module cz_lookup_front_formal
     end
   end
 
+  // Reference input register
+  logic    expected_valid_s1_q;
+  lookup_t expected_lookup_s1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_valid_s1_q <= 1'b0;
+    end else begin
+      expected_valid_s1_q <= in_valid_s0 && ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expected_lookup_s1_q.profile <= in_profile_s0;
+    expected_lookup_s1_q.parity <= parity;
+    expected_lookup_s1_q.bypass <= !init_done;
+    expected_lookup_s1_q.length <= in_length_s0;
+    expected_lookup_s1_q.tag <= in_tag_s0;
+    expected_lookup_s1_q.key <= in_key_s0;
+  end
+
   // Reference key with the bits outside the profile cleared
   lookup_t reference_lookup_s1;
 
   always_comb begin
-    reference_lookup_s1 = in_lookup_s1;
-    if (in_lookup_s1.profile == PROFILE_IPV4) reference_lookup_s1.key[KEY_W-1:V4_USED_W] = '0;
+    reference_lookup_s1 = expected_lookup_s1_q;
+    if (expected_lookup_s1_q.profile == PROFILE_IPV4) reference_lookup_s1.key[KEY_W-1:V4_USED_W] = '0;
   end
 
   // Reference leaf address from the cut set seen at stage 2
@@ -105,7 +138,7 @@ module cz_lookup_front_formal
       expected_valid_s2_q <= 1'b0;
       expected_valid_s3_q <= 1'b0;
     end else begin
-      expected_valid_s2_q <= in_valid_s1;
+      expected_valid_s2_q <= expected_valid_s1_q;
       expected_valid_s3_q <= expected_valid_s2_q;
     end
   end

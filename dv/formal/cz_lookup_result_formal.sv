@@ -199,8 +199,6 @@ module cz_lookup_result_formal
   logic [LANES-1:0]                    action_full;
   logic [LANES-1:0]                    action_empty;
   logic [LANES-1:0][KEY_W-1:0]         lookup_key;
-  logic [LANES-1:0]                    top_intake_valid_s1;
-  lookup_t [LANES-1:0]                 top_intake_lookup_s1;
   logic [LANES-1:0]                    valid_s2;
   lookup_t [LANES-1:0]                 lookup_s2;
   logic [LANES-1:0]                    valid_s3;
@@ -222,33 +220,18 @@ module cz_lookup_result_formal
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      top_intake_valid_s1 <= '0;
-    end else begin
-      top_intake_valid_s1 <= lookup_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lookup_valid[lane]) begin
-        top_intake_lookup_s1[lane].profile <= lookup_profile[lane];
-        top_intake_lookup_s1[lane].parity <= parity_q;
-        top_intake_lookup_s1[lane].bypass <= !top_all_init_done;
-        top_intake_lookup_s1[lane].length <= '0;
-        top_intake_lookup_s1[lane].tag <= '0;
-        top_intake_lookup_s1[lane].key <= lookup_key[lane];
-      end
-    end
-  end
-
   for (genvar lane = 0; lane < LANES; lane++) begin : g_front
     cz_key_intake u_key_intake (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_valid_s1   (top_intake_valid_s1[lane]),
-      .in_lookup_s1  (top_intake_lookup_s1[lane]),
+      .in_valid_s0   (lookup_valid[lane]),
+      .in_profile_s0 (lookup_profile[lane]),
+      .in_length_s0  ('0),
+      .in_tag_s0     ('0),
+      .in_key_s0     (lookup_key[lane]),
+      .ready         (1'b1),
+      .parity        (parity_q),
+      .init_done     (top_all_init_done),
       .out_valid_s2  (valid_s2[lane]),
       .out_lookup_s2 (lookup_s2[lane]),
       .idle_violation()

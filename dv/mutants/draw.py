@@ -44,6 +44,7 @@ UNIT_RUNS = {
     "rtl/cz_placement.sv": "placement/placement_minimum_build",
     "rtl/cz_placement_counter.sv": "placement/placement_minimum_build",
     "rtl/cz_update_recut.sv": "update_recut/update_recut_random_busy_lanes",
+    "rtl/cz_acl_control.sv": TOP_RUN,
 }
 
 # Names that mark a line as control logic
