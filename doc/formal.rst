@@ -490,8 +490,10 @@ in that function fails them (planted fault ``priority_tie_to_higher_id``).
      - depth 8 and 4
      - pass
      - ``cz_priority_tree_checker``
-   * - key intake clears the bits outside the profile in one cycle, tree index
-       gathers the cut bits in one cycle, lookups carried unchanged
+   * - key intake registers a lane input while ready, with the epoch parity
+       and the bypass flag, and clears the bits outside the profile in the
+       next cycle, tree index gathers the cut bits in one cycle, lookups
+       carried unchanged
      - ``cz_key_intake`` and ``cz_tree_index``
      - TREES 2, LEAVES 64
      - k-induction

@@ -12,15 +12,16 @@ types, widths and stage numbers are defined in ``rtl/cz_acl_pkg.sv``, and
 Clock, reset and naming
 -----------------------
 
-Every unit runs on ``clk`` and takes the synchronized reset ``rst_n`` of the
-top level, which asserts asynchronously and releases two cycles after the
-port reset. Control state is reset. Data registers that are only read under
-a valid bit carry no reset. A signal that crosses units is named
-``source_destination_meaning``. The source or destination ``top`` is logic of
-the top level itself (the lookup input register, the write multiplexer and
-the joins of the units' done and empty flags), and the destination ``all``
-means several units (``regs_all_scrub_tick``). A suffix ``_sK`` marks a value
-that belongs to the lookup at stage K.
+Every unit runs on ``clk`` and takes the synchronized reset ``rst_n`` from
+the block control (``cz_acl_control``), which asserts asynchronously and
+releases two cycles after the port reset. Control state is reset. Data
+registers that are only read under a valid bit carry no reset. A signal that
+crosses units is named ``source_destination_meaning``. The source or
+destination ``top`` is logic of the top level itself (the write multiplexer)
+or one of the joins of the units' done and empty flags, which the block
+control makes, and the destination ``all`` means several units
+(``regs_all_scrub_tick``). A suffix ``_sK`` marks a value that belongs to the
+lookup at stage K.
 
 Lookup pipeline
 ---------------
@@ -32,7 +33,7 @@ and a register written at the end of stage K feeds stage K + 1.
 =====  ===================  =============================================
 stage  unit                 work
 =====  ===================  =============================================
-0      top                  register the lane inputs, epoch parity, and the
+0      key intake           register the lane inputs, epoch parity, and the
                             bypass flag (set while the initialization sweep
                             runs)
 1      key intake           zero the bits outside the profile
@@ -1116,7 +1117,7 @@ states the first two limits (Memory protection, Error counts), and Known
 issues lists the third.
 
 After reset every unit sweeps its own RAMs with zero payload and raises
-``init_done`` when finished. The top level ANDs them into
+``init_done`` when finished. The block control ANDs them into
 ``top_all_init_done``, which is STATUS.init_done.
 A unit scrubs its RAMs only while ``scrub_enable`` is set, in cycles the
 lookups and writes leave free, and drops a write-back if a write to that word
