@@ -64,6 +64,7 @@ TOP_PARAMETERS_cz_epoch_ctrl = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_regs = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_placement = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_update_recut = TREES LEAVES SLOTS
+TOP_PARAMETERS_cz_acl_control = TREES
 LAYOUT_TOPS = $(PNR_UNITS)
 SYNTH_TOPS = $(LAYOUT_TOPS) cz_bucket_match cz_overflow_array cz_update_engine cz_hit_counters cz_ring_fetch
 
