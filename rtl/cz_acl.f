@@ -23,6 +23,7 @@ rtl/cz_bucket_compare.sv
 rtl/cz_bucket_bank_group.sv
 rtl/cz_bucket_control.sv
 rtl/cz_bucket_lane.sv
+rtl/cz_bucket_shared.sv
 rtl/cz_bucket_match.sv
 rtl/cz_overflow_group.sv
 rtl/cz_overflow_array.sv

@@ -47,6 +47,7 @@ PARAMETER_INDEX_OVERFLOW = 4
 TOP_PARAMETERS_cz_acl_top = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_bucket_match = LEAVES SLOTS
 TOP_PARAMETERS_cz_bucket_control = LEAVES SLOTS
+TOP_PARAMETERS_cz_bucket_shared = LEAVES SLOTS
 TOP_PARAMETERS_cz_bucket_bank_group = LEAVES
 TOP_PARAMETERS_cz_overflow_array = OVERFLOW
 TOP_PARAMETERS_cz_result_resolver = TREES
@@ -59,7 +60,7 @@ TOP_PARAMETERS_cz_regs = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_placement = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_update_recut = TREES LEAVES SLOTS
 LAYOUT_TOPS = cz_acl_top cz_bucket_match cz_overflow_array $(PNR_UNITS)
-SYNTH_TOPS = $(LAYOUT_TOPS) cz_update_engine cz_hit_counters cz_ring_fetch
+SYNTH_TOPS = $(LAYOUT_TOPS) cz_update_engine cz_hit_counters cz_ring_fetch cz_bucket_shared
 
 # The overflow reduction takes one input per group of eight entries and
 # reaches the resolve stage six cycles after the group trees

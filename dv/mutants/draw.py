@@ -25,6 +25,7 @@ PER_FILE = 2
 TOP_RUN = "top/random_mix_min_birch"
 UNIT_RUNS = {
     "rtl/cz_bucket_match.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",
+    "rtl/cz_bucket_shared.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",
     "rtl/cz_bucket_lane.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",
     "rtl/cz_bucket_control.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",
     "rtl/cz_bucket_bank_group.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",

@@ -17,6 +17,7 @@ rtl/cz_bucket_compare.sv
 rtl/cz_bucket_bank_group.sv
 rtl/cz_bucket_control.sv
 rtl/cz_bucket_lane.sv
+rtl/cz_bucket_shared.sv
 rtl/cz_bucket_match.sv
 dv/unit/bucket_match/tb_bucket_match_pkg.sv
 dv/unit/bucket_match/tb_bucket_match.sv
