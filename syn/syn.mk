@@ -42,7 +42,7 @@ PNR_DIR ?= $(abspath $(BUILD))/pnr
 PNR_UNITS = cz_key_intake cz_tree_index cz_priority_tree cz_hit_counter_host cz_bucket_bank_group cz_overflow_group \
   cz_bucket_control cz_completion_writer cz_descriptor_reader cz_regs cz_result_resolver \
   cz_epoch_ctrl cz_update_front cz_placement cz_update_back cz_update_recut cz_hit_counter_bank \
-  cz_hit_counter_group
+  cz_hit_counter_group cz_bucket_shared cz_acl_control
 PNR_CHECK_TOPS ?= $(PNR_UNITS)
 
 # Build parameters each top takes, by position in BUILD_<name>
@@ -53,6 +53,8 @@ PARAMETER_INDEX_OVERFLOW = 4
 TOP_PARAMETERS_cz_acl_top = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_bucket_match = LEAVES SLOTS
 TOP_PARAMETERS_cz_bucket_control = LEAVES SLOTS
+TOP_PARAMETERS_cz_bucket_shared = LEAVES SLOTS
+TOP_PARAMETERS_cz_bucket_shared = LEAVES SLOTS
 TOP_PARAMETERS_cz_bucket_bank_group = LEAVES
 TOP_PARAMETERS_cz_overflow_array = OVERFLOW
 TOP_PARAMETERS_cz_result_resolver = TREES
