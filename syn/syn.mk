@@ -54,7 +54,6 @@ TOP_PARAMETERS_cz_acl_top = TREES LEAVES SLOTS OVERFLOW
 TOP_PARAMETERS_cz_bucket_match = LEAVES SLOTS
 TOP_PARAMETERS_cz_bucket_control = LEAVES SLOTS
 TOP_PARAMETERS_cz_bucket_shared = LEAVES SLOTS
-TOP_PARAMETERS_cz_bucket_shared = LEAVES SLOTS
 TOP_PARAMETERS_cz_bucket_bank_group = LEAVES
 TOP_PARAMETERS_cz_overflow_array = OVERFLOW
 TOP_PARAMETERS_cz_result_resolver = TREES
