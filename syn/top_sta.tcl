@@ -44,20 +44,40 @@ foreach unit $::env(CZ_UNITS) {
 read_sdc $::env(CZ_SDC)
 
 # Before placement the reset tree is one unbuffered net, so cut the paths
-# through its driver and time data pins only. Every unit takes the same
-# synchronized reset at its rst_n port.
+# through its driver and time data pins only. Every unit but the one holding
+# the synchronizer takes the same synchronized reset at its rst_n port, and
+# that one takes the rst_n port of the top, which has no cell driver.
 set reset_driver {}
-set reset_port [[lindex [dict values $unit_instance] 0] find_pin rst_n]
-set iterator [$reset_port connected_pin_iterator]
-while {[$iterator has_next]} {
-  set pin [$iterator next]
-  if {[$pin is_leaf] && [$pin is_driver]} {
-    lappend reset_driver $pin
+foreach instance [dict values $unit_instance] {
+  set drivers {}
+  set reset_pin [$instance find_pin rst_n]
+  if {$reset_pin eq "NULL" || $reset_pin eq ""} {
+    continue
+  }
+  set iterator [$reset_pin connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set pin [$iterator next]
+    if {[$pin is_leaf] && [$pin is_driver]} {
+      lappend drivers $pin
+    }
+  }
+  $iterator finish
+  if {[llength $drivers] > 1} {
+    puts "synth-top: FAIL, [get_full_name $instance] takes a reset with [llength $drivers] drivers"
+    exit 1
+  }
+  if {[llength $drivers] == 0} {
+    continue
+  }
+  if {[llength $reset_driver] == 0} {
+    set reset_driver $drivers
+  } elseif {[get_full_name $drivers] ne [get_full_name $reset_driver]} {
+    puts "synth-top: FAIL, [get_full_name $instance] takes a reset other than [get_full_name $reset_driver]"
+    exit 1
   }
 }
-$iterator finish
 if {[llength $reset_driver] != 1} {
-  puts "synth-top: FAIL, found [llength $reset_driver] drivers of the synchronized reset"
+  puts "synth-top: FAIL, found no driver of the synchronized reset"
   exit 1
 }
 puts "synth-top: reset cut through [get_full_name $reset_driver]"
