@@ -87,6 +87,17 @@ else ifeq ($(CZ_TOP),cz_update_back)
 # and at 40% utilization its edge holds only 5,236 pin positions at the
 # placer's two-track spacing.
 export CORE_UTILIZATION = 30
+else ifeq ($(CZ_TOP),cz_bucket_shared)
+# Size the bucket match's shared unit by its pins. It has 6,773 ports at the
+# minimum build and about 1,060 um2 of cells, so at 40% utilization its edge
+# would hold about 2,100 pin positions. The 196 um die holds about 8,100.
+export DIE_AREA = 0 0 196 196
+export CORE_AREA = 1.08 1.08 194.92 194.92
+else ifeq ($(CZ_TOP),cz_acl_control)
+# The reset synchronizer and status gates are about ten cells, too few for
+# the power grid of a die sized by utilization
+export DIE_AREA = 0 0 25 25
+export CORE_AREA = 1.08 1.08 23.92 23.92
 else
 export CORE_UTILIZATION ?= 40
 endif
@@ -114,6 +125,12 @@ endif
 # because a move passes between them through a single gate
 ifeq ($(CZ_TOP),cz_update_front)
 export PRE_IO_PLACEMENT_TCL = $(CZ_ROOT)/syn/front_pins.tcl
+endif
+
+# Place the shared bucket unit's feedthrough ports on one edge
+# (syn/shared_pins.tcl)
+ifeq ($(CZ_TOP),cz_bucket_shared)
+export PRE_IO_PLACEMENT_TCL = $(CZ_ROOT)/syn/shared_pins.tcl
 endif
 
 # Buffer the ports of the hit counter bank with BUFx2. buffer_ports picks
