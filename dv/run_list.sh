@@ -109,8 +109,11 @@ for index in "${!run_names[@]}"; do
 done
 builds=${#build_keys[@]}
 build_jobs=$(( jobs / builds > 0 ? jobs / builds : 1 ))
+[ "$build_jobs" -le 2 ] || build_jobs=2
 
-# Start every build, each with its share of the jobs
+# Start every build, each with its share of the jobs and at most two. Each
+# build waits for a machine-wide build slot (dv/build_slot.sh), so the
+# builds of every list that runs at the same time share the memory.
 for key in "${build_keys[@]}"; do
   params=${build_params[$key]}
   rm -f "$log_dir/build_$key.status" "$log_dir/build_$key.time"
@@ -122,7 +125,7 @@ for key in "${build_keys[@]}"; do
     echo "$name: building $top ${params:-with default parameters}"
   fi
   ( TIMEFORMAT="%R %U %S"
-    { time { verilator "${flags[@]}" -j "$build_jobs" \
+    { time { dv/build_slot.sh verilator "${flags[@]}" -j "$build_jobs" \
       --top-module "$top" dv/sim.vlt -f "$files" $params --Mdir "$build/$key" \
       > "$log_dir/build_$key.log" 2>&1; echo $? > "$log_dir/build_$key.code"; } ; } 2> "$log_dir/build_$key.time"
     report_time "built ${params:-default parameters}" "$log_dir/build_$key.time"

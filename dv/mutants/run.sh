@@ -94,10 +94,12 @@ build() {
   return $status
 }
 
+# Each Verilator and compiler step holds a machine-wide build slot
+# (dv/build_slot.sh), so the mutants share the memory with the regression
 build_steps() {
   local test=$1 out=$2 base=${3:-} fields
   mapfile -t fields < <(describe "$test")
-  (cd "$out/source" && verilator --cc --exe --main --timing --assert \
+  (cd "$out/source" && "$root/dv/build_slot.sh" verilator --cc --exe --main --timing --assert \
       -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
       -O2 --x-assign unique --x-initial unique --output-groups 0 \
       --top-module "${fields[0]}" dv/sim.vlt -f "${fields[1]}" ${fields[2]} --Mdir ../obj) \
@@ -108,7 +110,7 @@ build_steps() {
   # a few large files than as the single files kept for reuse
   if [ -n "$base" ] && [ "$(cat "$out/reuse")" -lt $(( $(ls "$base"/*.o | wc -l) / 2 )) ]; then
     rm -rf "$out/obj"
-    (cd "$out/source" && verilator --cc --exe --main --timing --assert \
+    (cd "$out/source" && "$root/dv/build_slot.sh" verilator --cc --exe --main --timing --assert \
         -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
         -O2 --x-assign unique --x-initial unique --output-groups 4 \
         --top-module "${fields[0]}" dv/sim.vlt -f "${fields[1]}" ${fields[2]} --Mdir ../obj) \
@@ -118,7 +120,7 @@ build_steps() {
 
   # Compile the run-once code (constructors, initial blocks) without
   # optimization, as the regression does, because its speed does not count
-  make -C "$out/obj" -f "V${fields[0]}.mk" -j "${4:-1}" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+  "$root/dv/build_slot.sh" make -C "$out/obj" -f "V${fields[0]}.mk" -j "${4:-1}" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
     >> "$out/build.log" 2>&1
 }
 
