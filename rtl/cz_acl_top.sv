@@ -690,7 +690,7 @@ module cz_acl_top
     .counter_response_valid(counters_regs_response_valid),
     .counter_response      (counters_regs_response),
     .inject                (regs_all_inject),
-    .inject_taken          (|all_regs_inject_taken),
+    .inject_taken          (all_regs_inject_taken),
     .ecc_event             (all_regs_ecc_event),
     .irq                   (irq)
   );

@@ -82,7 +82,7 @@ module cz_regs
 
   // Memory protection
   output ecc_inject_t                   inject,
-  input  logic                          inject_taken,
+  input  logic        [ECC_SOURCES-1:0] inject_taken,
   input  ecc_event_t  [ECC_SOURCES-1:0] ecc_event,
 
   output logic irq
@@ -489,7 +489,7 @@ module cz_regs
     .read_scrub_interval    (read_scrub_interval),
     .scrub_tick             (scrub_tick),
     .inject                 (inject),
-    .inject_taken           (inject_taken),
+    .inject_taken           (|inject_taken),
     .ecc_event              (ecc_event),
     .corrected_seen         (ecc_corrected_seen),
     .uncorrectable_seen     (ecc_uncorrectable_seen)
