@@ -90,9 +90,13 @@ export CORE_UTILIZATION = 30
 else ifeq ($(CZ_TOP),cz_bucket_shared)
 # Size the bucket match's shared unit by its pins. It has 6,773 ports at the
 # minimum build and about 1,060 um2 of cells, so at 40% utilization its edge
-# would hold about 2,100 pin positions. The 196 um die holds about 8,100.
-export DIE_AREA = 0 0 196 196
-export CORE_AREA = 1.08 1.08 194.92 194.92
+# would hold about 2,100 pin positions. With its pins on two layers each way
+# (below), the 112 um die holds about 8,000. With pins on M4 and M5 alone it
+# needed a 196 um die, whose detailed router passed 16.7 GB.
+export DIE_AREA = 0 0 112 112
+export CORE_AREA = 1.08 1.08 110.92 110.92
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 else ifeq ($(CZ_TOP),cz_acl_control)
 # The reset synchronizer and status gates are about ten cells, too few for
 # the power grid of a die sized by utilization

@@ -1,7 +1,7 @@
 # Pin constraints of the bucket match's shared unit
 #
 # The die is sized by the unit's 6,773 ports at the minimum build, not by its
-# logic, so its edge is about 780 um long. Each lane status and re-cut grant
+# logic, so its edge is about 440 um long. Each lane status and re-cut grant
 # passes through one gate from its lane input to its output, and ports on
 # opposite edges would spend the 550 ps feedthrough budget on wire, so every
 # feedthrough port goes on the left edge.
