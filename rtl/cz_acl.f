@@ -7,6 +7,7 @@ rtl/cz_secded_encode.sv
 rtl/cz_secded_decode.sv
 rtl/cz_ecc_inject.sv
 rtl/cz_inject_once.sv
+rtl/cz_tree_write_encode.sv
 rtl/cz_write_encode.sv
 rtl/cz_ecc_read_decode.sv
 rtl/cz_ecc_ram.sv

@@ -190,50 +190,32 @@ module cz_acl_top
     );
   end
 
-  // Lane write pushes from the update engine or the cleanup
-  logic          [PHYSICAL_TREES-1:0] engine_match_push;
-  tree_write_t                        engine_match_write;
-  logic          [PHYSICAL_TREES-1:0] epoch_match_push;
-  tree_write_t                        epoch_match_write;
-  logic          [PHYSICAL_TREES-1:0] top_match_push;
-  tree_write_t                        top_encode_write;
-  logic          [PHYSICAL_TREES-1:0] match_all_push_full;
-  logic                               engine_resolver_push;
-  action_write_t                      engine_resolver_write;
-  logic          [         LANES-1:0] resolver_engine_push_full;
-
-  // The epoch controller owns the queues only while the engine is held off
-  assign top_match_push = (|epoch_match_push) ? epoch_match_push : engine_match_push;
-  assign top_encode_write = (|epoch_match_push) ? epoch_match_write : engine_match_write;
-
-  // Encode table writes once for both lane copies
-  tree_code_write_t   encode_match_write;
-  action_code_write_t encode_resolver_write;
-
-  cz_write_encode #(
-    .SLOTS(SLOTS)
-  ) u_write_encode (
-    .tree_write       (top_encode_write),
-    .tree_code_write  (encode_match_write),
-    .action_write     (engine_resolver_write),
-    .action_code_write(encode_resolver_write)
-  );
+  // Encoded lane writes. The engine passes the cleanup's writes on while the
+  // epoch controller holds it off.
+  logic               [PHYSICAL_TREES-1:0]            engine_match_push;
+  tree_code_write_t                                   engine_match_code_write;
+  logic               [PHYSICAL_TREES-1:0]            epoch_engine_match_push;
+  tree_code_write_t                                   epoch_engine_match_code_write;
+  logic               [PHYSICAL_TREES-1:0]            match_all_push_full;
+  logic                                               engine_resolver_push;
+  action_code_write_t                                 engine_resolver_code_write;
+  logic               [         LANES-1:0]            resolver_engine_push_full;
 
   // Re-cut reads between the engine and the bucket match of every tree
-  logic       [PHYSICAL_TREES-1:0]            engine_match_recut_read_valid;
-  logic       [         LANES-1:0]            engine_match_recut_read_lanes;
-  logic       [        LEAF_W-1:0]            engine_match_recut_read_leaf;
-  logic       [        SLOT_W-1:0]            engine_match_recut_read_slot;
-  logic       [PHYSICAL_TREES-1:0]            match_engine_recut_read_ready;
-  logic       [PHYSICAL_TREES-1:0]            match_engine_recut_data_valid;
-  logic       [PHYSICAL_TREES-1:0]            match_engine_recut_data_lane;
-  slot_word_t [PHYSICAL_TREES-1:0][      1:0] match_engine_recut_data_word;
-  logic       [PHYSICAL_TREES-1:0][      1:0] match_engine_recut_data_uncorrectable;
+  logic               [PHYSICAL_TREES-1:0]            engine_match_recut_read_valid;
+  logic               [         LANES-1:0]            engine_match_recut_read_lanes;
+  logic               [        LEAF_W-1:0]            engine_match_recut_read_leaf;
+  logic               [        SLOT_W-1:0]            engine_match_recut_read_slot;
+  logic               [PHYSICAL_TREES-1:0]            match_engine_recut_read_ready;
+  logic               [PHYSICAL_TREES-1:0]            match_engine_recut_data_valid;
+  logic               [PHYSICAL_TREES-1:0]            match_engine_recut_data_lane;
+  slot_word_t         [PHYSICAL_TREES-1:0][      1:0] match_engine_recut_data_word;
+  logic               [PHYSICAL_TREES-1:0][      1:0] match_engine_recut_data_uncorrectable;
 
   // Bucket match, one per physical tree
-  logic       [PHYSICAL_TREES-1:0][LANES-1:0] match_resolver_valid;
-  candidate_t [PHYSICAL_TREES-1:0][LANES-1:0] match_resolver_candidate;
-  logic       [PHYSICAL_TREES-1:0][LANES-1:0] match_resolver_error;
+  logic               [PHYSICAL_TREES-1:0][LANES-1:0] match_resolver_valid;
+  candidate_t         [PHYSICAL_TREES-1:0][LANES-1:0] match_resolver_candidate;
+  logic               [PHYSICAL_TREES-1:0][LANES-1:0] match_resolver_error;
 
   for (genvar tree = 0; tree < PHYSICAL_TREES; tree++) begin : g_tree
     logic [LANES-1:0][LEAF_W-1:0] index_match_tree_leaf_s3;
@@ -255,8 +237,8 @@ module cz_acl_top
       .out_valid               (match_resolver_valid[tree]),
       .out_candidate           (match_resolver_candidate[tree]),
       .out_error               (match_resolver_error[tree]),
-      .push                    (top_match_push[tree]),
-      .push_write              (encode_match_write),
+      .push                    (engine_match_push[tree]),
+      .push_write              (engine_match_code_write),
       .push_full               (match_all_push_full[tree]),
       .queues_empty            (match_top_queues_empty[tree]),
       .scrub_enable            (regs_all_scrub_enable),
@@ -280,8 +262,8 @@ module cz_acl_top
   // Overflow array, shared by both lanes
   logic                                engine_overflow_write_valid;
   overflow_write_t                     engine_overflow_write;
-  logic                                epoch_overflow_write_valid;
-  overflow_write_t                     epoch_overflow_write;
+  logic                                epoch_engine_overflow_write_valid;
+  overflow_write_t                     epoch_engine_overflow_write;
   logic            [OVERFLOW-1:0][1:0] overflow_all_visibility;
   logic            [   LANES-1:0]      overflow_resolver_valid;
   candidate_t      [   LANES-1:0]      overflow_resolver_candidate;
@@ -295,8 +277,8 @@ module cz_acl_top
     .in_lookup_s3 (index_match_lookup_s3),
     .out_valid    (overflow_resolver_valid),
     .out_candidate(overflow_resolver_candidate),
-    .write_valid  (epoch_overflow_write_valid || engine_overflow_write_valid),
-    .write        (epoch_overflow_write_valid ? epoch_overflow_write : engine_overflow_write),
+    .write_valid  (engine_overflow_write_valid),
+    .write        (engine_overflow_write),
     .visibility   (overflow_all_visibility)
   );
 
@@ -336,7 +318,7 @@ module cz_acl_top
       .miss_action       (regs_resolver_miss_action),
       .fail_action       (regs_resolver_fail_action),
       .push              (engine_resolver_push),
-      .push_write        (encode_resolver_write),
+      .push_write        (engine_resolver_code_write),
       .push_full         (resolver_engine_push_full[lane]),
       .queue_empty       (resolver_top_queue_empty[lane]),
       .scrub_enable      (regs_all_scrub_enable),
@@ -430,71 +412,75 @@ module cz_acl_top
     .SLOTS   (SLOTS),
     .OVERFLOW(OVERFLOW)
   ) u_update_engine (
-    .clk                      (clk),
-    .rst_n                    (rst_sync_n),
-    .init_done                (top_all_init_done),
-    .command_valid            (fetch_engine_valid),
-    .command                  (fetch_engine_command),
-    .command_ready            (engine_fetch_ready),
-    .completion_valid         (engine_fetch_valid),
-    .completion               (engine_fetch_completion),
-    .completion_ready         (fetch_engine_ready),
-    .cut                      (engine_index_cut),
-    .match_push               (engine_match_push),
-    .match_write              (engine_match_write),
-    .match_push_full          (match_all_push_full),
-    .resolver_push            (engine_resolver_push),
-    .resolver_write           (engine_resolver_write),
-    .resolver_push_full       (|resolver_engine_push_full),
-    .overflow_write_valid     (engine_overflow_write_valid),
-    .overflow_write           (engine_overflow_write),
-    .overflow_visibility      (overflow_all_visibility),
-    .shadow_read              (engine_epoch_shadow_read),
-    .shadow_write             (engine_epoch_shadow_write),
-    .shadow_leaf              (engine_epoch_shadow_leaf),
-    .shadow_write_data        (engine_epoch_shadow_write_data),
-    .shadow_read_data         (epoch_engine_shadow_read_data),
-    .free_available           (epoch_engine_free_available),
-    .free_index               (epoch_engine_free_index),
-    .free_pop                 (engine_epoch_free_pop),
-    .log_push                 (engine_epoch_log_push),
-    .log_record               (engine_epoch_log_record),
-    .commit_request           (engine_epoch_commit_request),
-    .commit_done              (epoch_engine_commit_done),
-    .epoch                    (epoch_all_active),
-    .epoch_busy               (epoch_engine_busy),
-    .epoch_idle               (epoch_engine_idle),
-    .release_valid            (epoch_engine_release_valid),
-    .release_tree             (epoch_engine_release_tree),
-    .release_leaf             (epoch_engine_release_leaf),
-    .release_count            (epoch_engine_release_count),
-    .epoch_fatal              (epoch_engine_fatal),
-    .shadow_read_uncorrectable(epoch_engine_shadow_read_uncorrectable),
-    .recut_read_valid         (engine_match_recut_read_valid),
-    .recut_read_lanes         (engine_match_recut_read_lanes),
-    .recut_read_leaf          (engine_match_recut_read_leaf),
-    .recut_read_slot          (engine_match_recut_read_slot),
-    .recut_read_ready         (match_engine_recut_read_ready),
-    .recut_data_valid         (match_engine_recut_data_valid),
-    .recut_data_lane          (match_engine_recut_data_lane),
-    .recut_data_word          (match_engine_recut_data_word),
-    .recut_data_uncorrectable (match_engine_recut_data_uncorrectable),
-    .recut_done               (engine_epoch_recut_done),
-    .recut_old_tree           (engine_epoch_recut_old_tree),
-    .recut_new_tree           (engine_epoch_recut_new_tree),
-    .recut_pending            (epoch_all_recut_pending),
-    .spare_tree               (engine_regs_spare_tree),
-    .recut_phase              (engine_regs_recut_phase),
-    .engine_idle              (engine_regs_idle),
-    .engine_fatal             (engine_regs_fatal),
-    .batch_open               (engine_regs_batch_open),
-    .live_rules               (engine_regs_live_rules),
-    .engine_init_done         (engine_top_init_done),
-    .scrub_enable             (regs_all_scrub_enable),
-    .scrub_tick               (regs_all_scrub_tick),
-    .inject                   (regs_all_inject),
-    .inject_taken             (all_regs_inject_taken[ECC_SOURCE_ENGINE]),
-    .ecc_event                (all_regs_ecc_event[ECC_SOURCE_ENGINE])
+    .clk                       (clk),
+    .rst_n                     (rst_sync_n),
+    .init_done                 (top_all_init_done),
+    .command_valid             (fetch_engine_valid),
+    .command                   (fetch_engine_command),
+    .command_ready             (engine_fetch_ready),
+    .completion_valid          (engine_fetch_valid),
+    .completion                (engine_fetch_completion),
+    .completion_ready          (fetch_engine_ready),
+    .cut                       (engine_index_cut),
+    .match_push                (engine_match_push),
+    .match_code_write          (engine_match_code_write),
+    .match_push_full           (match_all_push_full),
+    .resolver_push             (engine_resolver_push),
+    .resolver_code_write       (engine_resolver_code_write),
+    .resolver_push_full        (|resolver_engine_push_full),
+    .overflow_write_valid      (engine_overflow_write_valid),
+    .overflow_write            (engine_overflow_write),
+    .overflow_visibility       (overflow_all_visibility),
+    .epoch_match_push          (epoch_engine_match_push),
+    .epoch_match_code_write    (epoch_engine_match_code_write),
+    .epoch_overflow_write_valid(epoch_engine_overflow_write_valid),
+    .epoch_overflow_write      (epoch_engine_overflow_write),
+    .shadow_read               (engine_epoch_shadow_read),
+    .shadow_write              (engine_epoch_shadow_write),
+    .shadow_leaf               (engine_epoch_shadow_leaf),
+    .shadow_write_data         (engine_epoch_shadow_write_data),
+    .shadow_read_data          (epoch_engine_shadow_read_data),
+    .free_available            (epoch_engine_free_available),
+    .free_index                (epoch_engine_free_index),
+    .free_pop                  (engine_epoch_free_pop),
+    .log_push                  (engine_epoch_log_push),
+    .log_record                (engine_epoch_log_record),
+    .commit_request            (engine_epoch_commit_request),
+    .commit_done               (epoch_engine_commit_done),
+    .epoch                     (epoch_all_active),
+    .epoch_busy                (epoch_engine_busy),
+    .epoch_idle                (epoch_engine_idle),
+    .release_valid             (epoch_engine_release_valid),
+    .release_tree              (epoch_engine_release_tree),
+    .release_leaf              (epoch_engine_release_leaf),
+    .release_count             (epoch_engine_release_count),
+    .epoch_fatal               (epoch_engine_fatal),
+    .shadow_read_uncorrectable (epoch_engine_shadow_read_uncorrectable),
+    .recut_read_valid          (engine_match_recut_read_valid),
+    .recut_read_lanes          (engine_match_recut_read_lanes),
+    .recut_read_leaf           (engine_match_recut_read_leaf),
+    .recut_read_slot           (engine_match_recut_read_slot),
+    .recut_read_ready          (match_engine_recut_read_ready),
+    .recut_data_valid          (match_engine_recut_data_valid),
+    .recut_data_lane           (match_engine_recut_data_lane),
+    .recut_data_word           (match_engine_recut_data_word),
+    .recut_data_uncorrectable  (match_engine_recut_data_uncorrectable),
+    .recut_done                (engine_epoch_recut_done),
+    .recut_old_tree            (engine_epoch_recut_old_tree),
+    .recut_new_tree            (engine_epoch_recut_new_tree),
+    .recut_pending             (epoch_all_recut_pending),
+    .spare_tree                (engine_regs_spare_tree),
+    .recut_phase               (engine_regs_recut_phase),
+    .engine_idle               (engine_regs_idle),
+    .engine_fatal              (engine_regs_fatal),
+    .batch_open                (engine_regs_batch_open),
+    .live_rules                (engine_regs_live_rules),
+    .engine_init_done          (engine_top_init_done),
+    .scrub_enable              (regs_all_scrub_enable),
+    .scrub_tick                (regs_all_scrub_tick),
+    .inject                    (regs_all_inject),
+    .inject_taken              (all_regs_inject_taken[ECC_SOURCE_ENGINE]),
+    .ecc_event                 (all_regs_ecc_event[ECC_SOURCE_ENGINE])
   );
 
   cz_epoch_ctrl #(
@@ -521,11 +507,11 @@ module cz_acl_top
     .free_pop                 (engine_epoch_free_pop),
     .log_push                 (engine_epoch_log_push),
     .log_record               (engine_epoch_log_record),
-    .match_push               (epoch_match_push),
-    .match_write              (epoch_match_write),
+    .match_push               (epoch_engine_match_push),
+    .match_code_write         (epoch_engine_match_code_write),
     .match_push_full          (match_all_push_full),
-    .overflow_write_valid     (epoch_overflow_write_valid),
-    .overflow_write           (epoch_overflow_write),
+    .overflow_write_valid     (epoch_engine_overflow_write_valid),
+    .overflow_write           (epoch_engine_overflow_write),
     .overflow_visibility      (overflow_all_visibility),
     .release_valid            (epoch_engine_release_valid),
     .release_tree             (epoch_engine_release_tree),

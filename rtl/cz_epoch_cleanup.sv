@@ -44,9 +44,9 @@ module cz_epoch_cleanup
   input  logic [PHYSICAL_TREES-1:0]              shadow_read_uncorrectable,
 
   // Lane write queues
-  output logic        [PHYSICAL_TREES-1:0] match_push,
-  output tree_write_t                      match_write,
-  input  logic        [PHYSICAL_TREES-1:0] match_push_full,
+  output logic             [PHYSICAL_TREES-1:0] match_push,
+  output tree_code_write_t                      match_code_write,
+  input  logic             [PHYSICAL_TREES-1:0] match_push_full,
 
   // Overflow visibility
   output logic                                overflow_write_valid,
@@ -171,7 +171,6 @@ module cz_epoch_cleanup
   logic            [  PHYSICAL_TREES-1:0]                     push_eligible;
   logic            [  PHYSICAL_TREES-1:0]                     push_grant;
   logic                                                       push_buffers_empty;
-  push_entry_t                                                push_selected;
 
   logic                                                       overflow_take;
   logic            [OVERFLOW_INDEX_W-1:0]                     overflow_entry_low;
@@ -504,15 +503,6 @@ module cz_epoch_cleanup
     end
   end
 
-  always_comb begin
-    push_selected = '0;
-    for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
-      if (push_grant[tree]) begin
-        push_selected = push_entry_q[tree][push_head_q[tree]];
-      end
-    end
-  end
-
   for (genvar tree = 0; tree < PHYSICAL_TREES; tree++) begin : g_push
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -541,11 +531,36 @@ module cz_epoch_cleanup
   assign push_buffers_empty = push_used_q == '0;
   assign match_push = push_grant;
 
-  // Visibility-only lane write
+  // Encode each tree's head entry ahead of the grant, so that the path from
+  // the full flags to the lane write holds only the grant and the select
+  tree_code_write_t [PHYSICAL_TREES-1:0] push_head_code;
+
+  for (genvar tree = 0; tree < PHYSICAL_TREES; tree++) begin : g_push_encode
+    tree_write_t push_head_write;
+
+    // Visibility-only lane write
+    always_comb begin
+      push_head_write = '0;
+      push_head_write.leaf = LEAF_W'(push_entry_q[tree][push_head_q[tree]].leaf);
+      push_head_write.visibility = VIS_W'(push_entry_q[tree][push_head_q[tree]].visibility);
+    end
+
+    cz_tree_write_encode #(
+      .SLOTS(SLOTS)
+    ) u_encode (
+      .tree_write     (push_head_write),
+      .tree_code_write(push_head_code[tree])
+    );
+  end
+
+  // Pass the granted tree's write
   always_comb begin
-    match_write = '0;
-    match_write.leaf = LEAF_W'(push_selected.leaf);
-    match_write.visibility = VIS_W'(push_selected.visibility);
+    match_code_write = '0;
+    for (int unsigned tree = 0; tree < PHYSICAL_TREES; tree++) begin
+      if (push_grant[tree]) begin
+        match_code_write = push_head_code[tree];
+      end
+    end
   end
 
   // Overflow entries take the new parity's bit directly

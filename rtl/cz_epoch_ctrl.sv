@@ -42,9 +42,9 @@ module cz_epoch_ctrl
   input batch_record_t log_record,
 
   // Cleanup lane writes
-  output logic        [PHYSICAL_TREES-1:0] match_push,
-  output tree_write_t                      match_write,
-  input  logic        [PHYSICAL_TREES-1:0] match_push_full,
+  output logic             [PHYSICAL_TREES-1:0] match_push,
+  output tree_code_write_t                      match_code_write,
+  input  logic             [PHYSICAL_TREES-1:0] match_push_full,
 
   // Cleanup overflow writes
   output logic                                overflow_write_valid,
@@ -330,7 +330,7 @@ module cz_epoch_ctrl
     .shadow_read_data         (shadow_ram_read_data),
     .shadow_read_uncorrectable(target_uncorrectable[PHYSICAL_TREES-1:0]),
     .match_push               (match_push),
-    .match_write              (match_write),
+    .match_code_write         (match_code_write),
     .match_push_full          (match_push_full),
     .overflow_write_valid     (overflow_write_valid),
     .overflow_write           (overflow_write),

@@ -96,16 +96,22 @@ module cz_update_back
   output completion_t completion,
   input  logic        completion_ready,
 
-  // Lane writes
-  output logic            [PHYSICAL_TREES-1:0]      match_push,
-  output tree_write_t                               match_write,
-  input  logic            [PHYSICAL_TREES-1:0]      match_push_full,
-  output logic                                      resolver_push,
-  output action_write_t                             resolver_write,
-  input  logic                                      resolver_push_full,
-  output logic                                      overflow_write_valid,
-  output overflow_write_t                           overflow_write,
-  input  logic            [      OVERFLOW-1:0][1:0] overflow_visibility,
+  // Lane writes, the cleanup's or the engine's
+  output logic               [PHYSICAL_TREES-1:0]      match_push,
+  output tree_code_write_t                             match_code_write,
+  input  logic               [PHYSICAL_TREES-1:0]      match_push_full,
+  output logic                                         resolver_push,
+  output action_code_write_t                           resolver_code_write,
+  input  logic                                         resolver_push_full,
+  output logic                                         overflow_write_valid,
+  output overflow_write_t                              overflow_write,
+  input  logic               [      OVERFLOW-1:0][1:0] overflow_visibility,
+
+  // Cleanup writes from the epoch controller
+  input logic             [PHYSICAL_TREES-1:0] epoch_match_push,
+  input tree_code_write_t                      epoch_match_code_write,
+  input logic                                  epoch_overflow_write_valid,
+  input overflow_write_t                       epoch_overflow_write,
 
   // Epoch controller
   output logic          [PHYSICAL_TREES-1:0]             shadow_read,
@@ -442,14 +448,16 @@ module cz_update_back
   end
 
   // State writes at stage 6 and completions
-  logic          [ACTION_INDEX_W-1:0]              free_head;
-  logic                                            free_take;
-  logic          [PHYSICAL_TREES-1:0]              tree_word_write;
-  logic          [PHYSICAL_TREES-1:0][2*SLOTS-1:0] tree_word;
-  logic          [PHYSICAL_TREES-1:0]              lane_push;
-  tree_write_t   [PHYSICAL_TREES-1:0]              lane_write;
-  logic                                            action_push;
-  action_write_t                                   action_write;
+  logic            [ACTION_INDEX_W-1:0]              free_head;
+  logic                                              free_take;
+  logic            [PHYSICAL_TREES-1:0]              tree_word_write;
+  logic            [PHYSICAL_TREES-1:0][2*SLOTS-1:0] tree_word;
+  logic            [PHYSICAL_TREES-1:0]              lane_push;
+  tree_write_t     [PHYSICAL_TREES-1:0]              lane_write;
+  logic                                              action_push;
+  action_write_t                                     action_write;
+  logic                                              write_overflow_write_valid;
+  overflow_write_t                                   write_overflow_write;
 
   cz_update_write #(
     .TREES           (TREES),
@@ -501,8 +509,8 @@ module cz_update_back
     .action_push          (action_push),
     .action_write         (action_write),
     .free_take            (free_take),
-    .overflow_write_valid (overflow_write_valid),
-    .overflow_write       (overflow_write),
+    .overflow_write_valid (write_overflow_write_valid),
+    .overflow_write       (write_overflow_write),
     .overflow_visibility  (overflow_visibility),
     .overflow_pending     (overflow_pending),
     .decide_visibility    (decide_visibility),
@@ -701,9 +709,13 @@ module cz_update_back
   // Lane write queues, action entries and free action indices. The cleanup starts with commit_done, while
   // the commit still holds issue and the queues are empty, so the registered flag is in time. The commit also
   // holds the free-list prefetch for that first cycle.
-  logic                      lane_hold;
-  logic [PHYSICAL_TREES-1:0] match_full_q;
-  logic [PHYSICAL_TREES-1:0] match_pushed_q;
+  logic                               lane_hold;
+  logic          [PHYSICAL_TREES-1:0] match_full_q;
+  logic          [PHYSICAL_TREES-1:0] match_pushed_q;
+  logic          [PHYSICAL_TREES-1:0] lanes_match_push;
+  tree_write_t                        lanes_match_write;
+  logic                               lanes_resolver_push;
+  action_write_t                      lanes_resolver_write;
 
   assign lane_hold = epoch_busy_q || commit_active;
 
@@ -715,7 +727,7 @@ module cz_update_back
       match_pushed_q <= '0;
     end else begin
       match_full_q <= match_push_full;
-      match_pushed_q <= match_push;
+      match_pushed_q <= lanes_match_push;
     end
   end
 
@@ -739,16 +751,39 @@ module cz_update_back
     .free_take         (free_take),
     .free_head         (free_head),
     .free_count        (free_count),
-    .match_push        (match_push),
-    .match_write       (match_write),
+    .match_push        (lanes_match_push),
+    .match_write       (lanes_match_write),
     .match_push_full   (match_full_q | match_pushed_q),
-    .resolver_push     (resolver_push),
-    .resolver_write    (resolver_write),
+    .resolver_push     (lanes_resolver_push),
+    .resolver_write    (lanes_resolver_write),
     .resolver_push_full(resolver_push_full),
     .free_available    (free_available),
     .free_index        (free_index),
     .free_pop          (free_pop)
   );
+
+  // Encode the engine's own writes
+  tree_code_write_t   encode_match_write;
+  action_code_write_t encode_resolver_write;
+
+  cz_write_encode #(
+    .SLOTS(SLOTS)
+  ) u_write_encode (
+    .tree_write       (lanes_match_write),
+    .tree_code_write  (encode_match_write),
+    .action_write     (lanes_resolver_write),
+    .action_code_write(encode_resolver_write)
+  );
+
+  // Pass the cleanup's writes, which arrive encoded, while the epoch controller
+  // holds the engine off. Keep this select the only logic from the epoch ports
+  // to the outputs, because that path crosses the unit within the port budgets.
+  assign match_push = (|epoch_match_push) ? epoch_match_push : lanes_match_push;
+  assign match_code_write = (|epoch_match_push) ? epoch_match_code_write : encode_match_write;
+  assign resolver_push = lanes_resolver_push;
+  assign resolver_code_write = encode_resolver_write;
+  assign overflow_write_valid = epoch_overflow_write_valid || write_overflow_write_valid;
+  assign overflow_write = epoch_overflow_write_valid ? epoch_overflow_write : write_overflow_write;
 
   // Nothing queued, in flight or waiting to report
   assign back_idle = lookup_valid_q == '0 && !back_busy && !commit_active && !commit_complete && !recut_active && !recut_running &&

@@ -27,16 +27,22 @@ module cz_update_engine
   // Tree cut configuration
   output cut_config_t [PHYSICAL_TREES-1:0][1:0] cut,
 
-  // Lane writes
-  output logic            [PHYSICAL_TREES-1:0]      match_push,
-  output tree_write_t                               match_write,
-  input  logic            [PHYSICAL_TREES-1:0]      match_push_full,
-  output logic                                      resolver_push,
-  output action_write_t                             resolver_write,
-  input  logic                                      resolver_push_full,
-  output logic                                      overflow_write_valid,
-  output overflow_write_t                           overflow_write,
-  input  logic            [      OVERFLOW-1:0][1:0] overflow_visibility,
+  // Lane writes, the cleanup's or the engine's
+  output logic               [PHYSICAL_TREES-1:0]      match_push,
+  output tree_code_write_t                             match_code_write,
+  input  logic               [PHYSICAL_TREES-1:0]      match_push_full,
+  output logic                                         resolver_push,
+  output action_code_write_t                           resolver_code_write,
+  input  logic                                         resolver_push_full,
+  output logic                                         overflow_write_valid,
+  output overflow_write_t                              overflow_write,
+  input  logic               [      OVERFLOW-1:0][1:0] overflow_visibility,
+
+  // Cleanup writes from the epoch controller
+  input logic             [PHYSICAL_TREES-1:0] epoch_match_push,
+  input tree_code_write_t                      epoch_match_code_write,
+  input logic                                  epoch_overflow_write_valid,
+  input overflow_write_t                       epoch_overflow_write,
 
   // Epoch controller
   output logic          [PHYSICAL_TREES-1:0]             shadow_read,
@@ -424,14 +430,18 @@ module cz_update_engine
     .completion                     (completion),
     .completion_ready               (completion_ready),
     .match_push                     (match_push),
-    .match_write                    (match_write),
+    .match_code_write               (match_code_write),
     .match_push_full                (match_push_full),
     .resolver_push                  (resolver_push),
-    .resolver_write                 (resolver_write),
+    .resolver_code_write            (resolver_code_write),
     .resolver_push_full             (resolver_push_full),
     .overflow_write_valid           (overflow_write_valid),
     .overflow_write                 (overflow_write),
     .overflow_visibility            (overflow_visibility),
+    .epoch_match_push               (epoch_match_push),
+    .epoch_match_code_write         (epoch_match_code_write),
+    .epoch_overflow_write_valid     (epoch_overflow_write_valid),
+    .epoch_overflow_write           (epoch_overflow_write),
     .shadow_read                    (shadow_read),
     .shadow_write                   (shadow_write),
     .shadow_leaf                    (shadow_leaf),

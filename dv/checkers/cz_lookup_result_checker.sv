@@ -29,13 +29,13 @@ module cz_lookup_result_checker
   input logic [LANES-1:0][ ACTION_W-1:0] acl_action_action,
   input logic [LANES-1:0]                acl_action_error,
 
-  // Table writes as they are pushed
-  input logic            [PHYSICAL_TREES-1:0] match_push,
-  input tree_write_t                 match_write,
-  input logic                        overflow_write_valid,
-  input overflow_write_t             overflow_write,
-  input logic                        action_push,
-  input action_write_t               action_write
+  // Table writes as they are pushed, SECDED encoded
+  input logic               [PHYSICAL_TREES-1:0] match_push,
+  input tree_code_write_t                        match_code_write,
+  input logic                                    overflow_write_valid,
+  input overflow_write_t                         overflow_write,
+  input logic                                    action_push,
+  input action_code_write_t                      action_code_write
 );
 
   localparam int unsigned LEAF_BITS = $clog2(LEAVES);
@@ -197,6 +197,23 @@ module cz_lookup_result_checker
     expected.action = action_q[best.action_index].action;
     return expected;
   endfunction
+
+  // Take the payload of each code word, which sits below its check bits
+  tree_write_t   match_write;
+  action_write_t action_write;
+
+  always_comb begin
+    match_write = '0;
+    match_write.leaf = match_code_write.leaf;
+    match_write.slot = match_code_write.slot;
+    match_write.slot_write = match_code_write.slot_write;
+    match_write.pair = match_code_write.pair;
+    match_write.word_low = match_code_write.code_low.word;
+    match_write.word_high = match_code_write.code_high.word;
+    match_write.visibility[2*SLOTS-1:0] = match_code_write.visibility_code[2*SLOTS-1:0];
+    action_write.index = action_code_write.index;
+    action_write.entry = action_code_write.code.entry;
+  end
 
   // Record the writes
   always_ff @(posedge clk or negedge rst_n) begin

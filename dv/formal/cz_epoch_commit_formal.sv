@@ -68,7 +68,7 @@ module cz_epoch_commit_formal
     .log_push                 (log_push),
     .log_record               (log_record),
     .match_push               (match_push),
-    .match_write              (),
+    .match_code_write         (),
     .match_push_full          (match_push_full),
     .overflow_write_valid     (overflow_write_valid),
     .overflow_write           (),

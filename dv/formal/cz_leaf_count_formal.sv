@@ -74,6 +74,8 @@ module cz_leaf_count_formal
   completion_t                                     completion;
   logic                                            engine_overflow_write_valid;
   overflow_write_t                                 engine_overflow_write;
+  logic             [PHYSICAL_TREES-1:0]                 epoch_match_push;
+  tree_code_write_t                                epoch_match_code_write;
   logic                                            epoch_overflow_write_valid;
   overflow_write_t                                 epoch_overflow_write;
   logic             [OVERFLOW-1:0][           1:0] overflow_visibility;
@@ -126,14 +128,18 @@ module cz_leaf_count_formal
     .completion_ready         (completion_ready),
     .cut                      (),
     .match_push               (),
-    .match_write              (),
+    .match_code_write         (),
     .match_push_full          (match_push_full),
     .resolver_push            (),
-    .resolver_write           (),
+    .resolver_code_write      (),
     .resolver_push_full       (resolver_push_full),
     .overflow_write_valid     (engine_overflow_write_valid),
     .overflow_write           (engine_overflow_write),
     .overflow_visibility      (overflow_visibility),
+    .epoch_match_push         (epoch_match_push),
+    .epoch_match_code_write   (epoch_match_code_write),
+    .epoch_overflow_write_valid(epoch_overflow_write_valid),
+    .epoch_overflow_write     (epoch_overflow_write),
     .shadow_read              (shadow_read),
     .shadow_write             (shadow_write),
     .shadow_leaf              (shadow_leaf),
@@ -208,8 +214,8 @@ module cz_leaf_count_formal
     .free_pop                 (free_pop),
     .log_push                 (log_push),
     .log_record               (log_record),
-    .match_push               (),
-    .match_write              (),
+    .match_push               (epoch_match_push),
+    .match_code_write         (epoch_match_code_write),
     .match_push_full          (match_push_full),
     .overflow_write_valid     (epoch_overflow_write_valid),
     .overflow_write           (epoch_overflow_write),
@@ -233,23 +239,18 @@ module cz_leaf_count_formal
     .ecc_event                ()
   );
 
-  // Overflow visibility bits as the overflow array keeps them, the cleanup's
-  // write taking the port over the engine's
-  logic            overflow_write_valid;
-  overflow_write_t overflow_write;
-
-  assign overflow_write_valid = epoch_overflow_write_valid || engine_overflow_write_valid;
-  assign overflow_write = epoch_overflow_write_valid ? epoch_overflow_write : engine_overflow_write;
-
+  // Overflow visibility bits as the overflow array keeps them. The engine's
+  // write port carries the cleanup's writes over its own.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_visibility <= '0;
     end else begin
       for (int unsigned entry = 0; entry < OVERFLOW; entry++) begin
-        if (overflow_write_valid && overflow_write.entry == ENTRY_W'(entry)) begin
-          overflow_visibility[entry] <= overflow_write.visibility_low;
-        end else if (overflow_write_valid && overflow_write.pair && overflow_write.entry == ENTRY_W'(entry - 1)) begin
-          overflow_visibility[entry] <= overflow_write.visibility_high;
+        if (engine_overflow_write_valid && engine_overflow_write.entry == ENTRY_W'(entry)) begin
+          overflow_visibility[entry] <= engine_overflow_write.visibility_low;
+        end else if (engine_overflow_write_valid && engine_overflow_write.pair &&
+                     engine_overflow_write.entry == ENTRY_W'(entry - 1)) begin
+          overflow_visibility[entry] <= engine_overflow_write.visibility_high;
         end
       end
     end

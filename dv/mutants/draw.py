@@ -32,6 +32,7 @@ UNIT_RUNS = {
     "rtl/cz_bucket_compare.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",
     "rtl/cz_priority_tree.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",
     "rtl/cz_write_queue.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",
+    "rtl/cz_tree_write_encode.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",
     "rtl/cz_write_encode.sv": "bucket_match/bucket_match_slots8_leaves64_second_seed",
     "rtl/cz_ecc_ram.sv": "ecc_ram/ecc_ram_first",
     "rtl/cz_ecc_ram_1r1w.sv": "ecc_ram/ecc_ram_first",

@@ -3,7 +3,7 @@
 bind cz_epoch_ctrl cz_epoch_checker #(.TREES(TREES), .BATCH_LIMIT(BATCH_LIMIT)) u_epoch_checker (
   .clk, .rst_n, .epoch, .commit_request, .commit_done, .queues_empty, .busy, .idle,
   .shadow_read, .shadow_write, .free_available, .free_pop, .log_push, .match_push,
-  .match_push_full, .match_slot_write(match_write.slot_write), .overflow_write_valid,
+  .match_push_full, .match_slot_write(match_code_write.slot_write), .overflow_write_valid,
   .overflow_word_write(overflow_write.word_write), .release_valid, .fatal, .init_done,
   .ecc_corrected(ecc_event.corrected), .ecc_uncorrectable(ecc_event.uncorrectable),
   .inject_taken, .cleanup_free_push(cleanup_free_push), .log_count(log_count_q));
@@ -43,10 +43,9 @@ bind cz_acl_top cz_lookup_result_checker #(
   .epoch_active(epoch_all_active), .init_done(top_all_init_done), .cut(engine_index_cut),
   .miss_action(regs_resolver_miss_action),
   .acl_action_valid, .acl_action_hit, .acl_action_rule_id, .acl_action_action, .acl_action_error,
-  .match_push(top_match_push), .match_write(top_encode_write),
-  .overflow_write_valid(epoch_overflow_write_valid || engine_overflow_write_valid),
-  .overflow_write(epoch_overflow_write_valid ? epoch_overflow_write : engine_overflow_write),
-  .action_push(engine_resolver_push), .action_write(engine_resolver_write));
+  .match_push(engine_match_push), .match_code_write(engine_match_code_write),
+  .overflow_write_valid(engine_overflow_write_valid), .overflow_write(engine_overflow_write),
+  .action_push(engine_resolver_push), .action_code_write(engine_resolver_code_write));
 bind cz_epoch_free_list cz_free_list_checker #(.ACTION_DEPTH(ACTION_DEPTH)) u_free_list_checker (
   .clk, .rst_n, .fill, .filled(filled_q), .push, .push_index, .prefetch_pop, .free_index,
   .dropped(read_pending_q[1] && ram_read_uncorrectable), .stored(stored_q), .read_pending(read_pending_q),

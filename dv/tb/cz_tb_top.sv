@@ -96,15 +96,17 @@ module cz_tb_top;
     .irq               (tb_if.irq)
   );
 
-  // Engine lane pushes, taken from the top-level nets between units. Synthesis
-  // renames those nets, so the gate-level run leaves the visibility figures out.
+  // The engine's own lane pushes, taken inside its back end ahead of the
+  // select that passes the cleanup's writes on. Synthesis renames those nets,
+  // so the gate-level run leaves the visibility figures out.
 `ifdef CZ_GATE
   assign tb_if.engine_push = 1'b0;
   assign tb_if.engine_overflow_write = 1'b0;
 `else
-  assign tb_if.engine_push = (|u_dut.engine_match_push) || u_dut.engine_resolver_push ||
-                             u_dut.engine_overflow_write_valid;
-  assign tb_if.engine_overflow_write = u_dut.engine_overflow_write_valid;
+  assign tb_if.engine_push = (|u_dut.u_update_engine.u_back.lanes_match_push) ||
+                             u_dut.u_update_engine.u_back.lanes_resolver_push ||
+                             u_dut.u_update_engine.u_back.write_overflow_write_valid;
+  assign tb_if.engine_overflow_write = u_dut.u_update_engine.u_back.write_overflow_write_valid;
 `endif
   assign tb_if.epoch = lookup_if.epoch;
 
