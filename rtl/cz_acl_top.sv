@@ -427,7 +427,7 @@ module cz_acl_top
     .match_push_full           (match_all_push_full),
     .resolver_push             (engine_resolver_push),
     .resolver_code_write       (engine_resolver_code_write),
-    .resolver_push_full        (|resolver_engine_push_full),
+    .resolver_push_full        (resolver_engine_push_full),
     .overflow_write_valid      (engine_overflow_write_valid),
     .overflow_write            (engine_overflow_write),
     .overflow_visibility       (overflow_all_visibility),

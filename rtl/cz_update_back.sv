@@ -102,7 +102,7 @@ module cz_update_back
   input  logic               [PHYSICAL_TREES-1:0]      match_push_full,
   output logic                                         resolver_push,
   output action_code_write_t                           resolver_code_write,
-  input  logic                                         resolver_push_full,
+  input  logic               [         LANES-1:0]      resolver_push_full,
   output logic                                         overflow_write_valid,
   output overflow_write_t                              overflow_write,
   input  logic               [      OVERFLOW-1:0][1:0] overflow_visibility,
@@ -756,7 +756,7 @@ module cz_update_back
     .match_push_full   (match_full_q | match_pushed_q),
     .resolver_push     (lanes_resolver_push),
     .resolver_write    (lanes_resolver_write),
-    .resolver_push_full(resolver_push_full),
+    .resolver_push_full(|resolver_push_full),
     .free_available    (free_available),
     .free_index        (free_index),
     .free_pop          (free_pop)
@@ -775,15 +775,15 @@ module cz_update_back
     .action_code_write(encode_resolver_write)
   );
 
-  // Pass the cleanup's writes, which arrive encoded, while the epoch controller
-  // holds the engine off. Keep this select the only logic from the epoch ports
-  // to the outputs, because that path crosses the unit within the port budgets.
-  assign match_push = (|epoch_match_push) ? epoch_match_push : lanes_match_push;
-  assign match_code_write = (|epoch_match_push) ? epoch_match_code_write : encode_match_write;
+  // Merge the cleanup's encoded writes with the engine's own. The cleanup
+  // writes only while the engine is held off, so the engine's own valid picks
+  // the source, and each epoch input passes a single gate to its output.
+  assign match_push = epoch_match_push | lanes_match_push;
+  assign match_code_write = (|lanes_match_push) ? encode_match_write : epoch_match_code_write;
   assign resolver_push = lanes_resolver_push;
   assign resolver_code_write = encode_resolver_write;
   assign overflow_write_valid = epoch_overflow_write_valid || write_overflow_write_valid;
-  assign overflow_write = epoch_overflow_write_valid ? epoch_overflow_write : write_overflow_write;
+  assign overflow_write = write_overflow_write_valid ? write_overflow_write : epoch_overflow_write;
 
   // Nothing queued, in flight or waiting to report
   assign back_idle = lookup_valid_q == '0 && !back_busy && !commit_active && !commit_complete && !recut_active && !recut_running &&

@@ -33,7 +33,7 @@ module cz_update_engine
   input  logic               [PHYSICAL_TREES-1:0]      match_push_full,
   output logic                                         resolver_push,
   output action_code_write_t                           resolver_code_write,
-  input  logic                                         resolver_push_full,
+  input  logic               [         LANES-1:0]      resolver_push_full,
   output logic                                         overflow_write_valid,
   output overflow_write_t                              overflow_write,
   input  logic               [      OVERFLOW-1:0][1:0] overflow_visibility,

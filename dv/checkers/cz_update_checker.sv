@@ -27,6 +27,8 @@ module cz_update_checker
   input logic                               resolver_push,
   input logic                               resolver_push_full,
   input logic                               overflow_write_valid,
+  input logic [TREES-1:0]                   epoch_match_push,
+  input logic                               epoch_overflow_write_valid,
   input overflow_write_t                    overflow_write,
   input logic [OVERFLOW-1:0][1:0]           overflow_visibility,
   input logic [TREES-1:0]                   shadow_read,
@@ -193,6 +195,14 @@ module cz_update_checker
 
   assert_resolver_push_not_full: assert property (resolver_push |-> !resolver_push_full)
     else $error("push to a full action queue");
+
+  // The back end merges the cleanup's writes with the engine's own, so the
+  // two must never write in the same cycle
+  assert_lane_push_alone: assert property (!(match_push != '0 && epoch_match_push != '0))
+    else $error("engine and cleanup push lane writes in one cycle");
+
+  assert_overflow_write_alone: assert property (!(overflow_write_valid && epoch_overflow_write_valid))
+    else $error("engine and cleanup write the overflow array in one cycle");
 
   assert_free_pop_available: assert property (free_pop |-> free_available)
     else $error("free_pop without a free entry");
@@ -624,7 +634,9 @@ bind cz_update_engine cz_update_checker #(
   .match_push_full     (match_push_full),
   .lane_ready          (u_back.u_lanes.lane_ready),
   .resolver_push       (u_back.lanes_resolver_push),
-  .resolver_push_full  (resolver_push_full),
+  .resolver_push_full  (|resolver_push_full),
+  .epoch_match_push    (epoch_match_push),
+  .epoch_overflow_write_valid(epoch_overflow_write_valid),
   .overflow_write_valid(u_back.write_overflow_write_valid),
   .overflow_write      (u_back.write_overflow_write),
   .overflow_visibility (overflow_visibility),

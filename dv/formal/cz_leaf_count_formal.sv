@@ -36,7 +36,7 @@ module cz_leaf_count_formal
 
   // Lane queues, left free
   input logic [PHYSICAL_TREES-1:0] match_push_full,
-  input logic             resolver_push_full,
+  input logic [LANES-1:0] resolver_push_full,
   input logic             queues_empty
 );
 
