@@ -17,9 +17,8 @@ the block control (``cz_acl_control``), which asserts asynchronously and
 releases two cycles after the port reset. Control state is reset. Data
 registers that are only read under a valid bit carry no reset. A signal that
 crosses units is named ``source_destination_meaning``. The source or
-destination ``top`` is logic of the top level itself (the write multiplexer)
-or one of the joins of the units' done and empty flags, which the block
-control makes, and the destination ``all`` means several units
+destination ``top`` is one of the joins of the units' done and empty flags,
+which the block control makes, and the destination ``all`` means several units
 (``regs_all_scrub_tick``). A suffix ``_sK`` marks a value that belongs to the
 lookup at stage K.
 
@@ -55,7 +54,7 @@ stage  unit                 work
 18-19  result resolver      register, then SECDED correction
 20     hit counters         winner's counter index and length arrive
 20-23  result resolver      miss and fail substitution, delay line
-24     top                  result registers drive the port
+24     result resolver      result registers drive the port
 =====  ===================  =============================================
 
 Unit outputs that the table places at stage 13 are registered at the end of
@@ -101,8 +100,12 @@ A tree write always writes the visibility word of its leaf. When
 ``slot_write`` is set it also writes ``code_low`` to ``slot`` and, with
 ``pair`` set, ``code_high`` to ``slot + 1``. ``slot`` is even for a pair.
 The update engine and the epoch controller's cleanup are the two pushers.
-The cleanup pushes only while the engine is held off, and the top level
-gives it the queues whenever it pushes.
+The cleanup pushes only while the engine is held off, and its encoded
+writes pass through the engine's back end, which merges them with its own.
+The back end picks its own write whenever it pushes and the cleanup's
+otherwise, so that each input from the epoch controller passes a single
+gate to the engine's outputs. The update checker asserts that the two never
+push, nor write the overflow array, in the same cycle.
 
 Slot words and matching
 -----------------------
@@ -226,8 +229,9 @@ port                             direction  use
 ``recut_data_uncorrectable``     output     per slot, the word was uncorrectable in that lane copy
 ===============================  =========  =======================================================
 
-The bucket match queues up to two requests (``recut_entry_q``) and serves
-the head on the first lane that its mask allows and whose lane control
+The bucket match's shared unit (``cz_bucket_shared``, which also merges
+the two lanes' ECC events and joins their status flags) queues up to two
+requests (``recut_entry_q``) and serves the head on the first lane that its mask allows and whose lane control
 reports ``recut_free``. A lane is free for a re-cut read in a cycle with no
 reading lookup at stage 3, after the sweep, with no write pending (queue
 head or scrub write-back) and no scrub read ready to issue. A scrub read
@@ -1040,10 +1044,13 @@ address, already corrected, with ``read_corrected`` and
 ``read_uncorrectable`` flags, and ``read_check`` gives the corrected check
 bits, so that ``{read_check, read_data}`` is the corrected code word.
 
-Tree and action table writes are encoded by ``cz_write_encode`` in the top
-level, after the merge of the engine's and the epoch controller's pushes, so
-one set of encoders serves every slot bank, visibility RAM and action table
-of both lanes. The lane queues carry code words (``tree_code_write_t``,
+Tree and action table writes are encoded once for every slot bank,
+visibility RAM and action table of both lanes. The engine's back end encodes
+its own writes with ``cz_write_encode`` between the lane queues and its
+outputs. The cleanup encodes the visibility-only write at the head of each
+tree's push queue with ``cz_tree_write_encode`` before it grants a tree, so
+that the path from a lane's full flag to the cleanup's write holds only the
+grant and the select. The lane queues carry code words (``tree_code_write_t``,
 ``action_code_write_t``). The initialization sweep writes the all-zero code
 word, which is valid for a zero payload, and the bucket and action table
 scrubbers write back the corrected code word. The control RAMs (directory,

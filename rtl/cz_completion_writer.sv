@@ -16,9 +16,9 @@ module cz_completion_writer
   output logic                      completion_written,
 
   // Address of the burst waiting for the next response, for BUS_ERROR_ADDR,
-  // and the drain after a write error
+  // and the B channel as the reader sees it, without the drain after an error
   output logic [RING_ADDRESS_W-1:0] write_error_address,
-  output logic                      write_draining,
+  output logic                      reader_bvalid,
 
   // Update engine
   input  logic        completion_valid,
@@ -313,7 +313,7 @@ module cz_completion_writer
   end
 
   assign completion_tail = completion_tail_q;
-  assign write_draining = write_drain_q;
+  assign reader_bvalid = m_axi_bvalid && !write_drain_q;
 
   assign m_axi_awvalid = awvalid_q;
   assign m_axi_awaddr = awaddr_q;

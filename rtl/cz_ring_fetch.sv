@@ -70,13 +70,11 @@ module cz_ring_fetch
 );
 
   logic [RING_ADDRESS_W-1:0] write_error_address;
-  logic                      write_draining;
   logic                      reader_bvalid;
 
   // Command ring, read channels and the descriptor buffer. The reader also
-  // watches the B channel, because a write error stops the ring. It does not
-  // see the responses drained after a write error, as the writer ignores them.
-  assign reader_bvalid = m_axi_bvalid && !write_draining;
+  // watches the B channel, because a write error stops the ring. The writer
+  // hides from it the responses drained after a write error.
 
   cz_descriptor_reader u_reader (
     .clk                (clk),
@@ -127,7 +125,7 @@ module cz_ring_fetch
     .completion_tail    (completion_tail),
     .completion_written (completion_written),
     .write_error_address(write_error_address),
-    .write_draining     (write_draining),
+    .reader_bvalid      (reader_bvalid),
     .completion_valid   (completion_valid),
     .completion         (completion),
     .completion_ready   (completion_ready),
