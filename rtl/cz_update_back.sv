@@ -775,15 +775,16 @@ module cz_update_back
     .action_code_write(encode_resolver_write)
   );
 
-  // Merge the cleanup's encoded writes with the engine's own. The cleanup
-  // writes only while the engine is held off, so the engine's own valid picks
-  // the source, and each epoch input passes a single gate to its output.
+  // Merge the cleanup's writes with the engine's own, which never meet. The
+  // engine's lane pushes come from registered flags and pick the lane write,
+  // so the epoch inputs pass one gate. The overflow write is picked by the
+  // cleanup's valid, because the engine's own valid waits on the visibility.
   assign match_push = epoch_match_push | lanes_match_push;
   assign match_code_write = (|lanes_match_push) ? encode_match_write : epoch_match_code_write;
   assign resolver_push = lanes_resolver_push;
   assign resolver_code_write = encode_resolver_write;
   assign overflow_write_valid = epoch_overflow_write_valid || write_overflow_write_valid;
-  assign overflow_write = write_overflow_write_valid ? write_overflow_write : epoch_overflow_write;
+  assign overflow_write = epoch_overflow_write_valid ? epoch_overflow_write : write_overflow_write;
 
   // Nothing queued, in flight or waiting to report
   assign back_idle = lookup_valid_q == '0 && !back_busy && !commit_active && !commit_complete && !recut_active && !recut_running &&
