@@ -83,10 +83,14 @@ export DIE_AREA = 0 0 160 110
 export CORE_AREA = 1.08 1.08 158.92 108.92
 export MACRO_PLACEMENT_TCL = $(CZ_ROOT)/syn/macro_array.tcl
 else ifeq ($(CZ_TOP),cz_update_back)
-# Size the back end's die by its pins. Since the re-cut it has 5,742 ports,
-# and at 40% utilization its edge holds only 5,236 pin positions at the
-# placer's two-track spacing.
-export CORE_UTILIZATION = 30
+# Place the back end's pins on two layers each way. Since it took the table
+# write encode and select it has 7,376 ports at the minimum build, more than
+# its edge holds on M4 and M5 at the placer's two-track spacing even at 30%
+# utilization, and at 30% its detailed router had already needed 19.3 GB.
+# At 40% the two-layer edge holds about 9,700.
+export CORE_UTILIZATION = 40
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 else ifeq ($(CZ_TOP),cz_bucket_shared)
 # Size the bucket match's shared unit by its pins. It has 6,773 ports at the
 # minimum build and about 1,060 um2 of cells, so at 40% utilization its edge
