@@ -102,10 +102,15 @@ A tree write always writes the visibility word of its leaf. When
 The update engine and the epoch controller's cleanup are the two pushers.
 The cleanup pushes only while the engine is held off, and its encoded
 writes pass through the engine's back end, which merges them with its own.
-The back end picks its own write whenever it pushes and the cleanup's
+The back end picks its own lane write whenever it pushes and the cleanup's
 otherwise, so that each input from the epoch controller passes a single
-gate to the engine's outputs. The update checker asserts that the two never
-push, nor write the overflow array, in the same cycle.
+gate to the engine's outputs. For the overflow write the cleanup also sends
+the valid of its next cycle (``overflow_write_next``), which the back end
+registers into a copy of the cleanup's valid flop and uses as the select,
+so that no select reaches every bit of the write from a port. The update
+checker asserts that the two never push, nor write the overflow array, in
+the same cycle, and that the copy equals the cleanup's valid in every
+cycle.
 
 Slot words and matching
 -----------------------

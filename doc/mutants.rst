@@ -39,7 +39,10 @@ The bounded scrub visit and then the re-cut read added lines to
 ``cz_bucket_control`` above rows m04, m05 and m32, with the old and new text
 unchanged. The table names lines 204 and 582 for m04 and m05. Row m32 still
 names line 151, and the runner finds its text at line 164, where it occurs
-once.
+once. Lines added above rows m01, m09, m10, m11, m12, m13, m19, m21, m22,
+m25, m27, m28, m29 and m30 moved them in the same way, with their text
+unchanged, and each text occurs once in its file, where the runner finds it
+and prints a note.
 
 Rows m06 and m07 were on the event merge of ``cz_bucket_match``, whose
 lines are gone since the merge moved to ``cz_ecc_event_merge``. They left the

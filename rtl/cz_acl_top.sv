@@ -263,6 +263,7 @@ module cz_acl_top
   logic                                engine_overflow_write_valid;
   overflow_write_t                     engine_overflow_write;
   logic                                epoch_engine_overflow_write_valid;
+  logic                                epoch_engine_overflow_write_next;
   overflow_write_t                     epoch_engine_overflow_write;
   logic            [OVERFLOW-1:0][1:0] overflow_all_visibility;
   logic            [   LANES-1:0]      overflow_resolver_valid;
@@ -434,6 +435,7 @@ module cz_acl_top
     .epoch_match_push          (epoch_engine_match_push),
     .epoch_match_code_write    (epoch_engine_match_code_write),
     .epoch_overflow_write_valid(epoch_engine_overflow_write_valid),
+    .epoch_overflow_write_next (epoch_engine_overflow_write_next),
     .epoch_overflow_write      (epoch_engine_overflow_write),
     .shadow_read               (engine_epoch_shadow_read),
     .shadow_write              (engine_epoch_shadow_write),
@@ -511,6 +513,7 @@ module cz_acl_top
     .match_code_write         (epoch_engine_match_code_write),
     .match_push_full          (match_all_push_full),
     .overflow_write_valid     (epoch_engine_overflow_write_valid),
+    .overflow_write_next      (epoch_engine_overflow_write_next),
     .overflow_write           (epoch_engine_overflow_write),
     .overflow_visibility      (overflow_all_visibility),
     .release_valid            (epoch_engine_release_valid),

@@ -50,6 +50,7 @@ module cz_epoch_cleanup
 
   // Overflow visibility
   output logic                                overflow_write_valid,
+  output logic                                overflow_write_next,
   output overflow_write_t                     overflow_write,
   input  logic            [OVERFLOW-1:0][1:0] overflow_visibility,
 
@@ -586,6 +587,7 @@ module cz_epoch_cleanup
   end
 
   assign overflow_write_valid = overflow_valid_q;
+  assign overflow_write_next = overflow_take;
   assign overflow_write = overflow_write_q;
 
   // Action entry return

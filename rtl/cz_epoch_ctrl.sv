@@ -48,6 +48,7 @@ module cz_epoch_ctrl
 
   // Cleanup overflow writes
   output logic                                overflow_write_valid,
+  output logic                                overflow_write_next,
   output overflow_write_t                     overflow_write,
   input  logic            [OVERFLOW-1:0][1:0] overflow_visibility,
 
@@ -333,6 +334,7 @@ module cz_epoch_ctrl
     .match_code_write         (match_code_write),
     .match_push_full          (match_push_full),
     .overflow_write_valid     (overflow_write_valid),
+    .overflow_write_next      (overflow_write_next),
     .overflow_write           (overflow_write),
     .overflow_visibility      (overflow_visibility),
     .release_valid            (release_valid),

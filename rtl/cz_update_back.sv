@@ -111,6 +111,7 @@ module cz_update_back
   input logic             [PHYSICAL_TREES-1:0] epoch_match_push,
   input tree_code_write_t                      epoch_match_code_write,
   input logic                                  epoch_overflow_write_valid,
+  input logic                                  epoch_overflow_write_next,
   input overflow_write_t                       epoch_overflow_write,
 
   // Epoch controller
@@ -180,6 +181,7 @@ module cz_update_back
   logic      [PHYSICAL_TREES-1:0] tree_empty_q;
   logic                           epoch_busy_q;
   logic                           epoch_idle_q;
+  logic                           epoch_overflow_valid_q;
   logic      [       EPOCH_W-1:0] epoch_q;
   tree_t                          spare_tree_q;
   logic                           recut_pending_q;
@@ -227,6 +229,7 @@ module cz_update_back
       tree_empty_q <= '1;
       epoch_busy_q <= 1'b0;
       epoch_idle_q <= 1'b0;
+      epoch_overflow_valid_q <= 1'b0;
       epoch_q <= '0;
       spare_tree_q <= tree_t'(TREES);
       recut_pending_q <= 1'b0;
@@ -241,6 +244,7 @@ module cz_update_back
       tree_empty_q <= tree_empty;
       epoch_busy_q <= epoch_busy;
       epoch_idle_q <= epoch_idle;
+      epoch_overflow_valid_q <= epoch_overflow_write_next;
       epoch_q <= epoch;
     end
   end
@@ -777,14 +781,16 @@ module cz_update_back
 
   // Merge the cleanup's writes with the engine's own, which never meet. The
   // engine's lane pushes come from registered flags and pick the lane write,
-  // so the epoch inputs pass one gate. The overflow write is picked by the
-  // cleanup's valid, because the engine's own valid waits on the visibility.
+  // so the epoch inputs pass one gate. The overflow write is picked by a copy
+  // of the cleanup's valid flop, registered here from the cleanup's next
+  // valid, because the engine's own valid waits on the visibility and the
+  // cleanup's valid would reach every bit of the write from the port.
   assign match_push = epoch_match_push | lanes_match_push;
   assign match_code_write = (|lanes_match_push) ? encode_match_write : epoch_match_code_write;
   assign resolver_push = lanes_resolver_push;
   assign resolver_code_write = encode_resolver_write;
   assign overflow_write_valid = epoch_overflow_write_valid || write_overflow_write_valid;
-  assign overflow_write = epoch_overflow_write_valid ? epoch_overflow_write : write_overflow_write;
+  assign overflow_write = epoch_overflow_valid_q ? epoch_overflow_write : write_overflow_write;
 
   // Nothing queued, in flight or waiting to report
   assign back_idle = lookup_valid_q == '0 && !back_busy && !commit_active && !commit_complete && !recut_active && !recut_running &&

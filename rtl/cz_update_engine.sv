@@ -42,6 +42,7 @@ module cz_update_engine
   input logic             [PHYSICAL_TREES-1:0] epoch_match_push,
   input tree_code_write_t                      epoch_match_code_write,
   input logic                                  epoch_overflow_write_valid,
+  input logic                                  epoch_overflow_write_next,
   input overflow_write_t                       epoch_overflow_write,
 
   // Epoch controller
@@ -441,6 +442,7 @@ module cz_update_engine
     .epoch_match_push               (epoch_match_push),
     .epoch_match_code_write         (epoch_match_code_write),
     .epoch_overflow_write_valid     (epoch_overflow_write_valid),
+    .epoch_overflow_write_next      (epoch_overflow_write_next),
     .epoch_overflow_write           (epoch_overflow_write),
     .shadow_read                    (shadow_read),
     .shadow_write                   (shadow_write),

@@ -29,6 +29,7 @@ module cz_update_checker
   input logic                               overflow_write_valid,
   input logic [TREES-1:0]                   epoch_match_push,
   input logic                               epoch_overflow_write_valid,
+  input logic                               epoch_overflow_valid_copy,
   input overflow_write_t                    overflow_write,
   input logic [OVERFLOW-1:0][1:0]           overflow_visibility,
   input logic [TREES-1:0]                   shadow_read,
@@ -203,6 +204,11 @@ module cz_update_checker
 
   assert_overflow_write_alone: assert property (!(overflow_write_valid && epoch_overflow_write_valid))
     else $error("engine and cleanup write the overflow array in one cycle");
+
+  // The back end picks the overflow write by its own copy of the cleanup's
+  // valid flop, which must equal the original in every cycle
+  assert_overflow_valid_copy: assert property (epoch_overflow_valid_copy == epoch_overflow_write_valid)
+    else $error("back end's copy of the cleanup's overflow valid differs from the cleanup's");
 
   assert_free_pop_available: assert property (free_pop |-> free_available)
     else $error("free_pop without a free entry");
@@ -637,6 +643,7 @@ bind cz_update_engine cz_update_checker #(
   .resolver_push_full  (|resolver_push_full),
   .epoch_match_push    (epoch_match_push),
   .epoch_overflow_write_valid(epoch_overflow_write_valid),
+  .epoch_overflow_valid_copy(u_back.epoch_overflow_valid_q),
   .overflow_write_valid(u_back.write_overflow_write_valid),
   .overflow_write      (u_back.write_overflow_write),
   .overflow_visibility (overflow_visibility),

@@ -77,6 +77,7 @@ module cz_epoch_walk_formal
     .match_code_write         (),
     .match_push_full          (match_push_full),
     .overflow_write_valid     (),
+    .overflow_write_next      (),
     .overflow_write           (),
     .overflow_visibility      (overflow_visibility),
     .release_valid            (),

@@ -77,6 +77,7 @@ module cz_leaf_count_formal
   logic             [PHYSICAL_TREES-1:0]                 epoch_match_push;
   tree_code_write_t                                epoch_match_code_write;
   logic                                            epoch_overflow_write_valid;
+  logic                                            epoch_overflow_write_next;
   overflow_write_t                                 epoch_overflow_write;
   logic             [OVERFLOW-1:0][           1:0] overflow_visibility;
   logic             [PHYSICAL_TREES-1:0]                 shadow_read;
@@ -139,6 +140,7 @@ module cz_leaf_count_formal
     .epoch_match_push         (epoch_match_push),
     .epoch_match_code_write   (epoch_match_code_write),
     .epoch_overflow_write_valid(epoch_overflow_write_valid),
+    .epoch_overflow_write_next(epoch_overflow_write_next),
     .epoch_overflow_write     (epoch_overflow_write),
     .shadow_read              (shadow_read),
     .shadow_write             (shadow_write),
@@ -218,6 +220,7 @@ module cz_leaf_count_formal
     .match_code_write         (epoch_match_code_write),
     .match_push_full          (match_push_full),
     .overflow_write_valid     (epoch_overflow_write_valid),
+    .overflow_write_next      (epoch_overflow_write_next),
     .overflow_write           (epoch_overflow_write),
     .overflow_visibility      (overflow_visibility),
     .release_valid            (release_valid),
