@@ -2,12 +2,16 @@ Implementation
 ==============
 
 Chenzhou-ACL is implemented on the ASAP7 PDK with OpenROAD-flow-scripts
-(ORFS). ``make synth`` synthesizes one top with Yosys and times the netlist at
-the slow corner with OpenSTA. ``make pnr`` takes one top through the stock ORFS
-flow to a routed and checked layout, optimized at the slow corner and signed
-off at the slow and fast corners. Both targets run outside the per-landing CI.
-You need ``FLOW_HOME`` pointing at the ``flow`` folder of an ORFS install, and
-you should set ``BUILD`` to a folder outside the repository.
+(ORFS). ``make synth`` synthesizes the whole design at the ``default``
+build one unit at a time, links the netlists and times them at the slow corner
+with OpenSTA (Top-level timing). ``make pnr`` takes every layout top at the
+``min`` build through the stock ORFS flow to a routed and checked layout,
+optimized at the slow corner and signed off at the slow and fast corners,
+then runs the gate-level checks and checks that no logic lies outside the
+layout tops (Layout tops). Each target fails when any of its checks fails,
+and both run outside the per-landing CI. You need ``FLOW_HOME`` pointing at
+the ``flow`` folder of an ORFS install, and you should set ``BUILD`` to a
+folder outside the repository.
 
 Constraints
 -----------
@@ -47,21 +51,21 @@ sides is checked only by ``make synth-top``, at the slow corner with an
 ideal clock and before placement. Most unit outputs come straight from a
 flop for this reason (Synthesis and slow-corner timing).
 
-The top's own logic (``cz_acl_top`` with the layout tops as black boxes,
-37,895 cells and 4,763 flops at ``min``) is in no layout top. Paths from a
-unit into a flop of that logic and on into another unit (the intake
-register ``top_intake_lookup_s1``, the re-cut word registers, the bucket
-match's re-cut grant and the reset tree) therefore have no hold check and
-no routed setup check (Known issues).
+Every cell of the design lies in a layout top, and the top and the
+wrappers between the units hold wiring only (``make pnr-coverage``, Layout
+tops). The wires between the tops, among them the reset net from the
+block control to every unit, are in no layout, because no flow assembles
+the tops (Known issues).
 
 The block's own ports carry the same budgets. If you integrate the block,
 the logic that drives its inputs must hold them for at least 50 ps after
 the clock edge at the block's flops and settle them within 1,200 ps of it.
 The SDC asks the block to hold its outputs for at least 70 ps after the
 edge and to settle them within 1,750 ps, so that your logic has 1,200 ps of
-the period after the 50 ps setup uncertainty. Many outputs come from flops
-of the top's own logic (``acl_parser_ready``, for example), which no layout
-contains, so these output figures are budgets that no run has checked.
+the period after the 50 ps setup uncertainty. Each output is checked
+against these figures in the layout of the unit that drives it
+(``acl_parser_ready`` in the block control, for example), with the wire
+from the unit to the block's edge left out.
 
 Hold has its own uncertainty of 20 ps, because hold is checked on one
 clock edge. With the 50 ps of setup, a direct flop-to-flop step (about 61 ps
@@ -83,13 +87,14 @@ Before clock tree synthesis the reference pin sees the ideal clock like
 every other flop.
 
 Before placement the reset tree is a single unbuffered net, so ``make synth``
-times data pins only. It cuts the paths from the reset synchronizer output
-(``rst_sync_n``) for the whole design, or from the ``rst_n`` port for a unit.
-These cuts are made in ``syn/synth_sta.tcl`` and not in the SDC, so the
-layout times recovery and removal on the buffered reset tree. They are the
-only timing exceptions. ``make synth`` reports port paths in their own
-groups (``feedthrough``, ``inputs``, ``outputs``) apart from the internal
-group ``clk``.
+times data pins only. It cuts the paths through the driver of the
+synchronized reset for the whole design, or from the ``rst_n`` port for a
+unit alone. These cuts are made in ``syn/top_sta.tcl`` and
+``syn/synth_sta.tcl`` and not in the SDC, so the layout times recovery and
+removal on the buffered reset tree. They are the only timing exceptions.
+``make synth`` reports port paths in their own groups (``feedthrough``,
+``inputs``, ``outputs``) apart from the internal group ``clk``, and fails on
+a negative setup slack in any group.
 
 The config sets these beyond the platform defaults.
 
@@ -278,9 +283,10 @@ cz_ring_fetch       any      descriptor buffer, 128 x 780 bits             13 ``
 Running the flow
 ----------------
 
-Pick the top with ``SYNTH_TOP`` or ``PNR_TOP`` and the size with
-``SYNTH_BUILD`` or ``PNR_BUILD``, one of the shipped builds of the Makefile.
-Each top takes only the build parameters it declares.
+``make synth`` and ``make pnr`` run the whole design. Pick one top instead
+with ``SYNTH_TOP`` or ``PNR_TOP``, and another size with ``SYNTH_BUILD`` or
+``PNR_BUILD``, one of the shipped builds of the Makefile. Each top takes only
+the build parameters it declares.
 
 =======  =====  ======  =====  ========
 build    TREES  LEAVES  SLOTS  OVERFLOW
@@ -292,14 +298,16 @@ max      8      4096    32     256
 
 For example::
 
+    make synth BUILD=/path/out
+    make pnr BUILD=/path/out
     make synth BUILD=/path/out SYNTH_TOP=cz_placement SYNTH_BUILD=max
     make pnr BUILD=/path/out PNR_TOP=cz_result_resolver NUM_CORES=4
-    make pnr-check BUILD=/path/out PNR_CHECK_TOPS=cz_result_resolver
-    make pnr-release BUILD=/path/out NUM_CORES=4
+    make pnr BUILD=/path/out PNR_TOP=cz_result_resolver PNR_STAGE=grt
+    make pnr-release BUILD=/path/out PNR_UNITS="cz_regs cz_tree_index"
 
 Results land in ``$(BUILD)/synth`` or ``$(BUILD)/pnr`` under
 ``results/asap7/<top>/<build>``, with the reports beside them under
-``reports`` and ``logs``. ``make synth`` also writes
+``reports`` and ``logs``. ``make synth SYNTH_TOP=<top>`` also writes
 ``<top>_<build>_sta.log``, and it prints the wall time and peak memory of the
 Yosys step, the worst path of each timing group, and the cell, flop and macro
 counts. Yosys runs with ``TMPDIR=/tmp``, because its ABC step can hang on a
@@ -319,11 +327,20 @@ fail. An endpoint that OpenSTA flags as violated fails the top even where
 the printed slack rounds to 0.00. A route log older than the synthesized
 netlist of its top, or a sign-off report older than the route log, fails
 the top too, because it is left from an earlier run.
-``make pnr-release`` clears the stage folders of each release top, lays it
+``make pnr-release`` clears the stage folders of each layout top, lays it
 out, goes on past a top whose flow stops and then runs ``make pnr-check``
 over all of them. It fails if any top's flow stopped or any top fails the
 check. It lays out the tops one at a time, in the order of ``PNR_UNITS``,
-which you can set to a subset.
+which you can set to a subset. ``make pnr`` runs ``make pnr-release`` over
+every layout top, then ``make gate-reset`` and ``make gate-test`` (Gate-level
+checks) and ``make pnr-coverage``, goes on past a failing step and fails if
+any step failed. ``make pnr-coverage`` synthesizes the top's own logic at
+``min`` with every layout top as a black box (step 2 of Top-level timing)
+and fails if any cell other than a tie cell remains outside the black boxes,
+because such a cell is in no layout. A tie cell only straps a unit input,
+which is a port of that unit's layout. ``make pnr PNR_TOP=<top>`` lays out
+one top and ends in ``make pnr-check`` of it, unless ``PNR_STAGE`` stops it
+early.
 
 Layout tops
 -----------
@@ -344,33 +361,49 @@ and the group winners are reduced by one ``cz_priority_tree`` per lane. A
 bucket match lane is laid out as its bank groups (``cz_bucket_bank_group``,
 two slot banks with their port registers, RAMs, SECDED decode and slot
 compare) and its lane control (``cz_bucket_control``, the port schedule, write
-queue, visibility RAM, scrubber, key copies and reduction). A lane's hit
+queue, visibility RAM, scrubber, key copies and reduction), and the logic
+that the two lanes of a tree share is a top of its own
+(``cz_bucket_shared``, the re-cut read queue, lane grant and return path,
+the ECC event merge and the status joins). A lane's hit
 counters are laid out as the bank logic (``cz_hit_counter_bank``, the
 choice of operation, the read-modify-write pipeline with its forwarding,
 SECDED encode, injection and decode, and the scrubber) and its 16 RAM groups
 (``cz_hit_counter_group``, each 1,024 words on 16 register files with their
-port registers). The ring fetch is laid out as its descriptor reader
+port registers), and the host side of both lanes is ``cz_hit_counter_host``.
+The ring fetch is laid out as its descriptor reader
 (``cz_descriptor_reader``, the ring state, read channels, read burst queue,
 descriptor buffer and command register) and its completion writer (``cz_completion_writer``, the record
 buffer, write burst queue, write channels and CPL_TAIL). The update engine is
 laid out as its four parts: the front end (``cz_update_front``, decode,
 payload FIFO and rule directory), the placement (``cz_placement``), the
 back end (``cz_update_back``, the queue ahead of issue, the back pipeline,
-the write stages, the completion FIFO and the lane write queues) and the
-re-cut sequencer (``cz_update_recut``). None of the splits
+the write stages, the completion FIFO, the lane write queues and the SECDED
+encode and select of every table write) and the re-cut sequencer
+(``cz_update_recut``, with the merge of the re-cut words of every tree).
+None of the splits
 changes the behaviour or the stage of any result, except that the update
 engine's parts register the flags that pass between them, which moves some
 of the engine's events by a cycle (Microarchitecture, Update path).
 
-The release layout tops are listed below in the order ``make pnr-release``
+The wrappers that assemble the units (``cz_acl_top``, ``cz_bucket_match``,
+``cz_bucket_lane``, ``cz_overflow_array``, ``cz_hit_counters``,
+``cz_update_engine`` and ``cz_ring_fetch``) hold wiring only. The block
+control (``cz_acl_control``, the reset synchronizer, the parser ready flop
+and the joins of the units' done and empty flags) is a layout top like the
+others, and so is the key intake with the lane input register.
+``make pnr-coverage`` checks that no cell of the synthesized design lies
+outside the layout tops.
+
+The layout tops are listed below in the order ``make pnr-release``
 runs them.
 
 =========================  ==============================================
 top                        unit covered
 =========================  ==============================================
-``cz_key_intake``          key intake, one lane
+``cz_key_intake``          key intake with the lane input register, one lane
 ``cz_tree_index``          tree index, one lane
 ``cz_priority_tree``       overflow array reduction, one lane (4 inputs)
+``cz_hit_counter_host``    hit counters, host requests and responses
 ``cz_bucket_bank_group``   bucket match, two slot banks of one lane
 ``cz_overflow_group``      overflow array, eight entries
 ``cz_bucket_control``      bucket match, lane control
@@ -381,19 +414,19 @@ top                        unit covered
 ``cz_epoch_ctrl``          epoch controller, free list, cleanup
 ``cz_update_front``        update engine front end with the directory
 ``cz_placement``           update engine placement
-``cz_update_back``         update engine back end
+``cz_update_back``         update engine back end with the table write
+                           encode and select
 ``cz_update_recut``        update engine re-cut sequencer
 ``cz_hit_counter_bank``    hit counters, one lane's bank logic
 ``cz_hit_counter_group``   hit counters, one RAM group of 1,024 words
+``cz_bucket_shared``       bucket match, logic shared by a tree's lanes
+``cz_acl_control``         block control and reset synchronizer
 =========================  ==============================================
 
-The cells of each top at ``min`` are in the unit table of Top-level timing
-(``make synth-top SYNTH_BUILD=min``, commit ``0992957``), where the
-largest, ``cz_update_front``, has 63,516 cells (32 macros). The whole
-update engine (96,500 cells at ``min`` before it was split) and the whole
-ring fetch stay synthesis tops and are not laid out.
-The glue in ``cz_acl_top`` (reset synchronizer, write encoders, ECC event
-wiring) is not laid out on its own.
+The cells of each top at ``min`` are in the unit table of Top-level timing,
+where the largest, ``cz_update_front``, has 63,516 cells (32 macros). The
+whole update engine (96,500 cells at ``min`` before it was split) and the
+whole ring fetch stay synthesis tops and are not laid out as one.
 
 Synthesis and slow-corner timing
 --------------------------------
@@ -976,10 +1009,10 @@ time and the netlists are linked:
    the ORFS Yosys steps with the config, SDC, libraries and options of
    ``make synth``.
 2. The top's own logic is synthesized with those units as black boxes
-   (the ORFS ``SYNTH_BLACKBOXES`` setting). It holds the reset
-   synchronizer, the write encoders, and whatever of the bucket lanes, the
-   overflow array, the hit counters, the update engine and the ring fetch
-   lies outside their units.
+   (the ORFS ``SYNTH_BLACKBOXES`` setting). It is what the top and the
+   wrappers between the units hold beyond wiring, which is nothing
+   (``make pnr-coverage`` checks this), so this netlist holds only the unit
+   instances and their tie cells.
 3. The netlists are concatenated into one hierarchical netlist
    (``$(BUILD)/synth-top/<build>/cz_acl_top.v``), in which every instance
    of a unit refers to the single netlist of that unit.

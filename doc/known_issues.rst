@@ -491,16 +491,15 @@ Verification
 Physical
 --------
 
-- A flat ``make synth`` of the whole design does not finish on the build
-  machine, so the whole design is timed from its linked unit netlists
-  (``make synth-top``), where no path misses 3.0 ns at ``default`` or at
-  ``min`` on commit ``723af8f`` (+517.3 ps and +543.4 ps worst internal
-  path). The whole design has not been timed at ``max``.
-- The top's own logic grew from 15,481 to 75,919 cells at ``default`` with
-  the re-cut (``make synth-top``, commit ``f47edd2``), almost all of it in
-  the return path of re-cut reads (Implementation, Top-level timing), and it
-  grows with TREES and SLOTS, to roughly 200,000 cells at ``max`` by
-  scaling. The word registers of the bucket match and the re-cut sequencer
+- The whole design is timed from its linked unit netlists before
+  placement (``make synth``, Implementation, Top-level timing), with an
+  ideal clock and no wire load, because a flat synthesis of it does not
+  finish on the build machine. It has not been timed at ``max``.
+- The return path of re-cut reads took about 56,000 cells at ``default``
+  (``make synth-top``, commit ``f47edd2``, when it lay in the top's own
+  logic), and it grows with TREES and SLOTS, to roughly 200,000 cells at
+  ``max`` by scaling. It now lies in ``cz_bucket_shared`` and
+  ``cz_update_recut``. The word registers of the bucket match and the re-cut sequencer
   hold their data with a load enable although the engine takes the words
   only under their valid, which costs about 6,300 cells at ``default``, and
   a single register stage would save about 8,300 more at one cycle less of
@@ -510,7 +509,7 @@ Physical
 - The spare tree's area has not been measured apart from the rest of the
   design. Its bucket memories add 1/TREES to the slot banks (about 3.1 Mbit
   in each lane copy at the default build), and the return path of re-cut
-  reads adds to the top's own logic (item above), but no synthesis
+  reads adds to each tree's shared unit (item above), but no synthesis
   separates the spare's cells.
 - At the maximum build only ``cz_bucket_bank_group``, ``cz_placement`` and
   the two parts of the overflow array have been synthesized, each meeting
@@ -603,14 +602,14 @@ Physical
   ``BUFx2`` port buffers the worst setup slack after global routing is
   +44.9 ps (commit ``3517b04``). The path has no register at either side
   of the boundary.
-- On the build machine ``oom_score_adj`` cannot be set below 0, so a layout
-  cannot be shielded from the kernel's OOM killer, and one router at a time
-  with nothing else above a few GB is the only safe way to route. The first
-  run of ``cz_epoch_ctrl`` on commit ``bd64dd2`` was killed in detailed
-  routing beside a ``bash .ci/run`` run, and ``make pnr-release`` reported
-  the top as failed. With 16 GB of swap added to the machine, a top's early
-  stages could run beside another top's router, but a ``bash .ci/run`` run
-  beside a router filled the swap and had to be stopped.
+- On the build machine (23 GiB, no swap) ``oom_score_adj`` cannot be set
+  below 0, so a layout cannot be shielded from the kernel's OOM killer, and
+  a macro top's router needs most of the memory to itself. The first run of
+  ``cz_epoch_ctrl`` on commit ``bd64dd2`` was killed in detailed routing
+  beside a ``bash .ci/run`` run, and so was the first run of
+  ``cz_bucket_shared``, in a 196 um die, at 16.7 GB beside a CI run.
+  ``make pnr`` runs the tops one at a time for this reason, and takes about
+  ten hours.
 - The clock tree options cannot buffer macro clock pins like flop clusters,
   because ``-macro_clustering_size 1`` stops OpenROAD 26Q2 clock tree
   synthesis with a segmentation fault and the other options gave a larger
@@ -635,11 +634,11 @@ Physical
   checks a clock tree across the units. The maximum budgets let each
   side of a boundary take 1,750 ps, so a path that is combinational on both
   sides is timed only by ``make synth-top`` before placement.
-- The top's own logic (37,895 cells and 4,763 flops at ``min``, ``make
-  synth-top SYNTH_BUILD=min``) is laid out in no top, so the block has no
-  layout sign-off of it. Paths that run from a unit through one of its
-  flops into another unit, the reset tree to every unit and the block's
-  outputs driven from it (``acl_parser_ready``, for example) have no hold
-  check at all and only the pre-placement setup check of ``make
-  synth-top``. The minimum output delay promised at the block's ports
-  (Implementation, Constraints) is therefore not measured.
+- Every cell of the design lies in a layout top (``make pnr-coverage``: 0
+  cells outside them at ``min``), but the wires between the tops, the
+  reset net from the reset synchronizer in ``cz_acl_control`` to every
+  unit and the clock net are in no layout. Paths that run from one unit
+  into another have no hold check across the boundary and only the
+  pre-placement setup check of ``make synth``, and the minimum output delay
+  promised at the block's ports (Implementation, Constraints) is measured
+  only at each top's own ports.
