@@ -322,8 +322,26 @@ the top too, because it is left from an earlier run.
 ``make pnr-release`` clears the stage folders of each release top, lays it
 out, goes on past a top whose flow stops and then runs ``make pnr-check``
 over all of them. It fails if any top's flow stopped or any top fails the
-check. It lays out the tops one at a time, in the order of ``PNR_UNITS``,
-which you can set to a subset.
+check. You can set ``PNR_UNITS`` to a subset.
+
+``make pnr-release`` runs several tops at once under a memory budget. Each
+top has a memory figure in GB (``PNR_MEMORY_<top>`` in ``syn/syn.mk``), its
+peak in Layout results rounded up, plus 1 GB, or an estimate for a top with
+no result there. A top starts only when its figure fits in what the running
+tops leave of ``PNR_MEMORY_BUDGET``, which defaults to the machine's total
+memory less 2 GB (``PNR_MEMORY_RESERVE``).
+The largest waiting top that fits starts first, and a top larger than the
+budget runs alone. At most ``PNR_JOBS`` tops (4 by default) run at once,
+and ``PNR_JOBS=1`` lays them out one at a time. Every run takes
+``NUM_CORES`` threads, which is every core unless you set it, so the runs
+share the cores. Lower the budget when other jobs share the machine,
+because the kernel kills a layout that runs out of memory (Known issues).
+
+Each top writes its flow output to ``$(BUILD)/pnr/logs/<top>.pnr.log``. The
+console gets one line when a top starts, with the budget taken and the
+memory available, and one when it ends, with its exit status, wall time and
+peak memory. The last 20 lines of the log of a top whose flow stopped are
+printed below its line.
 
 Layout tops
 -----------
@@ -332,8 +350,8 @@ The whole design is past 40,000 cells at every build, because the rule
 directory (32,768 words), the two action tables (16,640 words each), the two
 counter banks (16,384 words each) and the free list are sized by the rule
 count and do not shrink with TREES, LEAVES, SLOTS or OVERFLOW. The release
-flow therefore lays out units one at a time at the ``min`` build, from the
-same config and SDC. A layout of about 60,000 ASAP7 cells takes about 18 GB,
+flow therefore lays out the design unit by unit at the ``min`` build, from
+the same config and SDC. A layout of about 60,000 ASAP7 cells takes about 18 GB,
 so every layout top is meant to stay under about 50,000 standard cells after
 synthesis. A macro counts as one cell.
 
@@ -362,8 +380,7 @@ changes the behaviour or the stage of any result, except that the update
 engine's parts register the flags that pass between them, which moves some
 of the engine's events by a cycle (Microarchitecture, Update path).
 
-The release layout tops are listed below in the order ``make pnr-release``
-runs them.
+The release layout tops are listed below in the order of ``PNR_UNITS``.
 
 =========================  ==============================================
 top                        unit covered

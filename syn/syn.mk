@@ -13,12 +13,17 @@
 #                runs the gate-level checks and checks that no logic is left
 #                outside the layout tops
 #
-# Each fails when a check fails. Pick one top, another build or a stage with,
-# for example:
+# Each fails when a check fails. make pnr runs several layouts at once, as
+# many as their memory figures fit in PNR_MEMORY_BUDGET GB, which defaults
+# to the machine's memory less 2 GB (make pnr-release, below). Lower the
+# budget when other jobs share the machine. Pick one top, another build or a
+# stage with, for example:
 #
 #   make synth SYNTH_TOP=cz_overflow_group SYNTH_BUILD=max
 #   make synth-top SYNTH_BUILD=min
 #   make pnr PNR_TOP=cz_regs PNR_STAGE=grt
+#   make pnr PNR_MEMORY_BUDGET=12
+#   make pnr-release PNR_UNITS="cz_regs cz_tree_index" PNR_JOBS=1
 
 ORFS_MAKEFILE = $(FLOW_HOME)/Makefile
 SYN_CONFIG = $(abspath syn/config.mk)
@@ -44,6 +49,37 @@ PNR_UNITS = cz_key_intake cz_tree_index cz_priority_tree cz_hit_counter_host cz_
   cz_epoch_ctrl cz_update_front cz_placement cz_update_back cz_update_recut cz_hit_counter_bank \
   cz_hit_counter_group cz_bucket_shared cz_acl_control
 PNR_CHECK_TOPS ?= $(PNR_UNITS)
+
+# Memory of each top in GB (millions of KiB) for make pnr-release, its peak
+# in Implementation, Layout results, rounded up, plus 1 GB
+PNR_MEMORY_cz_key_intake = 4
+PNR_MEMORY_cz_tree_index = 8
+PNR_MEMORY_cz_priority_tree = 4
+PNR_MEMORY_cz_bucket_bank_group = 16
+PNR_MEMORY_cz_overflow_group = 13
+PNR_MEMORY_cz_bucket_control = 12
+PNR_MEMORY_cz_completion_writer = 8
+PNR_MEMORY_cz_descriptor_reader = 20
+PNR_MEMORY_cz_regs = 6
+PNR_MEMORY_cz_result_resolver = 16
+PNR_MEMORY_cz_epoch_ctrl = 21
+PNR_MEMORY_cz_update_front = 19
+PNR_MEMORY_cz_placement = 15
+PNR_MEMORY_cz_update_back = 21
+PNR_MEMORY_cz_update_recut = 10
+PNR_MEMORY_cz_hit_counter_bank = 7
+PNR_MEMORY_cz_hit_counter_group = 8
+
+# No layout of these three has been measured. The host side of the hit
+# counters is small and the block control about ten cells, so both take
+# about the figure of the key intake.
+PNR_MEMORY_cz_hit_counter_host = 4
+PNR_MEMORY_cz_acl_control = 3
+
+# The shared bucket unit's router was still growing past 16.7 GB when it was
+# killed in the earlier 196 um die. Its 112 um die should need far less, but
+# it keeps nearly the earlier figure until a run measures it.
+PNR_MEMORY_cz_bucket_shared = 18
 
 # Build parameters each top takes, by position in BUILD_<name>
 PARAMETER_INDEX_TREES = 1
@@ -148,20 +184,24 @@ else
 pnr: pnr-unit
 endif
 
-# Lay out every release top in turn from clean stage folders, then check
-# them all. A top whose flow stops fails the target once the others have
-# run, and its stale reports cannot pass the check.
+# Lay out the release tops side by side from clean stage folders, then check
+# them all. A top waits until its PNR_MEMORY figure fits in what the running
+# tops leave of PNR_MEMORY_BUDGET, and the largest waiting top starts first.
+# A top whose flow stops fails the target once the others have run, and its
+# stale reports cannot pass the check. Each run takes NUM_CORES threads (by
+# default every core), so the runs share the cores.
+PNR_MEMORY_RESERVE ?= 2
+PNR_MEMORY_BUDGET ?= $(shell awk '/^MemTotal/ {print int($$2 / 1000000) - $(PNR_MEMORY_RESERVE)}' /proc/meminfo)
+PNR_JOBS ?= 4
+PNR_UNIT_COMMAND ?= $(MAKE) --no-print-directory pnr-unit PNR_BUILD=min PNR_CHECK=
+PNR_CHECK_COMMAND ?= $(MAKE) --no-print-directory pnr-check PNR_BUILD=min
+
+# Keep $(MAKE) out of this line, so that make -n prints the layouts instead
+# of starting them
 pnr-release: flow-home
-	@failed=""; for unit in $(PNR_UNITS); do \
-	  echo "pnr-release: $$unit, $(available_memory)"; \
-	  rm -rf $(foreach stage,logs results reports objects,$(PNR_DIR)/$(stage)/asap7/$$unit/min); \
-	  /usr/bin/time -f "pnr-release: $$unit wall %e s, peak %M KiB" \
-	    $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit PNR_BUILD=min PNR_CHECK= || \
-	    { echo "pnr-release: FAIL, the flow stopped on $$unit"; failed="$$failed $$unit"; }; \
-	done; \
-	$(MAKE) --no-print-directory pnr-check PNR_BUILD=min PNR_CHECK_TOPS="$(PNR_UNITS)" || failed="$$failed check"; \
-	if [ -n "$$failed" ]; then echo "pnr-release: FAIL:$$failed"; exit 1; fi; \
-	echo "pnr-release: PASS, $(words $(PNR_UNITS)) tops"
+	@PNR_UNIT_COMMAND='$(PNR_UNIT_COMMAND)' PNR_CHECK_COMMAND='$(PNR_CHECK_COMMAND)' \
+	  bash syn/pnr_release.sh $(PNR_DIR) "$(PNR_MEMORY_BUDGET)" "$(PNR_JOBS)" \
+	  $(foreach unit,$(PNR_UNITS),$(unit):$(PNR_MEMORY_$(unit)))
 
 # Routing, DRC and per-corner slack of every layout top, from the ORFS reports
 pnr-check:
