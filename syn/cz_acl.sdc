@@ -26,7 +26,12 @@ set_clock_uncertainty -hold $clk_uncertainty_hold [get_clocks clk]
 # once the tree is built. A virtual clock with a fixed source latency was not
 # used because it carries one latency for both corners, while the tree is
 # faster at the fast corner. The reference pin is timed at each corner.
+# The linked whole design holds every flop inside a unit instance, so take
+# the first flop of the hierarchy where the top has none of its own.
 set reference_flops [get_cells -filter "ref_name =~ DFF*"]
+if {[llength $reference_flops] == 0} {
+  set reference_flops [get_cells -hierarchical -filter "ref_name =~ DFF*"]
+}
 if {[llength $reference_flops] == 0} {
   error "cz_acl.sdc: no flop to reference the port delays to"
 }
